@@ -1,0 +1,1 @@
+-f rtl/ksc_rtl.f

@@ -1,0 +1,2 @@
+-f rtl/ksc_rtl.f
+-GGATE_EN=0

@@ -1,0 +1,2 @@
+-f rtl/ksc_rtl.f
+-GPBCH_EN=0

@@ -1,0 +1,2 @@
+-f rtl/ksc_rtl.f
+-GNUM_CORES=1

@@ -1,0 +1,2 @@
+`verilator_config
+// Lint waivers. Each names the rule, the files and the reason.
