@@ -1,0 +1,281 @@
+==============================
+Kouvola-SCL Decoder Algorithm
+==============================
+
+1 Overview
+==========
+
+Each decoder core runs a CRC-aided successive-cancellation list decoder with list size L = 8 on
+one polar codeword of length N = 2^n, 32 <= N <= 512. The decoder walks the code tree depth first
+and stops at special nodes (Fast-SSC style), so a decode is a sequence of f and g steps and node
+operations. This document fixes the arithmetic, the node rules, the list management and the CRC
+check exactly, because the reference model must reproduce every decision and every metric of the
+hardware. Code construction and rate recovery are given in section 9 and section 10.
+
+2 Notation
+==========
+
+The codeword is x = u G_N with G_N the n-fold Kronecker power of [[1, 0], [1, 1]], so
+x_j is the XOR of u_i over every i whose binary index covers j. Bit 0 maps to a positive LLR.
+A node at stage s covers 2^s consecutive leaves (u positions), the root is at stage n and a leaf
+at stage 0. A node's LLR vector alpha has 2^s entries and its partial-sum vector beta has 2^s
+bits.
+
+For a node with alpha of length 2S, the children are computed as follows.
+
+.. code-block:: text
+
+   left  child   alpha_L[i] = f(alpha[i], alpha[i+S])                 i = 0 .. S-1
+   right child   alpha_R[i] = g(alpha[i], alpha[i+S], beta_L[i])
+   combine       beta[i] = beta_L[i] xor beta_R[i],   beta[i+S] = beta_R[i]
+
+3 Fixed Point
+=============
+
+The arithmetic is defined below. sat127 clamps to the range -127 .. +127.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Rule
+   * - Channel LLR
+     - 6-bit input clamped to -31 .. +31 (the value -32 becomes -31)
+   * - Internal LLR
+     - 8 bits, symmetric saturation, -127 .. +127
+   * - f(a, b)
+     - sign(a) sign(b) min(abs(a), abs(b)), where sign(0) = +1
+   * - g(a, b, beta)
+     - sat127(b + a) if beta = 0, sat127(b - a) if beta = 1
+   * - Hard decision
+     - h(alpha) = 1 if alpha < 0, else 0 (alpha = 0 decides 0)
+   * - Path metric
+     - 11-bit unsigned, every addition saturates at 2047
+   * - Penalty sums
+     - Computed exactly, then saturated at 2047 before they are added to a metric
+   * - Absolute offset
+     - 16-bit unsigned, saturating at 65535
+
+4 Node Types
+============
+
+The frozen mask is reduced to one type per tree node. A node is examined from the root down and
+the first rule that applies, in the order of the table, decides its type. A node that matches no
+rule is split into its two children.
+
+.. list-table:: Node types and size limits
+   :header-rows: 1
+
+   * - Type
+     - Leaf pattern
+     - Sizes
+   * - Rate-0
+     - all leaves frozen
+     - any size, 1 .. N
+   * - Rate-1
+     - all leaves information
+     - 1 .. 8
+   * - Repetition
+     - only the last leaf information
+     - 2 .. 32
+   * - Single parity check (SPC)
+     - only the first leaf frozen
+     - 4 .. 8
+
+A node of a special type above its size limit is split like an ordinary node. A single
+information leaf is a rate-1 node of size 1 and a single frozen leaf is a rate-0 node of size 1.
+A node of size 2 whose first leaf is frozen and second is information is a repetition node.
+
+5 List Management
+=================
+
+5.1 Paths and slots
+-------------------
+
+The list has 8 slots. At the start only slot 0 is live, with metric 0, offset 0 and the CRC state
+of section 7. A split offers two candidates for every live slot l, with candidate index 2l + b.
+Candidates of slots that are not live do not exist.
+
+The meaning of b depends on the node. For a repetition node b is the value of the information
+bit. For a rate-1 or SPC split b = 0 keeps the path's current word and b = 1 applies the flip of
+that split.
+
+5.2 Selection
+-------------
+
+Each candidate metric is the saturating sum of its parent's metric and its penalty. A candidate c
+outranks a candidate d when its metric is smaller, or when the metrics are equal and c < d. The
+rank of c is the number of existing candidates that outrank it, and the candidates of rank 0 to 7
+survive.
+
+5.3 Slot assignment
+-------------------
+
+Survivors are assigned slots in ascending candidate index. A survivor that is the first survivor
+of its parent slot l (candidate 2l, or candidate 2l + 1 when 2l did not survive) keeps slot l.
+Every other survivor takes the lowest slot that is not yet assigned and whose parent produced no
+survivor or was not live. A surviving copy inherits its parent's partial sums, decided bits, CRC
+accumulator, RNTI consistency mask and failure flag before the split's own decisions are applied.
+
+5.4 Rebasing
+------------
+
+After every metric update of the live paths (after each split and after each rate-0 node) the
+smallest live metric m is subtracted from every live metric and m is added to the 16-bit
+saturating offset. The offset is therefore the absolute metric of the best path, and the absolute
+metric of path l is offset + metric(l), saturated at 65535.
+
+6 Node Operations
+=================
+
+Let alpha be the node's LLR vector of size S on one path, h_i = h(alpha_i) and a_i = abs(alpha_i).
+Penalties are per path.
+
+6.1 Rate-0
+----------
+
+The word is all zero. The penalty is the sum of a_i over the positions with alpha_i < 0. There is
+no split.
+
+6.2 Repetition
+--------------
+
+One split. Candidate b = 0 is the all-zero word with penalty sum(a_i, alpha_i < 0). Candidate
+b = 1 is the all-one word with penalty sum(a_i, alpha_i > 0). The decided information bit is b.
+
+6.3 Rate-1
+----------
+
+The starting word is x = h with no penalty. The positions are ordered by ascending a_i, lower
+index first on ties, giving p_0, p_1, ... The node makes min(L - 1, S) splits in that order. Split
+j offers, for every live path, b = 0 (keep, penalty 0) and b = 1 (flip x at p_j, penalty a at
+p_j). The splits are applied one after the other, each with its own selection, slot assignment
+and rebasing. Note that the order p is computed once per path from that path's alpha, so two
+paths can flip different positions in the same split.
+
+6.4 Single parity check
+-----------------------
+
+The starting word is x = h. Let p_0, p_1, ... be the positions in ascending a_i order, lower index
+first on ties. If the XOR of h is 1, x at p_0 is flipped and a at p_0 is added to the metric
+before any split. The node then makes min(L, S) - 1 splits over p_1, p_2, ... Split j offers b = 0
+(keep, penalty 0) and b = 1, which flips x at p_j and at p_0 with penalty
+
+.. code-block:: text
+
+   a[p_j] + a[p_0]   if x[p_0] = h[p_0] before the flip
+   a[p_j] - a[p_0]   if x[p_0] != h[p_0] before the flip
+
+which is never negative because a[p_j] >= a[p_0]. Every candidate keeps even parity. The starting
+penalty is applied with its own rebasing step before the first split.
+
+6.5 Decided bits
+----------------
+
+When a node ends, its word x gives the node's u bits as u = x G_S (G_S is its own inverse), and
+the node's beta is x. The information bits among them are decided in ascending leaf order and pass
+to the CRC state of section 7 in that order.
+
+7 CRC and RNTI Check
+====================
+
+7.1 Payload and CRC bits
+------------------------
+
+For DCI the CRC24C of 3GPP TS 38.212 section 5.1 is computed over 24 ones followed by the payload
+a_0 .. a_{A-1}. The CRC bits p_0 .. p_23 (p_0 is the coefficient of x^23 of the remainder) are
+appended, and p_8 .. p_23 are XORed with the RNTI, most significant bit first. K = A + 24. The
+input interleaver of section 5.3.1.1 places these K bits on the information positions in
+ascending order.
+
+7.2 Accumulator
+---------------
+
+Each path keeps a 24-bit accumulator. Bit 23 corresponds to p_0. It starts at the seed, the CRC of
+24 ones followed by A zeros. Payload bit i decided as 1 XORs the column x^(24 + A - 1 - i) mod g(x)
+into it. PBCH uses a zero seed and no prefix.
+
+7.3 Distributed check
+---------------------
+
+The interleaver places every CRC bit after all payload bits that its column depends on, so the
+accumulator bit is final when a CRC bit is decided. When CRC bit p_j is decided with value v on a
+path:
+
+* for j < 8, the path fails if v differs from accumulator bit 23 - j;
+* for j >= 8, the implied RNTI bit 15 - (j - 8) is v xor accumulator bit 23 - j, and every RNTI
+  table entry whose bit differs is cleared from the path's 16-bit consistency mask. The path fails
+  when the mask becomes empty.
+
+The mask starts as the group's RNTI select mask. PBCH checks all 24 bits as unmasked. A failed path
+stays in the list and competes on metric like any other path.
+
+7.4 Early termination
+---------------------
+
+With early termination enabled, the decode ends as soon as every live path has failed, and every
+member receives CRC_EARLY_STOP. The check is made after each node.
+
+7.5 Survivor choice
+-------------------
+
+At the end, for each RNTI index r in the group mask, the survivor for r is the live path that has
+not failed, has bit r in its mask and has the smallest metric, lowest slot on ties. A member with
+select mask M takes, among the RNTI indices in M that have a survivor, the one with the smallest
+absolute metric, lowest RNTI index on ties. The member result is DCI_FOUND with that RNTI index,
+the absolute metric of the path and its A payload bits, or NO_DCI when no index in M has a
+survivor. A member's result never depends on which other candidates shared its decode.
+
+8 Cycle Budget
+==============
+
+The core's cycle count per decode is given by the latencies below, summed over the walk, plus a
+fixed overhead of at most 40 cycles for start, final CRC, survivor choice and hand-off.
+
+.. list-table:: Per-node latencies
+   :header-rows: 1
+
+   * - Operation
+     - Cycles
+   * - f or g step producing a child of size S
+     - 2 for S <= 64, else 2 + S / 64 - 1
+   * - Rate-0 node
+     - 1
+   * - Repetition node
+     - 3
+   * - Rate-1 node of size S
+     - 2 min(L - 1, S), plus 1 when S >= 4
+   * - SPC node of size S
+     - 1 + 2 (min(L, S) - 1)
+
+9 Code Construction
+===================
+
+N, the rate-matching mode and the frozen set follow 3GPP TS 38.212 section 5.3.1 and section
+5.4.1 with n_max = 9, n_min = 5, R_min = 1/8, I_IL = 1, I_BIL = 0 and no parity-check bits.
+E = 108 x AL for DCI and 864 for PBCH.
+
+* n1 = ceil(log2 E), minus one when E <= (9/8) 2^(ceil(log2 E) - 1) and K / E < 9/16.
+* n2 = ceil(log2(8 K)), and n = max(min(n1, n2, 9), 5).
+* For E < N, puncturing is used when K / E <= 7/16, otherwise shortening.
+* The forced-frozen set holds the first N - E sub-block-interleaved positions for puncturing (and,
+  when E >= 3N/4, the positions below ceil(3N/4 - E/2), otherwise those below ceil(9N/16 - E/4)),
+  or the last N - E for shortening.
+* The K most reliable positions of the N-position reliability sequence that are not forced frozen
+  carry information.
+
+The reliability sequence, the interleaver pattern and the CRC polynomial are the constant tables of
+the package ksc_tables_pkg, generated from py3gpp 0.6.0.
+
+10 Rate Recovery
+================
+
+Rate recovery turns the E received LLRs e_0 .. e_{E-1} into the N channel LLRs of the decoder.
+
+* Repetition (E > N): y_k = sat127 of the sum of e_m over every m with m mod N = k.
+* Puncturing (E < N): y_k = 0 for k < N - E and y_k = e_{k-(N-E)} otherwise.
+* Shortening (E < N): y_k = e_k for k < E and y_k = +127 otherwise.
+* The channel LLR of codeword bit J(k) is y_k, where J is the sub-block interleaver of section
+  5.4.1.1.
+
+Each e value is clamped to -31 .. +31 before use.

@@ -1,0 +1,961 @@
+=================================
+Kouvola-SCL Interface Specification
+=================================
+
+1 Design
+========
+
+Kouvola-SCL decodes 5G NR PDCCH candidates. The host places one 16-byte descriptor per blind
+candidate in one of eight carrier rings in memory. The block fetches the descriptors over its AXI4
+master, reads each candidate's soft bits from a slot buffer that the demapper fills over
+AXI4-Stream, rate-recovers them, builds the polar code, decodes it with a CRC-aided list decoder
+(L = 8) and writes one 32-byte record per descriptor into a result ring in memory. Candidates with
+the same CCE start, aggregation level and payload size share one decode. The host programs the
+block through APB4 and is signalled by one level interrupt.
+
+The decoder arithmetic is specified in the companion document *Kouvola-SCL Decoder Algorithm*.
+This document covers everything seen at the ports and registers.
+
+1.1 Build parameters
+--------------------
+
+The parameters of ``ksc_top`` are listed below. Every combination is a supported build, and the
+BUILD register reports the build.
+
+.. list-table:: Build parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Values
+     - Default
+     - Effect
+   * - NUM_CORES
+     - 1, 2
+     - 2
+     - Number of decoder cores
+   * - PBCH_EN
+     - 0, 1
+     - 1
+     - PBCH path present. Without it a PBCH descriptor retires as UNSUPPORTED
+   * - GATE_EN
+     - 0, 1
+     - 1
+     - Reliability gate present. Without it SLOT_CTRL.GATE_EN has no effect
+
+2 Ports
+=======
+
+All ports are synchronous to ``clk``. The port list of ``ksc_top`` is given below. AXI4 signals
+not listed (AxLOCK, AxCACHE, AxPROT, AxQOS, AxREGION, AxUSER) are not present and are to be tied
+by the integrator to their defaults (normal, non-secure, non-bufferable).
+
+.. list-table:: Top-level ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - clk
+     - in
+     - 1
+     - Core clock, 425 MHz in the reference flow
+   * - rst_n
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - irq
+     - out
+     - 1
+     - Level interrupt
+   * - apb_psel, apb_penable, apb_pwrite
+     - in
+     - 1
+     - APB4 control
+   * - apb_paddr
+     - in
+     - 12
+     - Byte address
+   * - apb_pwdata
+     - in
+     - 32
+     - Write data
+   * - apb_pstrb
+     - in
+     - 4
+     - Write strobes (ignored, every write is a full word)
+   * - apb_pprot
+     - in
+     - 3
+     - Ignored
+   * - apb_pready
+     - out
+     - 1
+     - Always 1 outside reset
+   * - apb_prdata
+     - out
+     - 32
+     - Read data
+   * - apb_pslverr
+     - out
+     - 1
+     - Access to an unmapped address
+   * - m_axi_arvalid, m_axi_arready
+     - out, in
+     - 1
+     - Read address handshake
+   * - m_axi_arid
+     - out
+     - 4
+     - Ring index (carrier)
+   * - m_axi_araddr
+     - out
+     - 40
+     - Byte address, 16-byte aligned
+   * - m_axi_arlen
+     - out
+     - 8
+     - Beats minus one, 0 to 7
+   * - m_axi_arsize, m_axi_arburst
+     - out
+     - 3, 2
+     - Always 16 bytes (4) and INCR (1)
+   * - m_axi_rvalid, m_axi_rready
+     - in, out
+     - 1
+     - Read data handshake
+   * - m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast
+     - in
+     - 4, 128, 2, 1
+     - Read data
+   * - m_axi_awvalid, m_axi_awready
+     - out, in
+     - 1
+     - Write address handshake
+   * - m_axi_awid
+     - out
+     - 4
+     - Always 0
+   * - m_axi_awaddr
+     - out
+     - 40
+     - Record address, 32-byte aligned
+   * - m_axi_awlen, m_axi_awsize, m_axi_awburst
+     - out
+     - 8, 3, 2
+     - Always 1 (two beats), 16 bytes and INCR
+   * - m_axi_wvalid, m_axi_wready
+     - out, in
+     - 1
+     - Write data handshake
+   * - m_axi_wdata, m_axi_wstrb, m_axi_wlast
+     - out
+     - 128, 16, 1
+     - Write data, strobes all ones
+   * - m_axi_bvalid, m_axi_bready
+     - in, out
+     - 1
+     - Write response handshake
+   * - m_axi_bid, m_axi_bresp
+     - in
+     - 4, 2
+     - Write response
+   * - s_axis_tvalid, s_axis_tready
+     - in, out
+     - 1
+     - Soft-bit stream handshake
+   * - s_axis_tdata
+     - in
+     - 128
+     - Sixteen 8-bit lanes
+   * - s_axis_tkeep
+     - in
+     - 16
+     - Ignored
+   * - s_axis_tlast
+     - in
+     - 1
+     - Last beat of a packet
+   * - s_axis_tuser
+     - in
+     - 12
+     - Carrier, slot number and first-beat flag
+
+3 Clock, Reset and Enable
+=========================
+
+The block has one clock and one synchronous active-low reset. While ``rst_n`` is low and in the
+cycle it rises, no port accepts a transfer: APB4 PREADY, AXI4 ARVALID, AWVALID, WVALID, RREADY,
+BREADY and AXI4-Stream TREADY are low. Registers can be accessed from the first cycle after reset.
+The AXI4 interconnect and the demapper must be reset together with the block, as the AMBA
+protocols require, because a response or beat that was in flight across the reset is not
+recognised afterwards.
+
+Reset clears every control state: registers take their reset values, the rings' indices, the
+candidate table, the slot contexts, the fill levels and the result ring's producer index, sequence
+number and phase return to zero, and the stream waits for a first beat.
+
+CTRL.ENABLE is 0 after reset. While it is 0 the block starts no descriptor fetch and no decode.
+Fetches and decodes already started complete, and their records are written. STATUS.IDLE is 1 when
+no AXI4 transaction is outstanding, no decode or rate recovery runs and no record waits to be
+written. To reset the block without resetting its bus partners, software clears ENABLE, waits for
+IDLE and then resets the block.
+
+4 Soft-Bit Stream
+=================
+
+4.1 Beat format
+---------------
+
+Each beat carries sixteen LLRs. Lane i is ``tdata[8i+7:8i]``, an 8-bit two's complement value that
+is clamped to -31 .. +31 and stored as 6 bits. A positive LLR favours bit 0. TKEEP is ignored,
+because every beat writes one whole buffer row.
+
+.. list-table:: TUSER fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 2:0
+     - Carrier
+   * - 10:3
+     - Slot number
+   * - 11
+     - First beat of a packet
+
+4.2 Packets and regions
+-----------------------
+
+The demapper sends one packet per carrier and slot holding that carrier's PDCCH LLRs in CCE order
+(108 LLRs per CCE), already descrambled. A slot context owns one soft-bit bank of 512 CCEs, and
+carrier c uses the region set by REGION[c] at commit time. A region starts at row
+27 x REGION.BASE (4 CCEs are exactly 27 rows of 16 LLRs) and holds REGION.SIZE CCEs, which is
+ceil(108 x SIZE / 16) rows. The last row's lanes past the region's last LLR are padding. Software
+must place regions so that they do not overlap and lie within 3,456 rows.
+
+A packet whose first beat carries the slot number of an open context and a carrier whose region is
+empty of data is written row by row from the region's first row. The region's fill level is the
+number of rows written. A candidate is ready when the fill level covers its last LLR, that is when
+it reaches floor((108 x (CCE + AL) - 1) / 16) + 1 rows.
+
+4.3 Stream errors
+-----------------
+
+The cases below are detected per packet. A dropped beat is counted in CNT_DROPPED.
+
+.. list-table:: Stream cases
+   :header-rows: 1
+
+   * - Case
+     - Action
+   * - Beat before the first first-beat after reset, or after a dropped packet
+     - Dropped until a beat with TUSER[11] = 1 arrives
+   * - First beat with a slot number of no open context, or for a region of size 0
+     - Packet dropped, ERR_STATUS.STREAM_DROP
+   * - First beat for a region that is complete or truncated
+     - Packet dropped, ERR_STATUS.STREAM_OVERRUN
+   * - Beat past the region's last row
+     - Rest of the packet dropped, ERR_STATUS.STREAM_OVERRUN
+   * - TLAST on the region's last row
+     - Region complete
+   * - TLAST before the region's last row, or a first beat while a packet is open
+     - Region truncated, fill level frozen, ERR_STATUS.STREAM_TRUNC. The new first beat starts
+       its own packet
+
+TREADY is high outside reset. The stream has write priority over the rate-recovery reader, so it
+is never stalled by decoding.
+
+5 Registers
+===========
+
+5.1 Access
+----------
+
+Registers are 32 bits wide at word-aligned byte addresses. Accesses complete without wait states.
+An access to an unmapped address returns PSLVERR with read data 0 and has no effect. Writes to
+read-only fields are ignored. Reserved bits read 0. Access types are RW (read and write), RO (read
+only), WO (write only, reads 0) and W1C (write 1 to clear).
+
+5.2 Global registers
+--------------------
+
+The global registers are listed below.
+
+.. list-table:: Global registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4B534C01
+     - Block identifier
+   * - 0x004
+     - BUILD
+     - RO
+     - build
+     - [1:0] NUM_CORES, [4] PBCH_EN, [5] GATE_EN
+   * - 0x008
+     - CTRL
+     - RW
+     - 0
+     - [0] ENABLE
+   * - 0x00C
+     - STATUS
+     - RO
+     - 1
+     - [0] IDLE, [1] RES_FULL, [3:2] context open, [15:8] abort pending per carrier
+   * - 0x010
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] RESULT, [1] SLOT_DONE, [2] ABORT_DONE, [3] ERROR
+   * - 0x014
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - Same bits as IRQ_STATUS
+   * - 0x018
+     - ERR_STATUS
+     - W1C
+     - 0
+     - See section 5.3
+   * - 0x01C
+     - ERR_ADDR_LO
+     - RO
+     - 0
+     - Address bits 31:0 of the last failed record write
+   * - 0x020
+     - ERR_ADDR_HI
+     - RO
+     - 0
+     - [7:0] address bits 39:32 of the last failed record write
+   * - 0x024
+     - CARRIER_CAP
+     - RW
+     - 8
+     - [3:0] table entries per carrier, 1 to 8. Other values are ignored
+   * - 0x028
+     - ABORT
+     - WO
+     - 0
+     - [7:0] writing 1 aborts carrier c (section 8.4)
+   * - 0x02C
+     - SLOT_DONE
+     - W1C
+     - 0
+     - [1:0] context x has closed
+   * - 0x030
+     - ABORT_DONE
+     - W1C
+     - 0
+     - [7:0] abort of carrier c has completed
+   * - 0x034
+     - PROD_OVF
+     - W1C
+     - 0
+     - [7:0] a RING_PROD write of ring c was ignored
+
+5.3 Error status
+----------------
+
+Each ERR_STATUS bit is set by the event below and held until cleared. A bit that becomes set sets
+IRQ_STATUS.ERROR.
+
+.. list-table:: ERR_STATUS bits
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Event
+   * - 0
+     - REC_WRITE
+     - A record write returned SLVERR or DECERR
+   * - 1
+     - COMMIT_REJECT
+     - COMMIT found no free context, or an open context with the same slot number
+   * - 2
+     - PROD_OVERFLOW
+     - A RING_PROD write was ignored
+   * - 3
+     - STREAM_DROP
+     - A packet for no open context or an empty region was dropped
+   * - 4
+     - STREAM_OVERRUN
+     - Beats past a region's end, or a second packet for a region
+   * - 5
+     - STREAM_TRUNC
+     - A packet ended before its region was full
+   * - 6
+     - DESC_BUS
+     - A descriptor read returned SLVERR or DECERR
+   * - 7
+     - DESC_INVALID
+     - A descriptor retired as BAD_DESCRIPTOR, STALE_SLOT or UNSUPPORTED
+
+5.4 Result ring registers
+-------------------------
+
+The result ring is described by the registers below. RES_SIZE can be written only while
+CTRL.ENABLE is 0, and a write resets RES_PROD, the sequence number and the phase.
+
+.. list-table:: Result ring registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x040
+     - RES_BASE_LO
+     - RW
+     - 0
+     - [31:5] base address bits 31:5, 32-byte aligned
+   * - 0x044
+     - RES_BASE_HI
+     - RW
+     - 0
+     - [7:0] base address bits 39:32
+   * - 0x048
+     - RES_SIZE
+     - RW
+     - 0
+     - [3:0] log2 of the number of entries, 1 to 12. 0 disables the ring
+   * - 0x04C
+     - RES_PROD
+     - RO
+     - 0
+     - [15:0] free-running producer index
+   * - 0x050
+     - RES_CONS
+     - RW
+     - 0
+     - [15:0] free-running consumer index, written by the host
+   * - 0x054
+     - COAL_COUNT
+     - RW
+     - 1
+     - [7:0] records per RESULT interrupt. 0 acts as 1
+   * - 0x058
+     - COAL_TIMER
+     - RW
+     - 0
+     - [23:0] cycles from the first unsignalled record to a RESULT interrupt. 0 disables
+
+5.5 Descriptor ring registers
+-----------------------------
+
+Ring c (c = 0 to 7) has the registers below at offset 0x100 + 0x20 x c. RING_SIZE can be written
+only while CTRL.ENABLE is 0, and a write resets both indices of the ring.
+
+.. list-table:: Descriptor ring registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - +0x00
+     - RING_BASE_LO
+     - RW
+     - 0
+     - [31:4] base address bits 31:4, 16-byte aligned
+   * - +0x04
+     - RING_BASE_HI
+     - RW
+     - 0
+     - [7:0] base address bits 39:32
+   * - +0x08
+     - RING_SIZE
+     - RW
+     - 0
+     - [3:0] log2 of the number of entries, 1 to 12. 0 disables the ring
+   * - +0x0C
+     - RING_PROD
+     - RW
+     - 0
+     - [15:0] free-running producer index, written by the host
+   * - +0x10
+     - RING_CONS
+     - RO
+     - 0
+     - [15:0] free-running consumer index
+
+5.6 Slot configuration registers
+--------------------------------
+
+The slot configuration is a shadow set. Writes change only the shadow copy, which COMMIT copies
+into a free slot context. An open context never changes.
+
+.. list-table:: Slot configuration registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x200
+     - SLOT_NUM
+     - RW
+     - 0
+     - [7:0] slot number
+   * - 0x204
+     - SLOT_CTRL
+     - RW
+     - 3
+     - [0] ET_EN early termination, [1] GATE_EN reliability gate
+   * - 0x208
+     - GATE_ICPT
+     - RW
+     - 512
+     - [15:0] gate intercept
+   * - 0x20C
+     - GATE_SLOPE
+     - RW
+     - 32
+     - [11:0] gate slope, 1/16 per frozen position
+   * - 0x210
+     - GATE_START
+     - RW
+     - 64
+     - [8:0] frozen positions passed before the first gate check
+   * - 0x214
+     - COMMIT
+     - WO
+     - 0
+     - [0] writing 1 commits the shadow set
+   * - 0x218
+     - CTX_STATUS
+     - RO
+     - 0
+     - [1:0] context open, [15:8] slot number of context 0, [23:16] of context 1
+   * - 0x240 + 4c
+     - REGION[c]
+     - RW
+     - 0
+     - [6:0] base in units of 4 CCEs, [25:16] size in CCEs, 0 to 512
+   * - 0x260 + 4c
+     - DEADLINE[c]
+     - RW
+     - 0
+     - [23:0] cycles from commit to carrier c's deadline
+   * - 0x280 + 4i
+     - RNTI[i]
+     - RW
+     - 0
+     - [15:0] RNTI of table entry i, i = 0 to 15
+
+5.7 Counters
+------------
+
+The counters below are 32 bits, wrap, and are cleared by any write.
+
+.. list-table:: Counters
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Counts
+   * - 0x300
+     - CNT_DESC
+     - Descriptors fetched
+   * - 0x304
+     - CNT_DECODE
+     - Decodes started
+   * - 0x308
+     - CNT_RECORD
+     - Records whose write completed with OKAY
+   * - 0x30C
+     - CNT_DCI
+     - Records with DCI_FOUND handed to the writer
+   * - 0x310
+     - CNT_EARLY
+     - Decodes ended by early termination
+   * - 0x314
+     - CNT_GATE
+     - Decodes ended by the gate
+   * - 0x318
+     - CNT_ERRCODE
+     - Records with a code of 0x08 or above handed to the writer
+   * - 0x31C
+     - CNT_DROPPED
+     - Stream beats dropped
+
+6 Slot Contexts
+===============
+
+The block has two slot contexts. Context x owns soft-bit bank x. A COMMIT write takes the lowest
+free context, copies the shadow set into it (slot number, SLOT_CTRL, gate settings, regions,
+deadlines and RNTI table), clears the bank's fill levels and the context's expired flags, starts
+the context's cycle timer at zero and opens it. A COMMIT is rejected with ERR_STATUS.COMMIT_REJECT
+when both contexts are open or an open context has the same slot number.
+
+When the timer of a context reaches DEADLINE[c], carrier c of that context expires (section 8.3).
+A context closes when all eight of its carriers have expired and none of its candidates is in the
+candidate table. Closing sets SLOT_DONE[x] and IRQ_STATUS.SLOT_DONE. A context that closes in the
+same cycle as a COMMIT write is not yet free for that COMMIT.
+
+7 Descriptors and Rings
+=======================
+
+7.1 Descriptor format
+---------------------
+
+A descriptor is 16 bytes, one AXI beat, with byte 0 in bits 7:0. Reserved bits are ignored.
+
+.. list-table:: Descriptor fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 31:0
+     - CAND_ID
+     - Candidate identifier, returned in the record
+   * - 39:32
+     - SLOT
+     - Slot number
+   * - 42:40
+     - CARRIER
+     - Carrier, must equal the ring index
+   * - 45:44
+     - TYPE
+     - 0 DCI, 1 PBCH, others invalid
+   * - 55:48
+     - A
+     - DCI payload size, 12 to 140
+   * - 58:56
+     - AL
+     - log2 of the aggregation level, 0 to 4
+   * - 72:64
+     - CCE
+     - First CCE within the carrier region (PBCH: offset in units of 108 LLRs)
+   * - 95:80
+     - RNTI_MASK
+     - RNTI table entries to check, not 0
+   * - 105:96
+     - CELL_ID
+     - PBCH physical cell identity
+   * - 109:108
+     - LMAX
+     - PBCH L_max: 0 is 4, 1 is 8, 2 is 64
+
+7.2 Ring protocol
+-----------------
+
+Each ring has 2^RING_SIZE entries of 16 bytes from its base address. Indices are free-running 16-bit
+counters, and an index i refers to entry i mod 2^RING_SIZE. The host writes descriptors at the
+producer index and then advances RING_PROD. Entries from RING_CONS up to RING_PROD belong to the
+block. The host may overwrite an entry only once RING_CONS has passed it.
+
+A RING_PROD write is accepted only if (new - old) mod 2^16 is at most
+2^RING_SIZE - ((old - RING_CONS) mod 2^16), which forbids both overfilling and moving backwards.
+Otherwise it is ignored and PROD_OVF[c] and ERR_STATUS.PROD_OVERFLOW are set.
+
+The block fetches rings round robin over the rings with work, in bursts of up to 8 descriptors that
+cross neither the ring's end nor a 4 KB boundary, with ARID equal to the ring index and at most 4
+bursts outstanding. Table space is reserved when a burst is issued, and a ring is not fetched while
+its carrier's table entries plus its reserved entries would exceed CARRIER_CAP. Because 8 carriers
+times the cap of 8 equals the table size of 64, every carrier always finds room for its own
+descriptors, however long other carriers' candidates wait.
+
+RING_CONS advances by one when each descriptor's read data has returned, never when the read is
+issued. A read beat that returns SLVERR or DECERR retires its descriptor as BUS_ERROR, sets
+ERR_STATUS.DESC_BUS and the ring continues with the next entry.
+
+7.3 Descriptor checks
+---------------------
+
+A returned descriptor is checked in the order of the table below. The first rule that applies
+decides its outcome, and a descriptor that passes every rule is accepted into the candidate table.
+
+.. list-table:: Descriptor checks
+   :header-rows: 1
+
+   * - Order
+     - Condition
+     - Outcome
+   * - 1
+     - Read response SLVERR or DECERR
+     - BUS_ERROR
+   * - 2
+     - Carrier abort pending and the index is below the abort snapshot
+     - ABORTED
+   * - 3
+     - TYPE invalid, CARRIER differs from the ring, or for DCI: A outside 12 .. 140, AL above 4,
+       RNTI_MASK zero, or A + 24 > 108 x 2^AL
+     - BAD_DESCRIPTOR
+   * - 4
+     - TYPE is PBCH and the build has no PBCH path
+     - UNSUPPORTED
+   * - 5
+     - SLOT matches no open context
+     - STALE_SLOT
+   * - 6
+     - CCE + 2^AL (PBCH: CCE + 8) exceeds the carrier's region size in that context
+     - BAD_DESCRIPTOR
+   * - 7
+     - Carrier expired in that context
+     - UNDERRUN if the region does not cover the candidate, else DEADLINE
+   * - 8
+     - Region truncated and the fill level does not cover the candidate
+     - TRUNCATED
+
+8 Candidate Table and Scheduling
+================================
+
+8.1 Groups
+----------
+
+The table holds 64 accepted candidates. A new DCI candidate is compared with every entry on
+context, carrier, CCE, AL, A and type. A match with a group that has not been dispatched and is not
+cancelled joins that group, and its RNTI mask is ORed into the group's decode mask. Membership
+closes at dispatch, and a later match starts a new group. PBCH candidates are never merged. A group
+is decoded once and every member retires with its own record (Decoder Algorithm, section 7.5).
+
+8.2 Dispatch
+------------
+
+A group is ready when its region's fill level covers its last LLR. Ready groups are dispatched
+oldest first, by the arrival of their first member, to a core whose input buffer is free. Rate
+recovery is shared by the cores and code construction runs beside it. A region that becomes
+truncated before covering a waiting group retires that group's members as TRUNCATED.
+
+8.3 Deadlines
+-------------
+
+When carrier c of context x expires, its expired flag stays set until the context closes, and every
+table entry of that context and carrier is cancelled. A member that has not been dispatched retires
+as UNDERRUN if its region does not cover it and as DEADLINE otherwise. A dispatched member retires
+as DEADLINE: its decode is dropped or stopped within a few cycles, and a finished result that has
+not been handed to the result writer is replaced. A descriptor that arrives later for an expired
+context and carrier retires at once by the same rule.
+
+8.4 Host abort
+--------------
+
+Writing 1 to ABORT[c] snapshots RING_PROD of ring c and sets the carrier's abort pending flag.
+Every table entry of carrier c, in any context, is cancelled and retires as ABORTED. Descriptors of
+ring c that are in flight on AXI or below the snapshot retire as ABORTED when their data returns.
+The abort completes, setting ABORT_DONE[c] and IRQ_STATUS.ABORT_DONE and clearing the pending flag,
+once RING_CONS has reached the snapshot, no read for ring c is outstanding and every cancelled
+entry of carrier c has been handed to the result writer. A cancelled group takes no new members, so
+a descriptor posted after the abort never joins a group that will not be decoded. An ABORT write
+for a carrier whose abort is pending is ignored. An abort does not expire the carrier in any
+context.
+
+8.5 Retirement
+--------------
+
+Every accepted descriptor retires exactly once, when its record is handed to the result writer.
+A cancel flag set in or before the hand-off cycle decides the record's code, and the first cancel
+reason (deadline or abort) is the one reported. A table entry is freed only by its hand-off. The
+members of one group are handed off in arrival order. Records of different groups appear in
+completion order, and the order between the two cores' results is free.
+
+9 Records and Result Ring
+=========================
+
+9.1 Record format
+-----------------
+
+A record is 32 bytes, written as one burst of two beats. Beat 0 holds bytes 0 to 15.
+
+.. list-table:: Record fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 31:0
+     - CAND_ID
+     - From the descriptor
+   * - 47:32
+     - SEQ
+     - Producer index at which the record is written
+   * - 52:48
+     - CODE
+     - Result code, section 10
+   * - 55:53
+     - CARRIER
+     - Ring index
+   * - 59:56
+     - RNTI_IDX
+     - RNTI table entry of a DCI_FOUND, else 0
+   * - 63
+     - PHASE
+     - 1 on the first lap of the ring, flipped on every lap
+   * - 79:64
+     - RING_IDX
+     - Index of the descriptor in its ring
+   * - 87:80
+     - SLOT
+     - From the descriptor
+   * - 95:88
+     - A
+     - From the descriptor
+   * - 111:96
+     - METRIC
+     - Absolute path metric of a DCI_FOUND, else 0
+   * - 123:112
+     - PAYLOAD_HI
+     - Payload bits a_128 .. a_139
+   * - 255:128
+     - PAYLOAD
+     - Payload bits a_0 .. a_127, a_i in bit 128 + i. Bits past A are 0
+
+Only DCI_FOUND and MIB_FOUND records carry payload and metric. Records whose code comes from the
+descriptor checks or a cancel carry CAND_ID, CARRIER, RING_IDX and the fields of the descriptor as
+read (a BUS_ERROR record carries CAND_ID 0 and SLOT 0, because the data is not valid).
+
+9.2 Ring protocol
+-----------------
+
+The result ring has 2^RES_SIZE entries of 32 bytes. The record with producer index p is written at
+base + 32 x (p mod 2^RES_SIZE) with SEQ = p and PHASE = 1 - ((p >> RES_SIZE) mod 2). The block
+writes only while (p - RES_CONS) mod 2^16 < 2^RES_SIZE, so a full ring stalls the writer, which
+stalls retirement and, through the table, dispatch. Up to 4 record writes are outstanding.
+RES_PROD advances in order when each write response returns, whether OKAY or not. A failed write
+sets ERR_STATUS.REC_WRITE and ERR_ADDR and the record is lost.
+
+The host reads entries from its consumer index up to RES_PROD. It must accept the entry at index p
+only if the entry's SEQ equals p mod 2^16, and should also check PHASE. A failed write leaves
+the previous content of the entry, whose SEQ is p - k x 2^RES_SIZE for some k >= 1, so the host
+detects the lost record even after several failed writes to the same entry (PHASE alone repeats
+every second lap). The host then advances RES_CONS.
+
+10 Result Codes
+===============
+
+The result codes are listed below. Codes 0x08 and above are error codes.
+
+.. list-table:: Result codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Produced when
+   * - 0x01
+     - DCI_FOUND
+     - A surviving path passes the CRC for an RNTI in the member's mask
+   * - 0x02
+     - NO_DCI
+     - The decode completed without such a path
+   * - 0x03
+     - CRC_EARLY_STOP
+     - Early termination: every path failed the distributed CRC check
+   * - 0x04
+     - GATE_REJECT
+     - The reliability gate ended the decode
+   * - 0x05
+     - MIB_FOUND
+     - PBCH decode passed its CRC
+   * - 0x06
+     - MIB_CRC_FAIL
+     - PBCH decode failed its CRC
+   * - 0x08
+     - DEADLINE
+     - Cancelled by its carrier's deadline with its soft bits present
+   * - 0x09
+     - UNDERRUN
+     - Cancelled by its carrier's deadline while its soft bits were incomplete
+   * - 0x0A
+     - ABORTED
+     - Cancelled by a host abort
+   * - 0x0B
+     - TRUNCATED
+     - Its LLRs lie beyond a truncated region
+   * - 0x0C
+     - BUS_ERROR
+     - Its descriptor read returned SLVERR or DECERR
+   * - 0x0D
+     - BAD_DESCRIPTOR
+     - A descriptor check of section 7.3 failed
+   * - 0x0E
+     - STALE_SLOT
+     - Its slot number matches no open context
+   * - 0x0F
+     - UNSUPPORTED
+     - PBCH descriptor in a build without the PBCH path
+
+11 Interrupt
+============
+
+The interrupt output is high while any bit of IRQ_STATUS AND IRQ_ENABLE is 1. The events that set
+IRQ_STATUS bits are listed below.
+
+.. list-table:: Interrupt sources
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - RESULT
+     - COAL_COUNT records have been written since the last RESULT event, or COAL_TIMER cycles
+       have passed since the first record written after it
+   * - 1
+     - SLOT_DONE
+     - A slot context closes
+   * - 2
+     - ABORT_DONE
+     - A carrier abort completes
+   * - 3
+     - ERROR
+     - An ERR_STATUS bit becomes set
+
+12 Concurrent Requests
+======================
+
+The outcome wherever two requests meet on one address or resource is given below.
+
+.. list-table:: Concurrent requests
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Host writes a ring entry while the block reads it
+     - Not allowed. The host owns only entries below RING_CONS, which covers entries whose read
+       has been issued but has not returned
+   * - Two candidates with the same key, the first not yet dispatched
+     - One decode, two records
+   * - The same candidate under two descriptors, the first already dispatched
+     - Two decodes
+   * - Deadline and abort on one entry
+     - The first cancel reported wins. In the same cycle the abort wins
+   * - Cancel and hand-off of a finished result in the same cycle
+     - The cancel code is reported
+   * - Stream write and rate-recovery read of one bank
+     - The stream writes, the read waits
+   * - Two cores finish in the same cycle
+     - Core 0's result is retired first
+   * - COMMIT and context close in the same cycle
+     - The closing context is not free for this COMMIT
+   * - RES_CONS write and a full-ring check in the same cycle
+     - The check uses the new value from the next cycle
+   * - RNTI or region writes while contexts are open
+     - Affect only the shadow set and the next COMMIT
+
+13 Reliability Gate
+===================
+
+At each node boundary after GATE_START frozen positions have been passed, the gate compares the
+best path's absolute metric with a threshold and ends the decode as GATE_REJECT when the metric is
+larger. The threshold scales with the candidate's total channel reliability, so that one setting
+serves every aggregation level. With F the number of frozen positions passed and M the sum of the
+absolute channel LLRs written into the core's channel buffer, the threshold is
+(GATE_ICPT + GATE_SLOPE x F / 16) x M / 4096.
+
+14 PBCH
+=======
+
+A PBCH descriptor decodes the 864 LLRs from the given offset with K = 56 (A = 32), no CRC prefix and
+no RNTI mask. The record carries MIB_FOUND with the 32 payload bits, descrambled and deinterleaved
+per 3GPP TS 38.212 section 7.1 using CELL_ID and LMAX, or MIB_CRC_FAIL.
