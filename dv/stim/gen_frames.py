@@ -1,0 +1,130 @@
+#!/usr/bin/env python3
+# ----------------------------------------------------------------------------
+# gen_frames.py : writes named PDCCH frame sets as text
+# ----------------------------------------------------------------------------
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import ksc_polar as kp  # noqa: E402
+
+# ----------------------------------------------------------------------------
+# Operating points
+# ----------------------------------------------------------------------------
+
+# Es/N0 in dB per BPSK symbol. HIGH_SNR gives LLR magnitudes of 8 +- 2 and no sign errors.
+HIGH_SNR = 20.0
+
+# Es/N0 of 1% BLER for a floating-point CA-SCL decoder at L = 8 on these 6-bit LLRs,
+# found with snr_scan.py --find 0.01 --count 3000 (README.rst)
+UC_PAYLOADS = (12, 24, 40, 57, 70, 99, 140)
+BLER_1PCT_SNR = {
+    4:  (-9.7, -8.5, -7.4, -6.3, -5.5, -4.2, -2.7),
+    8:  (-12.7, -11.4, -10.3, -9.2, -8.6, -7.4, -5.9),
+    16: (-15.3, -14.2, -13.1, -12.1, -11.5, -10.4, -8.9),
+}
+
+# Offsets from the 1% point. Repetition frames sit far enough above it that a decoder
+# which dropped the repeats would fail most of them.
+UC3_OFFSET = {"uc3_lo": -0.5, "uc3_mid": 0.0, "uc3_hi": 0.5}
+REPETITION_OFFSET = 2.0
+
+ALL_PAYLOADS = (12, 40, 70, 140)
+NOISE_SIGMA = (0.5, 2.0)
+
+
+def grid(kind, levels, payloads, snr):
+    return [(kind, al, a, snr) for al in levels for a in payloads
+            if a + kp.CRC_LENGTH <= al * kp.CCE_BITS]
+
+
+def operating(levels, payloads, offset):
+    return [("dci", al, a, round(BLER_1PCT_SNR[al][UC_PAYLOADS.index(a)] + offset, 2))
+            for al in levels for a in payloads]
+
+
+# Each set cycles through its combinations (kind, AL, A, Es/N0), frame i taking entry i mod size
+SETS = {
+    "smoke":      (1, 38, grid("dci", kp.AGGREGATION_LEVELS, ALL_PAYLOADS, HIGH_SNR)),
+    "boundary":   (2, 8, [("dci", 2, 70, HIGH_SNR), ("dci", 2, 71, HIGH_SNR),
+                          ("dci", 1, 23, HIGH_SNR), ("dci", 1, 24, HIGH_SNR)]),
+    "repetition": (3, 8, operating((16,), (12, 24, 70, 140), REPETITION_OFFSET)),
+    "noise":      (4, 4000, grid("noise", kp.AGGREGATION_LEVELS, UC_PAYLOADS, None)),
+    "zeros":      (5, 19, grid("zero", kp.AGGREGATION_LEVELS, ALL_PAYLOADS, None)),
+    "saturated":  (6, 38, grid("sat", kp.AGGREGATION_LEVELS, ALL_PAYLOADS, None)),
+    "uc1":        (7, 384, operating((4, 8, 16), UC_PAYLOADS, 0.0)),
+}
+# nrPolarDecode applies to every one of these, AL4 only up to A = 70
+UC3_CODES = operating((4,), UC_PAYLOADS[:5], 0.0) + operating((8, 16), UC_PAYLOADS, 0.0)
+for number, (name, offset) in enumerate(UC3_OFFSET.items()):
+    SETS[name] = (8 + number, 2000, [(k, al, a, round(snr + offset, 2)) for k, al, a, snr in UC3_CODES])
+
+
+# ----------------------------------------------------------------------------
+# Generation
+# ----------------------------------------------------------------------------
+
+def rnti_pool(seed):
+    """16 distinct RNTIs per set, SI-RNTI and P-RNTI among them."""
+    rng = np.random.default_rng([seed, 0xFFFF])
+    pool = [0xFFFF, 0xFFFE]
+    while len(pool) < 16:
+        value = int(rng.integers(1, 0xFFF0))
+        if value not in pool:
+            pool.append(value)
+    return pool
+
+
+def make_frame(combination, index, seed, pool):
+    # One generator per frame, so a shorter run is a prefix of a longer one
+    rng = np.random.default_rng([seed, index])
+    kind, al, a, snr = combination
+    rnti = pool[int(rng.integers(0, len(pool)))]
+    if kind == "dci":
+        return kp.dci_frame(a, al, rnti, index, snr, rng)
+    sigma = float(np.exp(rng.uniform(*np.log(NOISE_SIGMA))))
+    return kp.empty_frame(a, al, rnti, index, kind, rng, sigma)
+
+
+def header(args, combinations):
+    lines = [f"# python3 dv/stim/gen_frames.py --set {args.set} --seed {args.seed} "
+             f"--count {args.count} --out {args.out}",
+             "# Format in dv/stim/README.rst. Frame i uses combination i mod "
+             f"{len(combinations)} below.",
+             "# combination kind AL A Es/N0_dB"]
+    for number, (kind, al, a, snr) in enumerate(combinations):
+        level = "-" if snr is None else f"{snr:.1f}"
+        lines.append(f"# {number} {kind} {al} {a} {level}")
+    return "\n".join(lines) + "\n"
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Write a named frame set.")
+    parser.add_argument("--set", required=True, choices=sorted(SETS))
+    parser.add_argument("--seed", type=int)
+    parser.add_argument("--count", type=int)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    default_seed, default_count, combinations = SETS[args.set]
+    args.seed = default_seed if args.seed is None else args.seed
+    args.count = default_count if args.count is None else args.count
+    if args.count < 1:
+        parser.error("--count must be positive")
+
+    pool = rnti_pool(args.seed)
+    directory = os.path.dirname(args.out)
+    if directory:
+        os.makedirs(directory, exist_ok=True)
+    with open(args.out, "w") as handle:
+        handle.write(header(args, combinations))
+        for index in range(args.count):
+            frame = make_frame(combinations[index % len(combinations)], index, args.seed, pool)
+            handle.write(kp.format_frame(frame))
+
+
+if __name__ == "__main__":
+    main()
