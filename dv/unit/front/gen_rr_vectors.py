@@ -1,0 +1,74 @@
+#!/usr/bin/env python3
+# ----------------------------------------------------------------------------
+# gen_rr_vectors.py : rate-recovery vectors from the stimulus library
+# ----------------------------------------------------------------------------
+"""Writes rate-recovery jobs with their E soft bits and the N channel LLRs expected.
+
+The expected values come from ksc_polar.rate_recover, which undoes ksc_polar.rate_match and
+uses py3gpp's sub-block interleaver, clipped to the 8-bit range of the channel buffer.
+"""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "..", "stim"))
+import ksc_polar as kp  # noqa: E402
+
+PBCH_K = 56
+PBCH_E = 864
+LLR_CH_MIN = -32
+LLR_CH_MAX = 31
+LLR_MAX = 127
+CARRIERS = 8
+REGION_BASE_MAX = 24
+CCE_MAX = 400
+
+
+def code_for(k, e):
+    n = kp.select_n(k, e)
+    return kp.Code(0, k, e, n, kp.rate_match_mode(k, e, n), None, None)
+
+
+def jobs():
+    boundaries = {0: (12, 23, 24, 84, 140), 1: (12, 70, 71, 140), 2: (12, 140), 3: (12, 140), 4: (12, 140)}
+    for al_log, payloads in boundaries.items():
+        for a in payloads:
+            for phase in range(4):
+                yield False, al_log, a, phase
+    for phase in range(4):
+        yield True, 0, 0, phase
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("output")
+    parser.add_argument("--seed", type=int, default=7)
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+
+    lines = []
+    for pbch, al_log, a, phase in jobs():
+        k = PBCH_K if pbch else a + kp.CRC_LENGTH
+        e = PBCH_E if pbch else kp.CCE_BITS << al_log
+        code = code_for(k, e)
+        bank = int(rng.integers(2))
+        carrier = int(rng.integers(CARRIERS))
+        base = int(rng.integers(REGION_BASE_MAX + 1))
+        cce = 4 * int(rng.integers(CCE_MAX // 4)) + phase
+        llr = rng.integers(LLR_CH_MIN, LLR_CH_MAX + 1, size=e)
+        clamped = np.clip(llr, -LLR_CH_MAX, LLR_CH_MAX)
+        expected = np.clip(np.rint(kp.rate_recover(code, clamped)), -LLR_MAX, LLR_MAX).astype(int)
+        lines.append(f"job {bank} {carrier} {base} {cce} {int(pbch)} {al_log} {a} {code.n}")
+        lines.append("llr " + " ".join(str(int(v)) for v in llr))
+        lines.append("out " + " ".join(str(int(v)) for v in expected))
+    lines.append("end")
+    with open(args.output, "w", encoding="ascii") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,3 @@
+-f dv/unit/front/front_rtl.f
+dv/unit/front/ksc_front_ref_pkg.sv
+dv/unit/front/tb_ksc_rate_recovery.sv

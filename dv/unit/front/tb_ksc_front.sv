@@ -1,0 +1,318 @@
+// ----------------------------------------------------------------------------
+// tb_ksc_front.sv : soft-bit buffer and rate recovery together
+// ----------------------------------------------------------------------------
+
+module tb_ksc_front;
+  import ksc_pkg::*;
+  import ksc_front_ref_pkg::*;
+
+  // ==========================================================================
+  // Clock, reset and units
+  // ==========================================================================
+
+  // The testbench drives one time unit after a rising edge and samples at the falling edge.
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #5 clk = !clk;
+
+  ksc_axis_if axis ();
+  ksc_ctx_if ctx ();
+  ksc_fill_if fill ();
+  ksc_sbrd_if rd ();
+  ksc_evt_if evt ();
+  ksc_job_if job ();
+  ksc_chan_if chan ();
+
+  ksc_softbuf u_softbuf (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .axis (axis),
+      .ctx  (ctx),
+      .fill (fill),
+      .rd   (rd),
+      .evt  (evt)
+  );
+
+  ksc_rate_recovery u_rate_recovery (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .job  (job),
+      .ctx  (ctx),
+      .rd   (rd),
+      .chan (chan)
+  );
+
+  int unsigned seed;
+  int          cycle;
+  int          errors;
+
+  always @(posedge clk) cycle++;
+
+  task automatic tick();
+    @(posedge clk);
+    #1;
+  endtask
+
+  function automatic void fail(input string what);
+    errors++;
+    $error("[%0d] %s", cycle, what);
+  endfunction
+
+  // ==========================================================================
+  // Stream with a shadow of the written LLRs
+  // ==========================================================================
+
+  int shadow[NUM_CTX][int];
+  int region_cces[NUM_CTX][NUM_CARRIERS];
+  int beats_sent;
+  int refusals;
+
+  always @(negedge clk) begin
+    if (rst_n && rd.req_valid && !rd.req_ready) refusals++;
+    if (rst_n && (evt.err != '0)) fail("stream error flagged");
+  end
+
+  // One complete packet of a region, LLRs of the whole 8-bit range
+  task automatic stream_region(input int x, input int c, input int max_gap);
+    int rows, first, lane_value;
+    rows  = (region_cces[x][c] * CCE_LLRS + LANES - 1) / LANES;
+    first = int'(ctx.cfg[x].region_base[c]) * REGION_UNIT_ROWS * LANES;
+    for (int r = 0; r < rows; r++) begin
+      if (max_gap > 0) repeat ($urandom_range(max_gap)) tick();
+      axis.tvalid = 1'b1;
+      axis.tkeep = '1;
+      axis.tlast = (r == rows - 1);
+      axis.tuser = '0;
+      axis.tuser[TUSER_FIRST_BIT] = (r == 0);
+      axis.tuser[TUSER_CARRIER_LSB+:CARRIER_W] = CARRIER_W'(c);
+      axis.tuser[TUSER_SLOT_LSB+:SLOT_W] = ctx.cfg[x].slot;
+      for (int lane = 0; lane < LANES; lane++) begin
+        lane_value = $signed(8'($urandom()));
+        axis.tdata[lane*8+:8] = 8'(lane_value);
+        shadow[x][first+r*LANES+lane] = clamp31(lane_value);
+      end
+      forever begin
+        @(negedge clk);
+        if (axis.tready) break;
+      end
+      tick();
+      axis.tvalid = 1'b0;
+      beats_sent++;
+    end
+  endtask
+
+  // ==========================================================================
+  // Jobs and channel rows
+  // ==========================================================================
+
+  codeword_t expect_queue   [$];
+  int        out_row;
+  int        codewords_done;
+  int        last_cycles    [$];
+
+  function automatic codeword_t expect_job();
+    int e, cce_abs, first;
+    int e_llr[$];
+    bit pbch;
+    pbch    = job.dtype == DESC_PBCH;
+    e       = pbch ? PBCH_E : CCE_LLRS << job.al_log;
+    cce_abs = int'(ctx.cfg[job.ctx].region_base[job.carrier]) * 4 + int'(job.cce);
+    first   = cce_abs * CCE_LLRS;
+    for (int m = 0; m < e; m++) begin
+      if (!shadow[job.ctx].exists(first + m)) fail("job reads an LLR never streamed");
+      e_llr.push_back(shadow[job.ctx][first+m]);
+    end
+    return recover(e_llr, pbch ? PBCH_K : int'(job.a) + CRC_W, int'(job.core), cce_abs % 4);
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && job.valid && job.rr_ready && job.cb_ready) expect_queue.push_back(expect_job());
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && chan.valid) begin
+      if (expect_queue.size() == 0) begin
+        fail("channel row without a job");
+      end else begin
+        for (int i = 0; i < CHAN_ROW_LLRS; i++) begin
+          if (chan.data[i] !== LLR_W'(expect_queue[0].llr[out_row*CHAN_ROW_LLRS+i])) begin
+            fail($sformatf(
+                 "N %0d position %0d: %0d, expected %0d",
+                 expect_queue[0].n,
+                 out_row * CHAN_ROW_LLRS + i,
+                 $signed(
+                     chan.data[i]
+                 ),
+                 expect_queue[0].llr[out_row*CHAN_ROW_LLRS+i]
+                 ));
+          end
+        end
+        if (int'(chan.row) != out_row || int'(chan.core) != expect_queue[0].core)
+          fail("channel row or core");
+        if (out_row == expect_queue[0].n / CHAN_ROW_LLRS - 1) begin
+          if (!chan.last) fail("last missing");
+          void'(expect_queue.pop_front());
+          out_row = 0;
+          codewords_done++;
+          last_cycles.push_back(cycle);
+        end else begin
+          if (chan.last) fail("early last");
+          out_row++;
+        end
+      end
+    end
+  end
+
+  task automatic send_job(input int x, input int c, input int cce, input bit pbch, input int al_log,
+                          input int a);
+    job.valid   = 1'b1;
+    job.dtype   = pbch ? DESC_PBCH : DESC_DCI;
+    job.ctx     = CTX_W'(x);
+    job.carrier = CARRIER_W'(c);
+    job.cce     = CCE_W'(cce);
+    job.al_log  = AL_LOG_W'(al_log);
+    job.a       = A_W'(a);
+    job.core    = CORE_W'($urandom_range(1));
+    forever begin
+      @(negedge clk);
+      if (job.rr_ready && job.cb_ready) break;
+    end
+    tick();
+    job.valid = 1'b0;
+  endtask
+
+  // A random candidate inside one of the complete regions 0 .. 5
+  task automatic random_job();
+    int x, c, al, cce;
+    bit pbch;
+    x    = $urandom_range(NUM_CTX - 1);
+    c    = $urandom_range(5);
+    pbch = ($urandom_range(9) == 0);
+    al   = pbch ? 3 : $urandom_range(AL_LOG_MAX);
+    cce  = $urandom_range(region_cces[x][c] - (1 << al));
+    send_job(x, c, cce, pbch, al, $urandom_range(A_MIN, A_MAX));
+  endtask
+
+  task automatic wait_idle(input int limit);
+    int waited;
+    waited = 0;
+    while (expect_queue.size() != 0 && waited < limit) begin
+      tick();
+      waited++;
+    end
+    if (expect_queue.size() != 0) fail($sformatf("%0d codewords missing", expect_queue.size()));
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  initial begin
+    int  base;
+    real per_job;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors         = 0;
+    cycle          = 0;
+    beats_sent     = 0;
+    refusals       = 0;
+    out_row        = 0;
+    codewords_done = 0;
+    rst_n          = 1'b0;
+    axis.tvalid    = 1'b0;
+    axis.tdata     = '0;
+    axis.tkeep     = '0;
+    axis.tlast     = 1'b0;
+    axis.tuser     = '0;
+    ctx.open       = '0;
+    ctx.valid      = '0;
+    ctx.cfg        = '0;
+    ctx.close      = '0;
+    job.valid      = 1'b0;
+    job.cb_ready   = 1'b1;
+    job.dtype      = '0;
+    job.ctx        = '0;
+    job.carrier    = '0;
+    job.cce        = '0;
+    job.al_log     = '0;
+    job.a          = '0;
+    job.core       = '0;
+    job.group      = '0;
+    job.rnti_mask  = '0;
+    job.cell_id    = '0;
+    job.lmax       = '0;
+    job.cancel     = '0;
+
+    // two contexts, eight regions each, sizes not multiples of 4 CCEs
+    for (int x = 0; x < NUM_CTX; x++) begin
+      base = 0;
+      ctx.cfg[x].slot = SLOT_W'(10 + x);
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        region_cces[x][c] = $urandom_range(16, 60);
+        ctx.cfg[x].region_base[c] = REGION_BASE_W'(base);
+        ctx.cfg[x].region_size[c] = CCE_CNT_W'(region_cces[x][c]);
+        base += (region_cces[x][c] + 3) / 4;
+      end
+    end
+    repeat (4) tick();
+    rst_n = 1'b1;
+    ctx.open = '1;
+    tick();
+    ctx.open  = '0;
+    ctx.valid = '1;
+    tick();
+
+    // regions 0 .. 5 complete before any job
+    for (int x = 0; x < NUM_CTX; x++) begin
+      for (int c = 0; c < 6; c++) stream_region(x, c, 1);
+    end
+    repeat (5) tick();
+    for (int x = 0; x < NUM_CTX; x++) begin
+      for (int c = 0; c < 6; c++) begin
+        if (!fill.complete[x][c]) fail($sformatf("region %0d of context %0d not complete", c, x));
+      end
+    end
+
+    // jobs while regions 6 and 7 of both banks stream at full rate
+    fork
+      for (int j = 0; j < 60; j++) random_job();
+      for (int x = 0; x < NUM_CTX; x++) begin
+        for (int c = 6; c < NUM_CARRIERS; c++) stream_region(x, c, 0);
+      end
+    join
+    wait_idle(50000);
+
+    // back-to-back AL16 jobs on a quiet stream
+    last_cycles.delete();
+    for (int j = 0; j < 12; j++) begin
+      int x;
+      x = $urandom_range(1);
+      send_job(x, 0, $urandom_range(region_cces[x][0] - 16), 0, 4, 20);
+    end
+    wait_idle(10000);
+    per_job = real'(last_cycles[11] - last_cycles[1]) / 10.0;
+
+    $display("front: %0d beats, %0d codewords, %0d refused reads, AL16 %0.1f cycles per job",
+             beats_sent, codewords_done, refusals, per_job);
+    if (codewords_done != 72) fail($sformatf("%0d codewords, expected 72", codewords_done));
+    if (refusals == 0) fail("no read was refused, the stream never met the reader");
+    if (per_job > 230.0) fail($sformatf("AL16 jobs take %0.1f cycles each", per_job));
+    if (errors == 0) begin
+      $display("tb_ksc_front: 1 passed, 0 failed");
+      $display("TEST PASSED");
+    end else begin
+      $display("tb_ksc_front: 0 passed, 1 failed (%0d errors)", errors);
+      $display("TEST FAILED");
+      $error("tb_ksc_front failed");
+    end
+    $finish;
+  end
+
+  initial begin
+    repeat (200000) @(posedge clk);
+    $error("tb_ksc_front: time-out");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,517 @@
+// ----------------------------------------------------------------------------
+// tb_ksc_rate_recovery.sv : rate-recovery unit testbench
+// ----------------------------------------------------------------------------
+
+module tb_ksc_rate_recovery;
+  import ksc_pkg::*;
+  import ksc_front_ref_pkg::*;
+
+  // ==========================================================================
+  // Clock, reset and interfaces
+  // ==========================================================================
+
+  // The testbench drives one time unit after a rising edge and samples at the falling edge.
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #5 clk = !clk;
+
+  ksc_job_if job ();
+  ksc_ctx_if ctx ();
+  ksc_sbrd_if rd ();
+  ksc_chan_if chan ();
+
+  ksc_rate_recovery dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .job  (job),
+      .ctx  (ctx),
+      .rd   (rd),
+      .chan (chan)
+  );
+
+  int unsigned seed;
+  int          cycle;
+  int          errors;
+
+  always @(posedge clk) cycle++;
+
+  task automatic tick();
+    @(posedge clk);
+    #1;
+  endtask
+
+  function automatic void fail(input string what);
+    errors++;
+    $error("[%0d] %s", cycle, what);
+  endfunction
+
+  // ==========================================================================
+  // Soft-bit memory model
+  // ==========================================================================
+
+  typedef logic [ROW_W-1:0] row_t;
+
+  row_t bank_mem[NUM_CTX][BANK_ROWS];
+
+  typedef struct {
+    row_t data;
+    int   due;
+  } rsp_t;
+
+  rsp_t rsp_queue[$];
+  int ready_percent;
+  int latency_min;
+  int latency_max;
+  int last_due;
+  int requests;
+
+  function automatic int llr_at(input int bank, input int index);
+    row_t row;
+    row = bank_mem[bank][index/LANES];
+    return $signed(row[(index%LANES)*LLR_CH_W+:LLR_CH_W]);
+  endfunction
+
+  task automatic fill_banks();
+    for (int b = 0; b < NUM_CTX; b++) begin
+      for (int r = 0; r < BANK_ROWS; r++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          bank_mem[b][r][lane*LLR_CH_W+:LLR_CH_W] = LLR_CH_W'($urandom());
+        end
+      end
+    end
+  endtask
+
+  // requests are sampled at the falling edge, responses driven after the rising edge
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      rsp_queue.delete();
+      last_due = 0;
+    end else if (rd.req_valid && rd.req_ready) begin
+      rsp_t item;
+      if (int'(rd.req_row) >= BANK_ROWS) begin
+        fail($sformatf("read of row %0d", rd.req_row));
+        item.data = 'x;
+      end else begin
+        item.data = bank_mem[rd.req_bank][rd.req_row];
+      end
+      item.due = cycle + $urandom_range(latency_min, latency_max);
+      if (item.due <= last_due) item.due = last_due + 1;
+      last_due = item.due;
+      rsp_queue.push_back(item);
+      requests++;
+    end
+  end
+
+  initial begin
+    rd.req_ready = 1'b0;
+    rd.rsp_valid = 1'b0;
+    rd.rsp_data  = '0;
+    forever begin
+      tick();
+      rd.req_ready = rst_n && ($urandom_range(99) < ready_percent);
+      if (rst_n && rsp_queue.size() > 0 && rsp_queue[0].due <= cycle) begin
+        rd.rsp_valid = 1'b1;
+        rd.rsp_data  = rsp_queue.pop_front().data;
+      end else begin
+        rd.rsp_valid = 1'b0;
+        rd.rsp_data  = 'x;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Reference rate recovery
+  // ==========================================================================
+
+  codeword_t expect_queue   [$];
+  int        codewords_done;
+  int        mode_count     [3];
+  int        n_count        [int];
+  int        phase_count    [4];
+
+  function automatic codeword_t expect_job(input int core, input int bank, input int carrier,
+                                           input int cce, input bit pbch, input int al_log,
+                                           input int a);
+    int e, first, cce_abs;
+    int e_llr[$];
+    e       = pbch ? PBCH_E : CCE_LLRS << al_log;
+    cce_abs = int'(ctx.cfg[bank].region_base[carrier]) * 4 + cce;
+    first   = cce_abs * CCE_LLRS;
+    for (int m = 0; m < e; m++) e_llr.push_back(llr_at(bank, first + m));
+    return recover(e_llr, pbch ? PBCH_K : a + CRC_W, core, cce_abs % 4);
+  endfunction
+
+  // ==========================================================================
+  // Channel monitor
+  // ==========================================================================
+
+  int out_row;
+  int last_cycles[$];
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      expect_queue.delete();
+      out_row = 0;
+    end else if (chan.valid) begin
+      if (expect_queue.size() == 0) begin
+        fail("channel row without an accepted job");
+      end else begin
+        codeword_t word;
+        word = expect_queue[0];
+        if (int'(chan.row) != out_row)
+          fail($sformatf("channel row %0d, expected %0d", chan.row, out_row));
+        if (int'(chan.core) != word.core)
+          fail($sformatf("channel core %0d, expected %0d", chan.core, word.core));
+        for (int i = 0; i < CHAN_ROW_LLRS; i++) begin
+          if (chan.data[i] !== LLR_W'(word.llr[out_row*CHAN_ROW_LLRS+i])) begin
+            fail($sformatf(
+                 "N %0d mode %0d position %0d: %0d, expected %0d",
+                 word.n,
+                 word.mode,
+                 out_row * CHAN_ROW_LLRS + i,
+                 $signed(
+                     chan.data[i]
+                 ),
+                 word.llr[out_row*CHAN_ROW_LLRS+i]
+                 ));
+          end
+        end
+        if (chan.last != (out_row == word.n / CHAN_ROW_LLRS - 1)) begin
+          fail($sformatf("last %0b on row %0d of N %0d", chan.last, out_row, word.n));
+        end
+        if (chan.last || out_row == word.n / CHAN_ROW_LLRS - 1) begin
+          void'(expect_queue.pop_front());
+          out_row = 0;
+          codewords_done++;
+          mode_count[word.mode]++;
+          n_count[word.n]++;
+          phase_count[word.cce_phase]++;
+          last_cycles.push_back(cycle);
+        end else begin
+          out_row++;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Job driver
+  // ==========================================================================
+
+  int cb_percent;
+  int jobs_accepted;
+  int accept_cycles [$];
+
+  initial begin
+    job.cb_ready = 1'b0;
+    forever begin
+      tick();
+      job.cb_ready = ($urandom_range(99) < cb_percent);
+    end
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      if (job.rr_ready) fail("job ready in reset");
+    end else if (job.valid && job.rr_ready && job.cb_ready) begin
+      expect_queue.push_back(expect_job(
+                             int'(job.core),
+                             int'(job.ctx),
+                             int'(job.carrier),
+                             int'(job.cce),
+                             job.dtype == DESC_PBCH,
+                             int'(job.al_log),
+                             int'(job.a)
+                             ));
+      jobs_accepted++;
+      accept_cycles.push_back(cycle);
+    end
+  end
+
+  // Offers one job and waits until both front-end units take it.
+  task automatic send_job(input int bank, input int carrier, input int cce, input bit pbch,
+                          input int al_log, input int a, input int gap = 0);
+    repeat (gap) tick();
+    job.valid   = 1'b1;
+    job.dtype   = pbch ? DESC_PBCH : DESC_DCI;
+    job.ctx     = CTX_W'(bank);
+    job.carrier = CARRIER_W'(carrier);
+    job.cce     = CCE_W'(cce);
+    job.al_log  = AL_LOG_W'(al_log);
+    job.a       = A_W'(a);
+    job.core    = CORE_W'($urandom_range(1));
+    job.group   = GROUP_W'($urandom());
+    job.cancel  = {$urandom(), $urandom()};
+    forever begin
+      @(negedge clk);
+      if (rst_n && job.rr_ready && job.cb_ready) break;
+    end
+    tick();
+    job.valid = 1'b0;
+  endtask
+
+  task automatic wait_idle(input int limit);
+    int waited;
+    waited = 0;
+    while (expect_queue.size() != 0 && waited < limit) begin
+      tick();
+      waited++;
+    end
+    if (expect_queue.size() != 0)
+      fail($sformatf("%0d codewords missing after %0d cycles", expect_queue.size(), limit));
+  endtask
+
+  // Random region bases, keeping room for a CCE offset up to 400
+  task automatic random_regions();
+    for (int x = 0; x < NUM_CTX; x++) begin
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        ctx.cfg[x].region_base[c] = REGION_BASE_W'($urandom_range(24));
+        ctx.cfg[x].region_size[c] = CCE_CNT_W'(400);
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  // Every reachable N, mode and lane phase, with the puncture-versus-shorten boundaries
+  task automatic test_directed();
+    int payloads[$];
+    int al_log;
+    for (int al = 0; al <= AL_LOG_MAX; al++) begin
+      case (al)
+        0: payloads = '{12, 23, 24, 84};
+        1: payloads = '{12, 70, 71, 140};
+        default: payloads = '{12, 140};
+      endcase
+      foreach (payloads[p]) begin
+        for (int phase = 0; phase < 4; phase++) begin
+          send_job($urandom_range(1), $urandom_range(7), 4 * $urandom_range(80) + phase, 0, al,
+                   payloads[p]);
+        end
+      end
+    end
+    for (int phase = 0; phase < 4; phase++) begin
+      send_job($urandom_range(1), $urandom_range(7), 4 * $urandom_range(80) + phase, 1, 0, 0);
+    end
+    wait_idle(5000);
+  endtask
+
+  task automatic test_random(input int jobs);
+    for (int j = 0; j < jobs; j++) begin
+      int al;
+      bit pbch;
+      pbch = ($urandom_range(15) == 0);
+      al   = $urandom_range(AL_LOG_MAX);
+      send_job($urandom_range(1), $urandom_range(7), $urandom_range(400), pbch, al, $urandom_range(
+               A_MIN, A_MAX), ($urandom_range(3) == 0) ? $urandom_range(300) : 0);
+    end
+    wait_idle(20000);
+  endtask
+
+  // Reset with jobs in flight, then a job in the first cycle after it
+  task automatic test_reset();
+    int reset_end;
+    fork
+      begin
+        for (int j = 0; j < 6; j++) begin
+          send_job($urandom_range(1), $urandom_range(7), $urandom_range(400), 0, 4, 40);
+        end
+      end
+      begin
+        repeat (300) tick();
+        rst_n = 1'b0;
+        repeat (3) tick();
+        rst_n = 1'b1;
+      end
+    join
+    wait_idle(5000);
+    // a job waiting through reset is taken in the first cycle after it
+    cb_percent = 100;
+    rst_n = 1'b0;
+    fork
+      send_job(0, 1, 5, 0, 2, 50);
+      begin
+        repeat (3) tick();
+        rst_n = 1'b1;
+        reset_end = cycle;
+      end
+    join
+    if (accept_cycles[$] != reset_end) begin
+      fail($sformatf("job after reset taken %0d cycles late", accept_cycles[$] - reset_end));
+    end
+    wait_idle(5000);
+    cb_percent = 60;
+  endtask
+
+  // Back-to-back AL16 jobs with a read port that never refuses and answers in two cycles
+  task automatic test_throughput(input int jobs, output real per_job);
+    int first_last;
+    ready_percent = 100;
+    latency_min   = 2;
+    latency_max   = 2;
+    cb_percent    = 100;
+    last_cycles.delete();
+    for (int j = 0; j < jobs; j++)
+      send_job($urandom_range(1), $urandom_range(7), $urandom_range(400), 0, 4, 12);
+    wait_idle(jobs * 400);
+    first_last = last_cycles[1];
+    per_job = real'(last_cycles[jobs-1] - first_last) / real'(jobs - 2);
+  endtask
+
+  // Jobs whose soft bits and channel LLRs come from the stimulus library. The reference above
+  // must agree with them, and the design is compared with the reference as for every job.
+  task automatic test_vectors(input string path);
+    int    fd;
+    string tag;
+    int bank, carrier, base, cce, pbch, al_log, a, n, e, first, value;
+    int expected[N_MAX];
+    int vectors;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("vector file %s not readable", path));
+      return;
+    end
+    vectors = 0;
+    forever begin
+      if ($fscanf(fd, "%s", tag) != 1) begin
+        fail("vector file ends without end line");
+        break;
+      end
+      if (tag == "end") break;
+      if (tag != "job" || $fscanf(
+              fd, "%d %d %d %d %d %d %d %d", bank, carrier, base, cce, pbch, al_log, a, n
+          ) != 8) begin
+        fail("vector file: bad job line");
+        break;
+      end
+      e = pbch ? PBCH_E : CCE_LLRS << al_log;
+      ctx.cfg[bank].region_base[carrier] = REGION_BASE_W'(base);
+      first = (base * 4 + cce) * CCE_LLRS;
+      void'($fscanf(fd, "%s", tag));
+      for (int m = 0; m < e; m++) begin
+        void'($fscanf(fd, "%d", value));
+        bank_mem[bank][(first+m)/LANES][((first+m)%LANES)*LLR_CH_W+:LLR_CH_W] = LLR_CH_W'(value);
+      end
+      void'($fscanf(fd, "%s", tag));
+      for (int j = 0; j < n; j++) void'($fscanf(fd, "%d", expected[j]));
+      send_job(bank, carrier, cce, pbch[0], al_log, a);
+      if (expect_queue.size() == 0 || expect_queue[$].n != n) begin
+        fail($sformatf("vector %0d: reference N differs from the stimulus library's %0d", vectors, n
+             ));
+      end else begin
+        for (int j = 0; j < n; j++) begin
+          if (expect_queue[$].llr[j] != expected[j]) begin
+            fail($sformatf(
+                 "vector %0d position %0d: reference %0d, stimulus library %0d",
+                 vectors,
+                 j,
+                 expect_queue[$].llr[j],
+                 expected[j]
+                 ));
+          end
+        end
+      end
+      wait_idle(2000);
+      vectors++;
+    end
+    $fclose(fd);
+    $display("rate recovery: %0d vectors from the stimulus library", vectors);
+    if (vectors < 50) fail("too few vectors");
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  initial begin
+    real   per_job;
+    string vector_path;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors         = 0;
+    cycle          = 0;
+    rst_n          = 1'b0;
+    codewords_done = 0;
+    jobs_accepted  = 0;
+    requests       = 0;
+    mode_count     = '{0, 0, 0};
+    phase_count    = '{0, 0, 0, 0};
+    ready_percent  = 70;
+    latency_min    = 1;
+    latency_max    = 5;
+    cb_percent     = 60;
+    job.valid      = 1'b0;
+    job.dtype      = '0;
+    job.ctx        = '0;
+    job.carrier    = '0;
+    job.cce        = '0;
+    job.al_log     = '0;
+    job.a          = '0;
+    job.core       = '0;
+    job.group      = '0;
+    job.rnti_mask  = '0;
+    job.cell_id    = '0;
+    job.lmax       = '0;
+    job.cancel     = '0;
+    ctx.open       = '0;
+    ctx.valid      = '1;
+    ctx.cfg        = '0;
+    ctx.close      = '0;
+    fill_banks();
+    random_regions();
+    repeat (5) tick();
+    rst_n = 1'b1;
+    repeat (2) tick();
+
+    test_directed();
+    if ($value$plusargs("vectors=%s", vector_path)) begin
+      test_vectors(vector_path);
+    end else begin
+      fail("+vectors=FILE not given");
+    end
+    random_regions();
+    test_random(150);
+    test_reset();
+    ready_percent = 100;
+    latency_min   = 1;
+    latency_max   = 1;
+    cb_percent    = 100;
+    test_random(60);
+    test_throughput(20, per_job);
+
+    $display("rate recovery: %0d jobs, %0d codewords, %0d row requests", jobs_accepted,
+             codewords_done, requests);
+    $display("rate recovery: repetition %0d, puncturing %0d, shortening %0d",
+             mode_count[MODE_REPEAT], mode_count[MODE_PUNCTURE], mode_count[MODE_SHORTEN]);
+    foreach (n_count[n]) $display("rate recovery: N = %0d, %0d codewords", n, n_count[n]);
+    $display("rate recovery: CCE phases 0..3: %0d %0d %0d %0d", phase_count[0], phase_count[1],
+             phase_count[2], phase_count[3]);
+    $display("rate recovery: AL16 throughput %0.1f cycles per job", per_job);
+    for (int m = 0; m < 3; m++)
+    if (mode_count[m] < 10) fail($sformatf("mode %0d rarely covered", m));
+    for (int p = 0; p < 4; p++)
+    if (phase_count[p] < 10) fail($sformatf("CCE phase %0d rarely covered", p));
+    if (n_count.size() != 3) fail("not every reachable N covered");
+    if (per_job > 230.0)
+      fail($sformatf("AL16 throughput %0.1f cycles per job exceeds 230", per_job));
+    if (errors == 0) begin
+      $display("tb_ksc_rate_recovery: 1 passed, 0 failed");
+      $display("TEST PASSED");
+    end else begin
+      $display("tb_ksc_rate_recovery: 0 passed, 1 failed (%0d errors)", errors);
+      $display("TEST FAILED");
+      $error("tb_ksc_rate_recovery failed");
+    end
+    $finish;
+  end
+
+  initial begin
+    repeat (1000000) @(posedge clk);
+    $error("tb_ksc_rate_recovery: time-out");
+    $finish;
+  end
+
+endmodule

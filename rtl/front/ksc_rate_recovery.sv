@@ -1,0 +1,292 @@
+// ----------------------------------------------------------------------------
+// ksc_rate_recovery.sv : shared rate recovery into the cores
+// ----------------------------------------------------------------------------
+
+module ksc_rate_recovery
+  import ksc_pkg::*;
+  import ksc_rate_recovery_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+          ksc_job_if.rr      job,
+          ksc_ctx_if.user    ctx,
+          ksc_sbrd_if.reader rd,
+          ksc_chan_if.rr     chan
+);
+
+  localparam int DCI_E_LOG_MAX = AL_LOG_MAX;
+  localparam int CCE_ABS_W = REGION_BASE_W + 3;
+  localparam int CCE_ROWS_W = CCE_ABS_W + 5;
+
+  // ==========================================================================
+  // Buffer ownership
+  // ==========================================================================
+
+  logic                   accept;
+  logic    [NUM_BUFS-1:0] buf_busy;
+  logic    [NUM_BUFS-1:0] buf_full;
+  rr_job_t [NUM_BUFS-1:0] params;
+  logic                   alloc_buf;
+  logic                   intake_done;
+  logic                   intake_done_buf;
+  logic                   drain_start;
+  logic                   drain_start_buf;
+  logic                   drain_done;
+  logic                   drain_done_buf;
+
+  logic                   j0_valid;
+  logic                   j1_valid;
+  logic                   j2_valid;
+  logic                   req_active;
+
+  // One job is set up and requested at a time, into the buffer that drained longest ago.
+  assign job.rr_ready = rst_n && !j0_valid && !j1_valid && !j2_valid && !req_active &&
+                        !buf_busy[alloc_buf];
+  assign accept = job.valid && job.rr_ready && job.cb_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_buf <= 1'b0;
+      buf_busy  <= '0;
+      buf_full  <= '0;
+    end else begin
+      if (accept) begin
+        alloc_buf           <= !alloc_buf;
+        buf_busy[alloc_buf] <= 1'b1;
+      end
+      if (drain_done) buf_busy[drain_done_buf] <= 1'b0;
+      if (intake_done) buf_full[intake_done_buf] <= 1'b1;
+      if (drain_start) buf_full[drain_start_buf] <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Job set-up, three stages
+  // ==========================================================================
+
+  logic                     j0_pbch;
+  logic [        CTX_W-1:0] j0_bank;
+  logic [       CORE_W-1:0] j0_core;
+  logic                     j0_buf;
+  logic [        CCE_W-1:0] j0_cce;
+  logic [     AL_LOG_W-1:0] j0_al_log;
+  logic [          A_W-1:0] j0_a;
+  logic [REGION_BASE_W-1:0] j0_region_base;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      j0_valid <= 1'b0;
+      j1_valid <= 1'b0;
+      j2_valid <= 1'b0;
+    end else begin
+      j0_valid <= accept;
+      j1_valid <= j0_valid;
+      j2_valid <= j1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      j0_pbch        <= (job.dtype == DESC_PBCH);
+      j0_bank        <= job.ctx;
+      j0_core        <= job.core;
+      j0_buf         <= alloc_buf;
+      j0_cce         <= job.cce;
+      j0_al_log      <= job.al_log;
+      j0_a           <= job.a;
+      j0_region_base <= ctx.cfg[job.ctx].region_base[job.carrier];
+    end
+  end
+
+  // K, E and the absolute CCE index
+  logic [      K_W-1:0] j1_k;
+  logic [      E_W-1:0] j1_e;
+  logic [CCE_ABS_W-1:0] j1_cce_abs;
+  logic [    CTX_W-1:0] j1_bank;
+  logic [   CORE_W-1:0] j1_core;
+  logic                 j1_buf;
+
+  // An aggregation level above 16 is invalid and is read as 16, so E stays in range.
+  always_ff @(posedge clk) begin
+    if (j0_valid) begin
+      j1_k <= j0_pbch ? K_W'(PBCH_K) : j0_a + K_W'(CRC_W);
+      if (j0_pbch) begin
+        j1_e <= E_W'(PBCH_E);
+      end else if (j0_al_log > AL_LOG_W'(DCI_E_LOG_MAX)) begin
+        j1_e <= E_W'(CCE_LLRS) << DCI_E_LOG_MAX;
+      end else begin
+        j1_e <= E_W'(CCE_LLRS) << j0_al_log;
+      end
+      j1_cce_abs <= (CCE_ABS_W'(j0_region_base) << $clog2(REGION_UNIT_CCES)) + CCE_ABS_W'(j0_cce);
+      j1_bank    <= j0_bank;
+      j1_core    <= j0_core;
+      j1_buf     <= j0_buf;
+    end
+  end
+
+  // Code length, mode and the row position of the first LLR
+  logic [   N_LOG_W-1:0] j2_n_log;
+  logic                  j2_puncture;
+  logic [CCE_ROWS_W-1:0] j2_cce_rows;
+  logic [  E_QUAD_W-1:0] j2_e_quads;
+  logic [     CTX_W-1:0] j2_bank;
+  logic [    CORE_W-1:0] j2_core;
+  logic                  j2_buf;
+  logic [   N_LOG_W-1:0] n_log_code;
+
+  assign n_log_code = code_n_log(j1_k, j1_e);
+
+  always_ff @(posedge clk) begin
+    if (j1_valid) begin
+      j2_n_log    <= (n_log_code < N_LOG_W'(RR_N_LOG_MIN)) ? N_LOG_W'(RR_N_LOG_MIN) : n_log_code;
+      j2_puncture <= code_puncture(j1_k, j1_e);
+      j2_cce_rows <= CCE_ROWS_W'(j1_cce_abs) * CCE_ROWS_W'(REGION_UNIT_ROWS);
+      j2_e_quads  <= E_QUAD_W'(j1_e >> QUAD_LOG);
+      j2_bank     <= j1_bank;
+      j2_core     <= j1_core;
+      j2_buf      <= j1_buf;
+    end
+  end
+
+  // j2_cce_rows is four times the first row plus the start quad.
+  rr_job_t                j3;
+  logic    [  E_QUAD_W:0] span_quads;
+  logic    [QUAD_IDX_W:0] n_quads;
+  logic                   repeat_mode;
+
+  always_comb begin
+    span_quads    = (E_QUAD_W + 1)'(j2_cce_rows[ROW_QUAD_W-1:0]) + (E_QUAD_W + 1)'(j2_e_quads);
+    n_quads       = (QUAD_IDX_W + 1)'(1) << (j2_n_log - N_LOG_W'(QUAD_LOG));
+    repeat_mode   = (E_QUAD_W + 1)'(j2_e_quads) >= (E_QUAD_W + 1)'(n_quads);
+    j3            = '0;
+    j3.core       = j2_core;
+    j3.bank       = j2_bank;
+    j3.first_row  = ROW_ADDR_W'(j2_cce_rows >> ROW_QUAD_W);
+    j3.rows       = JOB_ROWS_W'((span_quads + (E_QUAD_W + 1)'(ROW_QUADS - 1)) >> ROW_QUAD_W);
+    j3.start_quad = j2_cce_rows[ROW_QUAD_W-1:0];
+    j3.tail_quads = span_quads[ROW_QUAD_W-1:0];
+    j3.n_log      = j2_n_log;
+    j3.puncture   = !repeat_mode && j2_puncture;
+    j3.shorten    = !repeat_mode && !j2_puncture;
+    j3.first_quad = j3.puncture ? n_quads - (QUAD_IDX_W + 1)'(j2_e_quads) : '0;
+    j3.e_quads    = j2_e_quads;
+  end
+
+  always_ff @(posedge clk) begin
+    if (j2_valid) begin
+      params[j2_buf] <= j3;
+    end
+  end
+
+  // ==========================================================================
+  // Row requests
+  // ==========================================================================
+
+  // At most one request every second cycle, and no more outstanding than the intake FIFO holds.
+  logic [ROW_FIFO_CNT_W-1:0] outstanding;
+  logic [         CTX_W-1:0] req_bank;
+  logic [    ROW_ADDR_W-1:0] req_row;
+  logic [    JOB_ROWS_W-1:0] req_left;
+  logic                      req_gap;
+  logic                      req_fire;
+  logic                      row_pop;
+
+  assign rd.req_valid = req_active && !req_gap && (outstanding < ROW_FIFO_CNT_W'(ROW_FIFO_DEPTH));
+  assign rd.req_bank  = req_bank;
+  assign rd.req_row   = req_row;
+  assign req_fire     = rd.req_valid && rd.req_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_active  <= 1'b0;
+      req_gap     <= 1'b0;
+      outstanding <= '0;
+    end else begin
+      req_gap     <= req_fire;
+      outstanding <= outstanding + ROW_FIFO_CNT_W'(req_fire) - ROW_FIFO_CNT_W'(row_pop);
+      if (j2_valid) begin
+        req_active <= 1'b1;
+      end else if (req_fire && (req_left == JOB_ROWS_W'(1))) begin
+        req_active <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (j2_valid) begin
+      req_bank <= j3.bank;
+      req_row  <= j3.first_row;
+      req_left <= j3.rows;
+    end else if (req_fire) begin
+      req_row  <= req_row + 1'b1;
+      req_left <= req_left - 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Intake, staging and drain
+  // ==========================================================================
+
+  logic      [SLOTS-1:0] stage_wr_en;
+  logic                  stage_wr_buf;
+  quad_idx_t [SLOTS-1:0] stage_wr_quad;
+  quad_t     [SLOTS-1:0] stage_wr_data;
+  logic                  stage_acc_buf;
+  quad_idx_t [SLOTS-1:0] stage_acc_quad;
+  quad_t     [SLOTS-1:0] stage_acc_data;
+  logic                  stage_drain_buf;
+  quad_idx_t [SLOTS-1:0] stage_drain_quad;
+  quad_t     [SLOTS-1:0] stage_drain_data;
+
+  ksc_rate_recovery_intake u_intake (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .params   (params),
+      .rsp_valid(rd.rsp_valid),
+      .rsp_data (rd.rsp_data),
+      .row_pop  (row_pop),
+      .done     (intake_done),
+      .done_buf (intake_done_buf),
+      .wr_en    (stage_wr_en),
+      .wr_buf   (stage_wr_buf),
+      .wr_quad  (stage_wr_quad),
+      .wr_data  (stage_wr_data),
+      .acc_buf  (stage_acc_buf),
+      .acc_quad (stage_acc_quad),
+      .acc_data (stage_acc_data)
+  );
+
+  ksc_rate_recovery_stage u_stage (
+      .clk       (clk),
+      .wr_en     (stage_wr_en),
+      .wr_buf    (stage_wr_buf),
+      .wr_quad   (stage_wr_quad),
+      .wr_data   (stage_wr_data),
+      .acc_buf   (stage_acc_buf),
+      .acc_quad  (stage_acc_quad),
+      .acc_data  (stage_acc_data),
+      .drain_buf (stage_drain_buf),
+      .drain_quad(stage_drain_quad),
+      .drain_data(stage_drain_data)
+  );
+
+  ksc_rate_recovery_drain u_drain (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .params    (params),
+      .full      (buf_full),
+      .start     (drain_start),
+      .start_buf (drain_start_buf),
+      .done      (drain_done),
+      .done_buf  (drain_done_buf),
+      .rd_buf    (stage_drain_buf),
+      .rd_quad   (stage_drain_quad),
+      .rd_data   (stage_drain_data),
+      .chan_valid(chan.valid),
+      .chan_core (chan.core),
+      .chan_row  (chan.row),
+      .chan_data (chan.data),
+      .chan_last (chan.last)
+  );
+
+endmodule
