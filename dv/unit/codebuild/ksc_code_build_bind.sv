@@ -1,0 +1,21 @@
+// ----------------------------------------------------------------------------
+// ksc_code_build_bind.sv : binds the code-construction checker
+// ----------------------------------------------------------------------------
+
+bind ksc_code_build ksc_code_build_chk u_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .job_valid   (job.valid),
+    .job_rr_ready(job.rr_ready),
+    .job_cb_ready(job.cb_ready),
+    .job_core    (job.core),
+    .job_dtype   (job.dtype),
+    .job_al_log  (job.al_log),
+    .job_a       (job.a),
+    .code_valid  (code.valid),
+    .code_core   (code.core),
+    .code_kind   (code.kind),
+    .code_addr   (code.addr),
+    .code_data   (code.data),
+    .code_last   (code.last)
+);

@@ -1,0 +1,487 @@
+// ----------------------------------------------------------------------------
+// tb_ksc_code_build.sv : self-checking testbench for code construction
+// ----------------------------------------------------------------------------
+
+module tb_ksc_code_build;
+  import ksc_pkg::*;
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+
+  localparam int CLOCK_HALF = 5;
+  localparam int LATENCY_LIMIT = 100;
+  localparam int RESET_RUNS = 16;
+  localparam int STALL_LIMIT = 2000;
+  localparam int ERROR_PRINTS = 20;
+  localparam int AL_LOGS = AL_LOG_MAX + 1;
+  localparam int ENTRY_BITS = INFO_PER_WORD * INFO_ENTRY_W;
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+
+  logic clk;
+  logic rst_n;
+
+  ksc_job_if job ();
+  ksc_code_if code ();
+
+  ksc_code_build u_dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .job  (job),
+      .code (code)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #CLOCK_HALF clk = ~clk;
+  end
+
+  longint cycle;
+
+  initial cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ==========================================================================
+  // Expected tables
+  // ==========================================================================
+
+  class code_expect;
+    int                      dtype;
+    int                      a;
+    int                      al_log;
+    int                      k;
+    int                      n_log;
+    int                      e;
+    logic [       CRC_W-1:0] seed;
+    logic [ CODE_DATA_W-1:0] frozen [CODE_FROZEN_WORDS];
+    logic [INFO_ENTRY_W-1:0] info   [            K_MAX];
+
+    function string name();
+      return (dtype == int'(DESC_PBCH)) ? "PBCH" : $sformatf("DCI A=%0d AL=%0d", a, 1 << al_log);
+    endfunction
+  endclass
+
+  class job_record;
+    code_expect                expect_code;
+    logic       [  CORE_W-1:0] core;
+    logic       [ GROUP_W-1:0] group;
+    logic       [   CTX_W-1:0] ctx;
+    logic       [NUM_RNTI-1:0] rnti_mask;
+    longint                    accept_cycle;
+  endclass
+
+  code_expect expected       [      $];
+  job_record  inflight       [      $];
+  int         errors;
+  int         checked;
+  int         resets_mid_job;
+  int         latency_max;
+  bit         covered        [AL_LOGS] [A_MAX+1];
+  bit         pbch_covered;
+
+  // Errors are counted and the run ends with $fatal, so one run reports them all
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= ERROR_PRINTS) begin
+      $display("ERROR at cycle %0d: %s", cycle, message);
+    end
+  endfunction
+
+  // Skips blanks and comment lines and returns the next tag character
+  function automatic int next_tag(int fd);
+    int    c;
+    string line;
+    forever begin
+      c = $fgetc(fd);
+      if (c == "#") begin
+        void'($fgets(line, fd));
+      end else if (c != " " && c != "\n" && c != 13 && c != "\t") begin
+        return c;
+      end
+    end
+  endfunction
+
+  task automatic read_expected(string path);
+    int         fd;
+    int         tag;
+    int         got;
+    code_expect entry;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $fatal(1, "cannot open expected tables %s", path);
+    end
+    forever begin
+      tag = next_tag(fd);
+      if (tag < 0) break;
+      if (tag != "J") $fatal(1, "%s: expected a J line, found '%c'", path, tag);
+      entry = new();
+      got = $fscanf(
+          fd,
+          "%d %d %d %d %d %d %h",
+          entry.dtype,
+          entry.a,
+          entry.al_log,
+          entry.k,
+          entry.n_log,
+          entry.e,
+          entry.seed
+      );
+      if (got != 7) $fatal(1, "%s: J line %0d has %0d fields", path, expected.size(), got);
+      if (next_tag(fd) != "F") $fatal(1, "%s: F line missing after job %0d", path, expected.size());
+      got = $fscanf(fd, "%h %h %h %h", entry.frozen[0], entry.frozen[1], entry.frozen[2],
+                    entry.frozen[3]);
+      if (got != CODE_FROZEN_WORDS) $fatal(1, "%s: F line of job %0d", path, expected.size());
+      if (next_tag(fd) != "I") $fatal(1, "%s: I line missing after job %0d", path, expected.size());
+      if (entry.k < 1 || entry.k > K_MAX) $fatal(1, "%s: K = %0d", path, entry.k);
+      for (int i = 0; i < entry.k; i++) begin
+        got = $fscanf(fd, "%h", entry.info[i]);
+        if (got != 1) $fatal(1, "%s: I line of job %0d entry %0d", path, expected.size(), i);
+      end
+      expected.push_back(entry);
+    end
+    $fclose(fd);
+    if (expected.size() == 0) $fatal(1, "%s holds no jobs", path);
+  endtask
+
+  // ==========================================================================
+  // Monitor and comparison
+  // ==========================================================================
+
+  int                     param_writes;
+  logic [CODE_DATA_W-1:0] param_data;
+  int                     frozen_writes[CODE_FROZEN_WORDS];
+  logic [CODE_DATA_W-1:0] frozen_data  [CODE_FROZEN_WORDS];
+  int                     info_writes  [       INFO_WORDS];
+  logic [CODE_DATA_W-1:0] info_data    [       INFO_WORDS];
+  int                     other_writes;
+  int                     wrong_core;
+
+  function automatic void capture_clear();
+    param_writes = 0;
+    other_writes = 0;
+    wrong_core   = 0;
+    foreach (frozen_writes[w]) frozen_writes[w] = 0;
+    foreach (info_writes[w]) info_writes[w] = 0;
+  endfunction
+
+  function automatic void compare(job_record record, longint last_cycle);
+    code_expect  x;
+    code_param_t param;
+    string       tag;
+    int          frozen_words;
+    int          info_words;
+    int          latency;
+    x            = record.expect_code;
+    tag          = x.name();
+    frozen_words = (x.n_log > 7) ? 1 << (x.n_log - 7) : 1;
+    info_words   = (x.k + INFO_PER_WORD - 1) / INFO_PER_WORD;
+    latency      = int'(last_cycle - record.accept_cycle);
+    if (latency > latency_max) latency_max = latency;
+    if (latency >= LATENCY_LIMIT)
+      fail($sformatf("%s: last write %0d cycles after accept", tag, latency));
+    if (wrong_core != 0) fail($sformatf("%s: %0d writes to the wrong core", tag, wrong_core));
+    if (other_writes != 0) fail($sformatf("%s: %0d writes of an unknown kind", tag, other_writes));
+
+    // Parameter word
+    if (param_writes != 1) begin
+      fail($sformatf("%s: %0d CODE_PARAM writes", tag, param_writes));
+    end else begin
+      param = code_param_t'(param_data[$bits(code_param_t)-1:0]);
+      if (param_data[CODE_DATA_W-1:$bits(code_param_t)] != '0)
+        fail($sformatf("%s: CODE_PARAM spare bits %h", tag, param_data));
+      if (param.group != record.group || param.ctx != record.ctx || int'(param.dtype) != x.dtype)
+        fail($sformatf(
+             "%s: group/ctx/dtype %0d/%0d/%0d, expected %0d/%0d/%0d",
+             tag,
+             param.group,
+             param.ctx,
+             param.dtype,
+             record.group,
+             record.ctx,
+             x.dtype
+             ));
+      if (int'(param.n_log) != x.n_log || int'(param.k) != x.k || int'(param.a) != x.a)
+        fail($sformatf(
+             "%s: n_log/k/a %0d/%0d/%0d, expected %0d/%0d/%0d",
+             tag,
+             param.n_log,
+             param.k,
+             param.a,
+             x.n_log,
+             x.k,
+             x.a
+             ));
+      if (param.rnti_mask != ((x.dtype == int'(DESC_PBCH)) ? 16'h0001 : record.rnti_mask))
+        fail($sformatf("%s: rnti_mask %h", tag, param.rnti_mask));
+      if (param.crc_seed != x.seed)
+        fail($sformatf("%s: crc_seed %h, expected %h", tag, param.crc_seed, x.seed));
+    end
+
+    // Frozen words
+    for (int w = 0; w < CODE_FROZEN_WORDS; w++) begin
+      if (frozen_writes[w] != ((w < frozen_words) ? 1 : 0)) begin
+        fail($sformatf("%s: frozen word %0d written %0d times", tag, w, frozen_writes[w]));
+      end else if (w < frozen_words && frozen_data[w] !== x.frozen[w]) begin
+        fail(
+            $sformatf(
+            "%s: frozen word %0d\n  seen     %h\n  expected %h", tag, w, frozen_data[w], x.frozen[w]
+            ));
+      end
+    end
+
+    // Info words
+    for (int w = 0; w < INFO_WORDS; w++) begin
+      if (info_writes[w] != ((w < info_words) ? 1 : 0)) begin
+        fail($sformatf("%s: info word %0d written %0d times", tag, w, info_writes[w]));
+      end else if (w < info_words) begin
+        if (info_data[w][CODE_DATA_W-1:ENTRY_BITS] != '0)
+          fail($sformatf("%s: info word %0d spare bits %h", tag, w, info_data[w]));
+        for (int slot = 0; slot < INFO_PER_WORD; slot++) begin
+          int                      bit_index;
+          logic [INFO_ENTRY_W-1:0] seen;
+          logic [INFO_ENTRY_W-1:0] want;
+          bit_index = INFO_PER_WORD * w + slot;
+          seen      = info_data[w][INFO_ENTRY_W*slot+:INFO_ENTRY_W];
+          want      = (bit_index < x.k) ? x.info[bit_index] : '0;
+          if (seen !== want)
+            fail($sformatf("%s: info bit %0d is %h, expected %h", tag, bit_index, seen, want));
+        end
+      end
+    end
+
+    checked++;
+    if (x.dtype == int'(DESC_PBCH)) pbch_covered = 1'b1;
+    else covered[x.al_log][x.a] = 1'b1;
+  endfunction
+
+  // Samples at the falling edge what the rising edge before it produced
+  initial begin
+    capture_clear();
+    forever begin
+      @(negedge clk);
+      if (!rst_n) begin
+        capture_clear();
+      end else if (code.valid) begin
+        if (inflight.size() == 0) begin
+          fail($sformatf("write of kind %0d with no job accepted", code.kind));
+        end else if (code.core != inflight[0].core) begin
+          wrong_core++;
+        end
+        unique case (code.kind)
+          CODE_PARAM: begin
+            param_writes++;
+            param_data = code.data;
+          end
+          CODE_FROZEN: begin
+            if (int'(code.addr) < CODE_FROZEN_WORDS) begin
+              frozen_writes[int'(code.addr)]++;
+              frozen_data[int'(code.addr)] = code.data;
+            end else begin
+              other_writes++;
+            end
+          end
+          CODE_INFO: begin
+            if (int'(code.addr) < INFO_WORDS) begin
+              info_writes[int'(code.addr)]++;
+              info_data[int'(code.addr)] = code.data;
+            end else begin
+              other_writes++;
+            end
+          end
+          default: other_writes++;
+        endcase
+        if (code.last && inflight.size() != 0) begin
+          compare(inflight.pop_front(), cycle);
+          capture_clear();
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Driver
+  // ==========================================================================
+
+  bit rr_ready_bias;
+
+  function automatic bit random_rr_ready();
+    return rr_ready_bias ? ($urandom_range(0, 9) != 0) : ($urandom_range(0, 9) < 5);
+  endfunction
+
+  // Drives every job field once per call, from the record or at random. A signal gets at
+  // most one nonblocking assignment per falling edge, because Verilator 5.052 kept the
+  // first of two such assignments here and dropped the job that followed.
+  task automatic present(bit valid, job_record record);
+    job.valid    <= valid;
+    job.rr_ready <= random_rr_ready();
+    job.carrier  <= CARRIER_W'($urandom);
+    job.cce      <= CCE_W'($urandom);
+    job.cell_id  <= CELL_ID_W'($urandom);
+    job.lmax     <= LMAX_W'($urandom);
+    job.cancel   <= {$urandom, $urandom};
+    if (record == null) begin
+      job.group     <= GROUP_W'($urandom);
+      job.core      <= CORE_W'($urandom);
+      job.dtype     <= 2'($urandom);
+      job.ctx       <= CTX_W'($urandom);
+      job.al_log    <= AL_LOG_W'($urandom);
+      job.a         <= A_W'($urandom);
+      job.rnti_mask <= NUM_RNTI'($urandom);
+    end else begin
+      job.group     <= record.group;
+      job.core      <= record.core;
+      job.dtype     <= 2'(record.expect_code.dtype);
+      job.ctx       <= record.ctx;
+      job.rnti_mask <= record.rnti_mask;
+      if (record.expect_code.dtype == int'(DESC_PBCH)) begin
+        job.a      <= A_W'($urandom);
+        job.al_log <= AL_LOG_W'($urandom);
+      end else begin
+        job.a      <= A_W'(record.expect_code.a);
+        job.al_log <= AL_LOG_W'(record.expect_code.al_log);
+      end
+    end
+  endtask
+
+  // Presents one job from this falling edge and returns at the falling edge after its accept
+  task automatic drive_job(code_expect x, output job_record record);
+    bit fire;
+    record             = new();
+    record.expect_code = x;
+    record.core        = CORE_W'($urandom);
+    record.group       = GROUP_W'($urandom);
+    record.ctx         = CTX_W'($urandom);
+    record.rnti_mask   = NUM_RNTI'($urandom);
+    present(1'b1, record);
+    forever begin
+      // cb_ready now is what the next rising edge sees
+      fire = job.cb_ready && rst_n;
+      @(negedge clk);
+      if (fire && job.rr_ready) break;
+      job.rr_ready <= random_rr_ready();
+    end
+    record.accept_cycle = cycle;
+    inflight.push_back(record);
+  endtask
+
+  task automatic idle_cycles(int count);
+    if (count == 0) return;
+    present(1'b0, null);
+    repeat (count - 1) begin
+      @(negedge clk);
+      job.rr_ready <= random_rr_ready();
+    end
+    @(negedge clk);
+  endtask
+
+  // Holds reset with a job offered to it, which must not be taken
+  task automatic apply_reset(int cycles);
+    rst_n <= 1'b0;
+    present(1'b1, null);
+    repeat (cycles) @(negedge clk);
+    inflight.delete();
+    rst_n <= 1'b1;
+  endtask
+
+  // ==========================================================================
+  // Test sequence
+  // ==========================================================================
+
+  function automatic bit listed(int value, int list[$]);
+    foreach (list[i]) begin
+      if (list[i] == value) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  initial begin
+    string     path;
+    int        order      [$];
+    int        reset_at   [$];
+    job_record record;
+    longint    wait_start;
+
+    errors         = 0;
+    checked        = 0;
+    resets_mid_job = 0;
+    latency_max    = 0;
+    rst_n          = 1'b0;
+    present(1'b0, null);
+
+    if (!$value$plusargs("expect=%s", path)) $fatal(1, "+expect=FILE is required");
+    read_expected(path);
+
+    for (int i = 0; i < expected.size(); i++) order.push_back(i);
+    for (int i = expected.size() - 1; i > 0; i--) begin
+      int j;
+      int swap;
+      j        = $urandom_range(0, i);
+      swap     = order[i];
+      order[i] = order[j];
+      order[j] = swap;
+    end
+    for (int i = 0; i < RESET_RUNS; i++) reset_at.push_back($urandom_range(0, expected.size() - 1));
+
+    repeat (4) @(negedge clk);
+    rst_n <= 1'b1;
+
+    foreach (order[n]) begin
+      code_expect x;
+      x = expected[order[n]];
+      rr_ready_bias = 1'($urandom_range(0, 1));
+      if ($urandom_range(0, 3) == 0) idle_cycles($urandom_range(1, 6));
+      drive_job(x, record);
+
+      // Reset part way through, then offer the same job in the first cycle after it
+      if (listed(order[n], reset_at)) begin
+        int delay;
+        delay = $urandom_range(0, 90);
+        idle_cycles(delay);
+        if (inflight.size() != 0) resets_mid_job++;
+        apply_reset($urandom_range(1, 3));
+        drive_job(x, record);
+      end
+    end
+
+    wait_start = cycle;
+    while (inflight.size() != 0 && cycle - wait_start < longint'(STALL_LIMIT)) idle_cycles(1);
+    if (inflight.size() != 0) fail("last job never finished");
+
+    // Every combination of the list must have been compared
+    for (int al_log = 0; al_log < AL_LOGS; al_log++) begin
+      for (int a = A_MIN; a <= A_MAX; a++) begin
+        if (a + CRC_W <= (CCE_LLRS << al_log) && !covered[al_log][a])
+          fail($sformatf("DCI A=%0d AL=%0d was not checked", a, 1 << al_log));
+      end
+    end
+    if (!pbch_covered) fail("PBCH was not checked");
+
+    $display("codebuild: %0d jobs in file, %0d compared, %0d resets in mid-job, longest %0d cycles",
+             expected.size(), checked, resets_mid_job, latency_max);
+    if (errors != 0) $fatal(1, "codebuild: FAIL, %0d errors", errors);
+    $display("codebuild: every comparison matched");
+    $finish;
+  end
+
+  // Stops a hung run
+  initial begin
+    longint last_checked_cycle;
+    int     last_checked;
+    last_checked       = 0;
+    last_checked_cycle = 0;
+    forever begin
+      @(posedge clk);
+      if (checked != last_checked) begin
+        last_checked       = checked;
+        last_checked_cycle = cycle;
+      end else if (cycle - last_checked_cycle > longint'(STALL_LIMIT)) begin
+        $fatal(1, "codebuild: no job finished for %0d cycles", STALL_LIMIT);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+rtl/front/ksc_code_build_frozen.sv
+rtl/front/ksc_code_build_info.sv
+rtl/front/ksc_code_build.sv

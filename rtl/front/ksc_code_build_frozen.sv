@@ -1,0 +1,240 @@
+// ----------------------------------------------------------------------------
+// ksc_code_build_frozen.sv : frozen-set stream over the reliability sequence
+// ----------------------------------------------------------------------------
+
+module ksc_code_build_frozen
+  import ksc_pkg::*;
+  import ksc_tables_pkg::*;
+(
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               start,
+    input  logic [    K_W-1:0] k,
+    input  logic [    E_W-1:0] e,
+    input  logic [N_LOG_W-1:0] n_log,
+    input  logic               puncture,
+    output logic               done,
+    output logic [  N_MAX-1:0] frozen
+);
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+
+  localparam int STREAM_LANES = 8;
+  localparam int STREAM_LANE_W = $clog2(STREAM_LANES + 1);
+  localparam int BEATS = RELIABILITY_LEN / STREAM_LANES;
+  localparam int BEAT_W = $clog2(BEATS);
+  localparam int SUBBLOCK_SHIFT_W = 3;
+  localparam int RATE_W = 14;
+
+  // Inverse of the sub-block pattern, so a u position finds its place in y. The function
+  // runs at elaboration only, so line coverage leaves it out.
+  // verilator coverage_off
+  function automatic logic [SUBBLOCK_LEN-1:0][SUBBLOCK_W-1:0] subblock_inverse();
+    logic [SUBBLOCK_LEN-1:0][SUBBLOCK_W-1:0] inverse;
+    for (int i = 0; i < SUBBLOCK_LEN; i++) begin
+      inverse[SUBBLOCK_PATTERN[i]] = SUBBLOCK_W'(i);
+    end
+    return inverse;
+  endfunction
+  // verilator coverage_on
+
+  localparam logic [SUBBLOCK_LEN-1:0][SUBBLOCK_W-1:0] SUBBLOCK_INVERSE = subblock_inverse();
+
+  typedef enum logic [1:0] {
+    RM_REPEAT   = 2'd0,
+    RM_PUNCTURE = 2'd1,
+    RM_SHORTEN  = 2'd2
+  } rate_match_e;
+
+  // ==========================================================================
+  // Rate-matching parameters
+  // ==========================================================================
+
+  logic        [          RATE_W-1:0] code_length;
+  logic        [          RATE_W-1:0] e_wide;
+  logic        [          RATE_W-1:0] low_three_quarter;
+  logic        [          RATE_W-1:0] low_nine_sixteenth;
+  rate_match_e                        mode_next;
+
+  logic        [             POS_W:0] length_q;
+  logic        [SUBBLOCK_SHIFT_W-1:0] shift_q;
+  logic        [           POS_W-1:0] offset_mask_q;
+  rate_match_e                        mode_q;
+  logic        [             E_W-1:0] bound_q;
+  logic        [          RATE_W-1:0] low_q;
+
+  assign code_length        = RATE_W'(1) << n_log;
+  assign e_wide             = RATE_W'(e);
+  assign low_three_quarter  = (RATE_W'(3) * code_length - RATE_W'(2) * e_wide + RATE_W'(3)) >> 2;
+  assign low_nine_sixteenth = (RATE_W'(9) * code_length - RATE_W'(4) * e_wide + RATE_W'(15)) >> 4;
+
+  always_comb begin
+    if (e_wide >= code_length) begin
+      mode_next = RM_REPEAT;
+    end else if (puncture) begin
+      mode_next = RM_PUNCTURE;
+    end else begin
+      mode_next = RM_SHORTEN;
+    end
+  end
+
+  // Puncturing compares the y index with N - E, shortening with E. With E = 108 AL every
+  // punctured code has E >= 3N/4, so the 9N/16 rule is kept for the standard but not reached.
+  always_ff @(posedge clk) begin
+    if (start) begin
+      length_q      <= (POS_W + 1)'(code_length);
+      shift_q       <= SUBBLOCK_SHIFT_W'(n_log - N_LOG_W'(N_LOG_MIN));
+      offset_mask_q <= POS_W'((code_length >> N_LOG_MIN) - RATE_W'(1));
+      mode_q        <= mode_next;
+      bound_q       <= (mode_next == RM_PUNCTURE) ? E_W'(code_length - e_wide) : e;
+      if (RATE_W'(4) * e_wide >= RATE_W'(3) * code_length) begin
+        low_q <= low_three_quarter;
+      end else begin
+        low_q <= low_nine_sixteenth;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Beat counter
+  // ==========================================================================
+
+  logic              issue_q;
+  logic [BEAT_W-1:0] beat_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_q <= 1'b0;
+      beat_q  <= '0;
+    end else if (start) begin
+      issue_q <= 1'b1;
+      beat_q  <= '0;
+    end else if (issue_q) begin
+      beat_q <= beat_q + 1'b1;
+      if (beat_q == BEAT_W'(BEATS - 1)) begin
+        issue_q <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage 1: read eight positions, most reliable first
+  // ==========================================================================
+
+  logic                               read_valid_q;
+  logic                               read_last_q;
+  logic [STREAM_LANES-1:0][POS_W-1:0] read_pos_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+      read_last_q  <= 1'b0;
+    end else begin
+      read_valid_q <= issue_q;
+      read_last_q  <= issue_q && (beat_q == BEAT_W'(BEATS - 1));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < STREAM_LANES; lane++) begin
+      read_pos_q[lane] <= RELIABILITY_512[RELIABILITY_LEN-1-STREAM_LANES*int'(beat_q)-lane];
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: drop positions at or above N and forced-frozen positions
+  // ==========================================================================
+
+  logic [STREAM_LANES-1:0][POS_W-1:0] y_index;
+  logic [STREAM_LANES-1:0]            candidate;
+
+  always_comb begin
+    for (int lane = 0; lane < STREAM_LANES; lane++) begin
+      logic [     POS_W-1:0] pos;
+      logic [SUBBLOCK_W-1:0] block;
+      logic                  below_bound;
+      logic                  forced;
+      pos           = read_pos_q[lane];
+      block         = SUBBLOCK_W'(pos >> shift_q);
+      y_index[lane] = (POS_W'(SUBBLOCK_INVERSE[block]) << shift_q) | (pos & offset_mask_q);
+      below_bound   = E_W'(y_index[lane]) < bound_q;
+      unique case (mode_q)
+        RM_PUNCTURE: forced = below_bound || (RATE_W'(pos) < low_q);
+        RM_SHORTEN:  forced = !below_bound;
+        default:     forced = 1'b0;
+      endcase
+      candidate[lane] = ((POS_W + 1)'(pos) < length_q) && !forced;
+    end
+  end
+
+  logic                               filter_valid_q;
+  logic                               filter_last_q;
+  logic [STREAM_LANES-1:0]            filter_candidate_q;
+  logic [STREAM_LANES-1:0][POS_W-1:0] filter_pos_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      filter_valid_q <= 1'b0;
+      filter_last_q  <= 1'b0;
+    end else begin
+      filter_valid_q <= read_valid_q;
+      filter_last_q  <= read_last_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    filter_candidate_q <= candidate;
+    filter_pos_q       <= read_pos_q;
+  end
+
+  // ==========================================================================
+  // Stage 3: take candidates in lane order until K are marked
+  // ==========================================================================
+
+  logic [          K_W-1:0] remaining_q;
+  logic [ STREAM_LANES-1:0] take;
+  logic [STREAM_LANE_W-1:0] ahead;
+  logic [        N_MAX-1:0] clear;
+
+  // ahead counts the candidates in lower lanes
+  always_comb begin
+    ahead = '0;
+    for (int lane = 0; lane < STREAM_LANES; lane++) begin
+      take[lane] = filter_candidate_q[lane] && (K_W'(ahead) < remaining_q);
+      ahead      = ahead + STREAM_LANE_W'(filter_candidate_q[lane]);
+    end
+  end
+
+  always_comb begin
+    clear = '0;
+    for (int lane = 0; lane < STREAM_LANES; lane++) begin
+      if (take[lane]) begin
+        clear[filter_pos_q[lane]] = 1'b1;
+      end
+    end
+  end
+
+  // Positions at or above N are never cleared, so they stay frozen in the written words
+  always_ff @(posedge clk) begin
+    if (start) begin
+      remaining_q <= k;
+      frozen      <= '1;
+    end else if (filter_valid_q) begin
+      remaining_q <= remaining_q - K_W'($countones(take));
+      frozen      <= frozen & ~clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done <= 1'b0;
+    end else if (start) begin
+      done <= 1'b0;
+    end else if (filter_valid_q && filter_last_q) begin
+      done <= 1'b1;
+    end
+  end
+
+endmodule

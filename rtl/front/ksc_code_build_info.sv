@@ -1,0 +1,194 @@
+// ----------------------------------------------------------------------------
+// ksc_code_build_info.sv : input-interleaver stream into CRC-role words
+// ----------------------------------------------------------------------------
+
+module ksc_code_build_info
+  import ksc_pkg::*;
+  import ksc_tables_pkg::*;
+(
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   start,
+    input  logic [        A_W-1:0] a,
+    output logic                   word_valid,
+    output logic [            7:0] word_addr,
+    output logic [CODE_DATA_W-1:0] word_data,
+    output logic                   done
+);
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+
+  localparam int PACK_LANES = INFO_PER_WORD;
+  localparam int BEATS = IL_PATTERN_LEN / PACK_LANES;
+  localparam int BEAT_W = $clog2(BEATS);
+  localparam int HOLD = PACK_LANES - 1;
+  localparam int PACK_SLOTS = HOLD + PACK_LANES;
+  localparam int PACK_SLOT_W = $clog2(PACK_SLOTS + 1);
+  localparam int PAYLOAD_LIMIT = K_MAX - CRC_W;
+
+  // Tables padded to a power of two, so a beat index past the pattern reads a defined zero.
+  // The functions run at elaboration only, so line coverage leaves them out.
+  localparam int TABLE_LEN = PACK_LANES << BEAT_W;
+
+  // verilator coverage_off
+  function automatic logic [TABLE_LEN-1:0][K_W-1:0] pattern_values();
+    logic [TABLE_LEN-1:0][K_W-1:0] values;
+    values = '0;
+    for (int t = 0; t < IL_PATTERN_LEN; t++) begin
+      values[t] = IL_PATTERN_MAX[t];
+    end
+    return values;
+  endfunction
+  // verilator coverage_on
+
+  // Role of each pattern entry. With K = A + 24, entry p stands for c_{p - 140 + A}, so its
+  // payload column x^(163 - p) and its CRC index p - 140 do not depend on A.
+  // verilator coverage_off
+  function automatic logic [TABLE_LEN-1:0][INFO_ENTRY_W-1:0] pattern_roles();
+    logic [TABLE_LEN-1:0][INFO_ENTRY_W-1:0] roles;
+    roles = '0;
+    for (int t = 0; t < IL_PATTERN_LEN; t++) begin
+      int p;
+      p = int'(IL_PATTERN_MAX[t]);
+      if (p < PAYLOAD_LIMIT) begin
+        roles[t] = {1'b0, CRC24C_XPOW[K_MAX-1-p]};
+      end else begin
+        roles[t] = {1'b1, CRC_W'(p - PAYLOAD_LIMIT)};
+      end
+    end
+    return roles;
+  endfunction
+  // verilator coverage_on
+
+  localparam logic [TABLE_LEN-1:0][K_W-1:0] PATTERN_VALUES = pattern_values();
+  localparam logic [TABLE_LEN-1:0][INFO_ENTRY_W-1:0] PATTERN_ROLES = pattern_roles();
+
+  // ==========================================================================
+  // Beat counter
+  // ==========================================================================
+
+  logic              issue_q;
+  logic [BEAT_W-1:0] beat_q;
+  logic [   K_W-1:0] lower_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_q <= 1'b0;
+      beat_q  <= '0;
+    end else if (start) begin
+      issue_q <= 1'b1;
+      beat_q  <= '0;
+    end else if (issue_q) begin
+      beat_q <= beat_q + 1'b1;
+      if (beat_q == BEAT_W'(BEATS - 1)) begin
+        issue_q <= 1'b0;
+      end
+    end
+  end
+
+  // Entries below 164 - K belong to longer codes
+  always_ff @(posedge clk) begin
+    if (start) begin
+      lower_q <= K_W'(PAYLOAD_LIMIT) - K_W'(a);
+    end
+  end
+
+  // ==========================================================================
+  // Stage 1: read four pattern entries
+  // ==========================================================================
+
+  logic                                    read_valid_q;
+  logic                                    read_last_q;
+  logic [PACK_LANES-1:0]                   read_keep_q;
+  logic [PACK_LANES-1:0][INFO_ENTRY_W-1:0] read_role_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+      read_last_q  <= 1'b0;
+    end else begin
+      read_valid_q <= issue_q;
+      read_last_q  <= issue_q && (beat_q == BEAT_W'(BEATS - 1));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < PACK_LANES; lane++) begin
+      read_keep_q[lane] <= PATTERN_VALUES[PACK_LANES*int'(beat_q)+lane] >= lower_q;
+      read_role_q[lane] <= PATTERN_ROLES[PACK_LANES*int'(beat_q)+lane];
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: pack kept entries into four-entry words
+  // ==========================================================================
+
+  logic [       HOLD-1:0][INFO_ENTRY_W-1:0] hold_q;
+  logic [PACK_SLOT_W-1:0]                   hold_count_q;
+  logic                                     flush_q;
+  logic [ PACK_SLOTS-1:0][INFO_ENTRY_W-1:0] slot;
+  logic [PACK_SLOT_W-1:0]                   fill;
+  logic                                     full;
+  logic [PACK_SLOT_W-1:0]                   leftover;
+
+  always_comb begin
+    for (int s = 0; s < PACK_SLOTS; s++) begin
+      slot[s] = (s < HOLD && PACK_SLOT_W'(s) < hold_count_q) ? hold_q[s] : '0;
+    end
+    fill = hold_count_q;
+    for (int lane = 0; lane < PACK_LANES; lane++) begin
+      if (read_keep_q[lane]) begin
+        slot[fill] = read_role_q[lane];
+        fill       = fill + 1'b1;
+      end
+    end
+    full     = fill >= PACK_SLOT_W'(PACK_LANES);
+    leftover = full ? fill - PACK_SLOT_W'(PACK_LANES) : fill;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_count_q <= '0;
+      flush_q      <= 1'b0;
+      word_valid   <= 1'b0;
+      word_addr    <= '0;
+      done         <= 1'b0;
+    end else if (start) begin
+      hold_count_q <= '0;
+      flush_q      <= 1'b0;
+      word_valid   <= 1'b0;
+      word_addr    <= '0;
+      done         <= 1'b0;
+    end else begin
+      word_valid <= 1'b0;
+      if (word_valid) begin
+        word_addr <= word_addr + 1'b1;
+      end
+
+      if (read_valid_q) begin
+        word_valid   <= full;
+        hold_count_q <= leftover;
+        flush_q      <= read_last_q && (leftover != '0);
+        done         <= read_last_q && (leftover == '0);
+      end else if (flush_q) begin
+        word_valid   <= 1'b1;
+        hold_count_q <= '0;
+        flush_q      <= 1'b0;
+        done         <= 1'b1;
+      end
+    end
+  end
+
+  // Unused entries of the final word are zero
+  always_ff @(posedge clk) begin
+    if (read_valid_q) begin
+      word_data <= CODE_DATA_W'(slot[PACK_LANES-1:0]);
+      hold_q    <= full ? slot[PACK_SLOTS-1:PACK_LANES] : slot[HOLD-1:0];
+    end else if (flush_q) begin
+      word_data <= CODE_DATA_W'(hold_q);
+    end
+  end
+
+endmodule
