@@ -464,6 +464,7 @@ module tb_ksc_code_build;
              expected.size(), checked, resets_mid_job, latency_max);
     if (errors != 0) $fatal(1, "codebuild: FAIL, %0d errors", errors);
     $display("codebuild: every comparison matched");
+    $display("TEST PASSED");
     $finish;
   end
 
