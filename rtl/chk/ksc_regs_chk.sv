@@ -1,0 +1,137 @@
+// ----------------------------------------------------------------------------
+// ksc_regs_chk.sv : assertions on the register block
+// ----------------------------------------------------------------------------
+
+module ksc_regs_chk
+  import ksc_pkg::*;
+(
+    input logic                                        clk,
+    input logic                                        rst_n,
+    // APB
+    input logic                                        psel,
+    input logic                                        penable,
+    input logic                                        pwrite,
+    input logic     [  APB_ADDR_W-1:0]                 paddr,
+    input logic     [  APB_DATA_W-1:0]                 pwdata,
+    input logic                                        pready,
+    input logic     [  APB_DATA_W-1:0]                 prdata,
+    input logic                                        pslverr,
+    // contexts
+    input logic     [     NUM_CTX-1:0]                 ctx_open,
+    input logic     [     NUM_CTX-1:0]                 ctx_valid,
+    input ctx_cfg_t [     NUM_CTX-1:0]                 ctx_cfg,
+    input logic     [     NUM_CTX-1:0]                 ctx_close,
+    // rings
+    input logic     [NUM_CARRIERS-1:0][RING_LOG_W-1:0] ring_size_log,
+    input logic     [NUM_CARRIERS-1:0][RING_IDX_W-1:0] ring_prod,
+    input logic     [NUM_CARRIERS-1:0][RING_IDX_W-1:0] ring_cons,
+    input logic     [NUM_CARRIERS-1:0]                 ring_reset,
+    input logic     [NUM_CARRIERS-1:0]                 abort_req,
+    input logic     [NUM_CARRIERS-1:0]                 abort_pending,
+    input logic     [       CAP_W-1:0]                 carrier_cap,
+    // status and interrupt
+    input logic     [       IRQ_W-1:0]                 irq_status,
+    input logic     [       IRQ_W-1:0]                 irq_enable,
+    input logic     [       ERR_W-1:0]                 err_status,
+    input logic                                        irq
+);
+
+  localparam int SPACE_W = RING_IDX_W + 1;
+
+  logic apb_access;
+  assign apb_access = psel && penable && pready;
+
+  // ==========================================================================
+  // APB slave
+  // ==========================================================================
+
+  // no transfer accepted in reset or in the cycle the reset rises
+  a_pready_reset :
+  assert property (@(posedge clk) !rst_n |=> !pready);
+
+  a_pready_run :
+  assert property (@(posedge clk) rst_n |=> pready);
+
+  a_pslverr_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable);
+
+  a_prdata_known :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_access && !pwrite |-> !$isunknown(
+      {prdata, pslverr}
+  ));
+
+  // ==========================================================================
+  // APB master rules
+  // ==========================================================================
+
+  a_apb_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable);
+
+  a_apb_enable_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel);
+
+  a_apb_access_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !(penable && pready) |=> $stable(
+      {paddr, pwrite}
+  ) && (!pwrite || $stable(
+      pwdata
+  )));
+
+  // ==========================================================================
+  // Slot contexts
+  // ==========================================================================
+
+  a_ctx_open_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ctx_open));
+
+  a_ctx_open_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (ctx_open & ctx_valid) == '0);
+
+  a_ctx_open_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_open != '0 |=> (ctx_valid & $past(
+      ctx_open
+  )) == $past(
+      ctx_open
+  ));
+
+  a_ctx_close_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (ctx_close & ~ctx_valid) == '0);
+
+  a_ctx_slot_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_valid == '1 |-> ctx_cfg[0].slot != ctx_cfg[1].slot);
+
+  // ==========================================================================
+  // Rings and aborts
+  // ==========================================================================
+
+  a_abort_not_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) (abort_req & abort_pending) == '0);
+
+  a_carrier_cap_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      carrier_cap != '0 && carrier_cap <= CAP_W'(CARRIER_CAP_MAX));
+
+  // The consumer index is cleared by the scheduler one cycle after the pulse.
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_ring
+    a_prod_capacity :
+    assert property (@(posedge clk) disable iff (!rst_n) !ring_reset[c] && !$past(
+        ring_reset[c]
+    ) && !$past(
+        ring_reset[c], 2
+    ) |-> SPACE_W'(RING_IDX_W'(ring_prod[c] - ring_cons[c])) <= (SPACE_W'(1) << ring_size_log[c]));
+  end
+
+  // ==========================================================================
+  // Interrupt
+  // ==========================================================================
+
+  a_irq_level :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable));
+
+  a_error_irq :
+  assert property (@(posedge clk) disable iff (!rst_n) (err_status & ~$past(
+      err_status
+  )) != '0 |-> irq_status[IRQ_ERROR_BIT]);
+
+endmodule

@@ -1,0 +1,161 @@
+// ----------------------------------------------------------------------------
+// ksc_result_writer_chk.sv : assertions on the result writer
+// ----------------------------------------------------------------------------
+
+module ksc_result_writer_chk
+  import ksc_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    // record hand-off
+    input logic                  rec_valid,
+    input logic                  rec_ready,
+    // AXI write
+    input logic                  awvalid,
+    input logic                  awready,
+    input logic [  AXI_ID_W-1:0] awid,
+    input logic [AXI_ADDR_W-1:0] awaddr,
+    input logic [ AXI_LEN_W-1:0] awlen,
+    input logic [           2:0] awsize,
+    input logic [           1:0] awburst,
+    input logic                  wvalid,
+    input logic                  wready,
+    input logic [AXI_DATA_W-1:0] wdata,
+    input logic [AXI_STRB_W-1:0] wstrb,
+    input logic                  wlast,
+    input logic                  bvalid,
+    input logic                  bready,
+    // ring
+    input logic [AXI_ADDR_W-1:0] base,
+    input logic [RING_LOG_W-1:0] size_log,
+    input logic [RING_IDX_W-1:0] cons,
+    input logic [RING_IDX_W-1:0] prod,
+    input logic [RING_IDX_W-1:0] issue_idx,
+    input logic                  ring_reset
+);
+
+  localparam int SPACE_W = RING_IDX_W + 1;
+  localparam int OUT_W = $clog2(REC_WRITES_OUT + 1) + 1;
+
+  logic aw_done;
+  logic w_done;
+  logic b_done;
+
+  assign aw_done = awvalid && awready;
+  assign w_done  = wvalid && wready;
+  assign b_done  = bvalid && bready;
+
+  // ==========================================================================
+  // Checker state
+  // ==========================================================================
+
+  // Each accepted record's index and address, in hand-off order. AW and W
+  // must present them in the same order.
+  localparam int ORDER_DEPTH = 8;
+  localparam int ORDER_W = $clog2(ORDER_DEPTH);
+
+  logic [     OUT_W-1:0] aw_out_q;
+  logic [     OUT_W-1:0] w_out_q;
+  logic                  w_beat_q;
+  logic [     SEQ_W-1:0] accept_idx_q;
+  logic [     SEQ_W-1:0] order_seq_q  [ORDER_DEPTH];
+  logic [AXI_ADDR_W-1:0] order_addr_q [ORDER_DEPTH];
+  logic [     ORDER_W:0] order_put_q;
+  logic [     ORDER_W:0] order_aw_q;
+  logic [     ORDER_W:0] order_w_q;
+  logic [     SEQ_W-1:0] slot_mask;
+  logic [     SEQ_W-1:0] w_seq;
+  logic                  w_first;
+  logic [   ORDER_W-1:0] put_slot;
+  logic [AXI_ADDR_W-1:0] accept_addr;
+
+  assign slot_mask   = SEQ_W'((SPACE_W'(1) << size_log) - 1'b1);
+  assign put_slot    = order_put_q[ORDER_W-1:0];
+  assign accept_addr = base + (AXI_ADDR_W'(accept_idx_q & slot_mask) << $clog2(REC_BYTES));
+  assign w_seq       = wdata[REC_SEQ_LSB+:SEQ_W];
+  assign w_first     = w_done && !w_beat_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_out_q     <= '0;
+      w_out_q      <= '0;
+      w_beat_q     <= 1'b0;
+      accept_idx_q <= '0;
+      order_put_q  <= '0;
+      order_aw_q   <= '0;
+      order_w_q    <= '0;
+    end else begin
+      aw_out_q <= aw_out_q + OUT_W'(aw_done) - OUT_W'(b_done);
+      w_out_q  <= w_out_q + OUT_W'(w_done && wlast) - OUT_W'(b_done);
+      if (w_done) w_beat_q <= !w_beat_q;
+      if (rec_valid && rec_ready) begin
+        order_seq_q[put_slot]  <= accept_idx_q;
+        order_addr_q[put_slot] <= accept_addr;
+        order_put_q            <= order_put_q + 1'b1;
+        accept_idx_q           <= accept_idx_q + 1'b1;
+      end
+      if (ring_reset) accept_idx_q <= '0;
+      if (aw_done) order_aw_q <= order_aw_q + 1'b1;
+      if (w_first) order_w_q <= order_w_q + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !awvalid && !wvalid && !bready);
+
+  // ==========================================================================
+  // AXI write channels
+  // ==========================================================================
+
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+      {awid, awaddr, awlen, awsize, awburst}
+  ));
+
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+      {wdata, wstrb, wlast}
+  ));
+
+  a_aw_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      awvalid |-> awid == '0 && awlen == AXI_LEN_W'(1) && awsize == AXI_SIZE_16B
+                  && awburst == AXI_BURST_INCR && awaddr[4:0] == '0);
+
+  a_w_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> wstrb == '1 && wlast == w_beat_q);
+
+  a_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_out_q <= OUT_W'(REC_WRITES_OUT) && w_out_q <= OUT_W'(REC_WRITES_OUT));
+
+  // the slave answers only a write whose address and data have both arrived
+  a_b_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) b_done |-> aw_out_q != '0 && w_out_q != '0);
+
+  // ==========================================================================
+  // Ring order
+  // ==========================================================================
+
+  a_ring_space :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid && rec_ready |-> SPACE_W'(RING_IDX_W'(issue_idx - cons))
+                                 < (SPACE_W'(1) << size_log));
+
+  a_prod_behind_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      RING_IDX_W'(issue_idx - prod) <= RING_IDX_W'(REC_WRITES_OUT));
+
+  a_seq_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_first |-> order_w_q != order_put_q && w_seq == order_seq_q[order_w_q[ORDER_W-1:0]]);
+
+  a_addr_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_done |-> order_aw_q != order_put_q && awaddr == order_addr_q[order_aw_q[ORDER_W-1:0]]);
+
+endmodule

@@ -1,0 +1,711 @@
+// ----------------------------------------------------------------------------
+// ksc_regs.sv : APB4 register block and slot contexts
+// ----------------------------------------------------------------------------
+
+module ksc_regs
+  import ksc_pkg::*;
+#(
+    parameter int NUM_CORES = 2,
+    parameter bit PBCH_EN   = 1,
+    parameter bit GATE_EN   = 1
+) (
+    input  logic            clk,
+    input  logic            rst_n,
+           ksc_apb_if.slave apb,
+           ksc_ctx_if.regs  ctx,
+           ksc_ring_if.regs ring,
+           ksc_res_if.regs  res,
+           ksc_evt_if.sink  evt_sched,
+           ksc_evt_if.sink  evt_softbuf,
+           ksc_evt_if.sink  evt_writer,
+    output logic            irq
+);
+
+  // ==========================================================================
+  // Address decode
+  // ==========================================================================
+
+  typedef enum logic [4:0] {
+    SEL_NONE,
+    SEL_ID,
+    SEL_BUILD,
+    SEL_CTRL,
+    SEL_STATUS,
+    SEL_IRQ_STATUS,
+    SEL_IRQ_ENABLE,
+    SEL_ERR_STATUS,
+    SEL_ERR_ADDR_LO,
+    SEL_ERR_ADDR_HI,
+    SEL_CARRIER_CAP,
+    SEL_ABORT,
+    SEL_SLOT_DONE,
+    SEL_ABORT_DONE,
+    SEL_PROD_OVF,
+    SEL_RES_BASE_LO,
+    SEL_RES_BASE_HI,
+    SEL_RES_SIZE,
+    SEL_RES_PROD,
+    SEL_RES_CONS,
+    SEL_COAL_COUNT,
+    SEL_COAL_TIMER,
+    SEL_RING_BASE_LO,
+    SEL_RING_BASE_HI,
+    SEL_RING_SIZE,
+    SEL_RING_PROD,
+    SEL_RING_CONS,
+    SEL_SLOT_NUM,
+    SEL_SLOT_CTRL,
+    SEL_GATE_ICPT,
+    SEL_GATE_SLOPE,
+    SEL_GATE_START
+  } reg_sel_e;
+
+  // Second decode group, kept apart so that each enum fits five bits
+  typedef enum logic [2:0] {
+    ARR_NONE,
+    ARR_COMMIT,
+    ARR_CTX_STATUS,
+    ARR_REGION,
+    ARR_DEADLINE,
+    ARR_RNTI,
+    ARR_CNT
+  } reg_arr_e;
+
+  typedef struct packed {
+    reg_sel_e   sel;
+    reg_arr_e   arr;
+    logic [3:0] index;
+  } reg_hit_t;
+
+  localparam int REG_BYTES = APB_DATA_W / 8;
+
+  function automatic logic in_array(input logic [APB_ADDR_W-1:0] addr,
+                                    input logic [APB_ADDR_W-1:0] base, input int count,
+                                    input int stride);
+    return (addr >= base) && (int'(addr) < int'(base) + count * stride);
+  endfunction
+
+  function automatic logic [3:0] word_index(input logic [APB_ADDR_W-1:0] addr,
+                                            input logic [APB_ADDR_W-1:0] base);
+    logic [APB_ADDR_W-1:0] offset;
+    offset = addr - base;
+    return 4'(offset >> 2);
+  endfunction
+
+  function automatic reg_hit_t reg_decode(input logic [APB_ADDR_W-1:0] addr);
+    reg_hit_t                  hit;
+    logic     [APB_ADDR_W-1:0] ring_offset;
+    hit.sel   = SEL_NONE;
+    hit.arr   = ARR_NONE;
+    hit.index = '0;
+
+    if (addr[1:0] == 2'b00) begin
+      // single registers
+      unique case (addr)
+        REG_ID:          hit.sel = SEL_ID;
+        REG_BUILD:       hit.sel = SEL_BUILD;
+        REG_CTRL:        hit.sel = SEL_CTRL;
+        REG_STATUS:      hit.sel = SEL_STATUS;
+        REG_IRQ_STATUS:  hit.sel = SEL_IRQ_STATUS;
+        REG_IRQ_ENABLE:  hit.sel = SEL_IRQ_ENABLE;
+        REG_ERR_STATUS:  hit.sel = SEL_ERR_STATUS;
+        REG_ERR_ADDR_LO: hit.sel = SEL_ERR_ADDR_LO;
+        REG_ERR_ADDR_HI: hit.sel = SEL_ERR_ADDR_HI;
+        REG_CARRIER_CAP: hit.sel = SEL_CARRIER_CAP;
+        REG_ABORT:       hit.sel = SEL_ABORT;
+        REG_SLOT_DONE:   hit.sel = SEL_SLOT_DONE;
+        REG_ABORT_DONE:  hit.sel = SEL_ABORT_DONE;
+        REG_PROD_OVF:    hit.sel = SEL_PROD_OVF;
+        REG_RES_BASE_LO: hit.sel = SEL_RES_BASE_LO;
+        REG_RES_BASE_HI: hit.sel = SEL_RES_BASE_HI;
+        REG_RES_SIZE:    hit.sel = SEL_RES_SIZE;
+        REG_RES_PROD:    hit.sel = SEL_RES_PROD;
+        REG_RES_CONS:    hit.sel = SEL_RES_CONS;
+        REG_COAL_COUNT:  hit.sel = SEL_COAL_COUNT;
+        REG_COAL_TIMER:  hit.sel = SEL_COAL_TIMER;
+        REG_SLOT_NUM:    hit.sel = SEL_SLOT_NUM;
+        REG_SLOT_CTRL:   hit.sel = SEL_SLOT_CTRL;
+        REG_GATE_ICPT:   hit.sel = SEL_GATE_ICPT;
+        REG_GATE_SLOPE:  hit.sel = SEL_GATE_SLOPE;
+        REG_GATE_START:  hit.sel = SEL_GATE_START;
+        REG_COMMIT:      hit.arr = ARR_COMMIT;
+        REG_CTX_STATUS:  hit.arr = ARR_CTX_STATUS;
+        default:         ;
+      endcase
+
+      // descriptor rings
+      if (in_array(addr, REG_RING_BASE, NUM_CARRIERS, REG_RING_STRIDE)) begin
+        ring_offset = addr - REG_RING_BASE;
+        hit.index   = 4'(ring_offset / REG_RING_STRIDE);
+        unique case (APB_ADDR_W'(ring_offset % REG_RING_STRIDE))
+          RING_BASE_LO: hit.sel = SEL_RING_BASE_LO;
+          RING_BASE_HI: hit.sel = SEL_RING_BASE_HI;
+          RING_SIZE:    hit.sel = SEL_RING_SIZE;
+          RING_PROD:    hit.sel = SEL_RING_PROD;
+          RING_CONS:    hit.sel = SEL_RING_CONS;
+          default:      ;
+        endcase
+      end
+
+      // per-carrier and per-entry arrays
+      if (in_array(addr, REG_REGION, NUM_CARRIERS, REG_BYTES)) begin
+        hit.arr   = ARR_REGION;
+        hit.index = word_index(addr, REG_REGION);
+      end
+      if (in_array(addr, REG_DEADLINE, NUM_CARRIERS, REG_BYTES)) begin
+        hit.arr   = ARR_DEADLINE;
+        hit.index = word_index(addr, REG_DEADLINE);
+      end
+      if (in_array(addr, REG_RNTI, NUM_RNTI, REG_BYTES)) begin
+        hit.arr   = ARR_RNTI;
+        hit.index = word_index(addr, REG_RNTI);
+      end
+      if (in_array(addr, REG_CNT, NUM_CNT, REG_BYTES)) begin
+        hit.arr   = ARR_CNT;
+        hit.index = word_index(addr, REG_CNT);
+      end
+    end
+    return hit;
+  endfunction
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  localparam int RES_BASE_LSB = 5;
+  localparam int RING_BASE_LSB = 4;
+  localparam int ADDR_LO_W = 32;
+  localparam int ADDR_HI_W = AXI_ADDR_W - ADDR_LO_W;
+  localparam int RING_SPACE_W = RING_IDX_W + 1;
+  localparam int GATE_ICPT_W = 16;
+  localparam int GATE_SLOPE_W = 12;
+
+  // BUILD and CTX_STATUS fields
+  localparam int BUILD_CORES_LSB = 0;
+  localparam int BUILD_CORES_W = 2;
+  localparam int BUILD_PBCH_BIT = 4;
+  localparam int BUILD_GATE_BIT = 5;
+  localparam int CTX_STATUS_SLOT_LSB = 8;
+  localparam int COMMIT_BIT = 0;
+
+  typedef logic [RING_SPACE_W-1:0] ring_space_t;
+  typedef logic [AXI_ADDR_W-1:RING_BASE_LSB] ring_base_t;
+  typedef logic [AXI_ADDR_W-1:RES_BASE_LSB] res_base_t;
+  typedef logic [RING_LOG_W-1:0] size_log_t;
+  typedef logic [CNT_W-1:0] cnt_t;
+
+  // control and status
+  logic                           pready_q;
+  logic                           enable_q;
+  logic        [       IRQ_W-1:0] irq_status_q;
+  logic        [       IRQ_W-1:0] irq_enable_q;
+  logic                           irq_q;
+  logic        [       ERR_W-1:0] err_status_q;
+  axi_addr_t                      err_addr_q;
+  logic        [       CAP_W-1:0] carrier_cap_q;
+  logic        [     NUM_CTX-1:0] slot_done_q;
+  logic        [NUM_CARRIERS-1:0] abort_done_q;
+  logic        [NUM_CARRIERS-1:0] prod_ovf_q;
+  logic        [NUM_CARRIERS-1:0] abort_req_q;
+
+  // result ring
+  res_base_t                      res_base_q;
+  size_log_t                      res_size_q;
+  ring_idx_t                      res_cons_q;
+  logic        [COAL_COUNT_W-1:0] coal_count_q;
+  logic        [COAL_TIMER_W-1:0] coal_timer_q;
+  logic                           res_ring_reset_q;
+
+  // descriptor rings
+  ring_base_t  [NUM_CARRIERS-1:0] ring_base_q;
+  size_log_t   [NUM_CARRIERS-1:0] ring_size_q;
+  ring_idx_t   [NUM_CARRIERS-1:0] ring_prod_q;
+  logic        [NUM_CARRIERS-1:0] ring_reset_q;
+  ring_space_t [NUM_CARRIERS-1:0] ring_free_q;
+
+  // shadow set and contexts
+  ctx_cfg_t                       shadow_q;
+  ctx_cfg_t    [     NUM_CTX-1:0] cfg_q;
+  logic        [     NUM_CTX-1:0] ctx_valid_q;
+  logic        [     NUM_CTX-1:0] ctx_open_q;
+
+  // counters
+  cnt_t        [     NUM_CNT-1:0] cnt_q;
+
+  // setup-phase capture
+  logic        [  APB_DATA_W-1:0] rdata_q;
+  logic                           slverr_q;
+  ring_space_t                    prod_step_q;
+
+  // ==========================================================================
+  // APB phases
+  // ==========================================================================
+
+  reg_hit_t                       access_hit;
+  logic                           capture;
+  logic                           write_done;
+  logic        [  APB_DATA_W-1:0] wdata;
+
+  always_comb begin
+    access_hit = reg_decode(apb.paddr);
+    capture    = apb.psel && !(apb.penable && pready_q);
+    write_done = apb.psel && apb.penable && pready_q && apb.pwrite;
+    wdata      = apb.pwdata;
+  end
+
+  function automatic logic wr_sel(input reg_sel_e sel);
+    return write_done && (access_hit.sel == sel);
+  endfunction
+
+  function automatic logic wr_arr(input reg_arr_e arr);
+    return write_done && (access_hit.arr == arr);
+  endfunction
+
+  // ==========================================================================
+  // Write decode
+  // ==========================================================================
+
+  logic [NUM_CARRIERS-1:0] ring_sel;
+  logic [    NUM_RNTI-1:0] entry_sel;
+
+  always_comb begin
+    ring_sel  = NUM_CARRIERS'(1) << access_hit.index[CARRIER_W-1:0];
+    entry_sel = NUM_RNTI'(1) << access_hit.index;
+  end
+
+  // size writes outside 0 .. RING_LOG_MAX are ignored
+  logic size_value_ok;
+  logic res_size_write;
+  logic ring_size_write;
+
+  always_comb begin
+    size_value_ok   = (wdata[RING_LOG_W-1:0] <= RING_LOG_W'(RING_LOG_MAX));
+    res_size_write  = wr_sel(SEL_RES_SIZE) && !enable_q && size_value_ok;
+    ring_size_write = wr_sel(SEL_RING_SIZE) && !enable_q && size_value_ok;
+  end
+
+  // ==========================================================================
+  // Producer index capacity check
+  // ==========================================================================
+
+  // The step (new - old) is formed in the setup phase and the free space is
+  // registered every cycle, so the access cycle only compares. RING_CONS only
+  // rises, so the free space of the previous cycle is never too large.
+  logic      prod_write;
+  logic      prod_accept;
+  ring_idx_t prod_old;
+
+  always_comb begin
+    prod_old    = ring_prod_q[access_hit.index[CARRIER_W-1:0]];
+    prod_write  = wr_sel(SEL_RING_PROD);
+    prod_accept = prod_step_q <= ring_free_q[access_hit.index[CARRIER_W-1:0]];
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture) begin
+      prod_step_q <= RING_SPACE_W'(ring_idx_t'(wdata[RING_IDX_W-1:0] - prod_old));
+    end
+  end
+
+  // A ring reset clears both indices, so the free space is the whole ring
+  // while the consumer index still shows its old value.
+  ring_space_t [NUM_CARRIERS-1:0] ring_capacity;
+  ring_space_t [NUM_CARRIERS-1:0] ring_used;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      ring_capacity[c] = ring_space_t'(1) << ring_size_q[c];
+      ring_used[c]     = RING_SPACE_W'(ring_idx_t'(ring_prod_q[c] - ring.cons[c]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      if (ring_reset_q[c]) begin
+        ring_free_q[c] <= ring_capacity[c];
+      end else if (ring_used[c] > ring_capacity[c]) begin
+        ring_free_q[c] <= '0;
+      end else begin
+        ring_free_q[c] <= ring_capacity[c] - ring_used[c];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Commit
+  // ==========================================================================
+
+  logic               commit_write;
+  logic [NUM_CTX-1:0] ctx_free;
+  logic [NUM_CTX-1:0] ctx_slot_match;
+  logic               commit_reject;
+  logic [NUM_CTX-1:0] commit_grant;
+
+  always_comb begin
+    commit_write = wr_arr(ARR_COMMIT) && wdata[COMMIT_BIT];
+    for (int x = 0; x < NUM_CTX; x++) begin
+      ctx_free[x]       = !ctx_valid_q[x] && !ctx_open_q[x];
+      ctx_slot_match[x] = (ctx_valid_q[x] || ctx_open_q[x]) && (cfg_q[x].slot == shadow_q.slot);
+    end
+    commit_reject = commit_write && ((ctx_free == '0) || (ctx_slot_match != '0));
+
+    // lowest free context
+    commit_grant  = '0;
+    for (int x = NUM_CTX - 1; x >= 0; x--) begin
+      if (ctx_free[x]) commit_grant = NUM_CTX'(1) << x;
+    end
+    if (!commit_write || commit_reject) commit_grant = '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctx_valid_q <= '0;
+      ctx_open_q  <= '0;
+      cfg_q       <= '0;
+    end else begin
+      ctx_open_q  <= commit_grant;
+      ctx_valid_q <= (ctx_valid_q | ctx_open_q) & ~ctx.close;
+      for (int x = 0; x < NUM_CTX; x++) begin
+        if (commit_grant[x]) begin
+          cfg_q[x]         <= shadow_q;
+          cfg_q[x].gate_en <= shadow_q.gate_en && GATE_EN;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Shadow slot set
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_q            <= '0;
+      shadow_q.et_en      <= 1'b1;
+      shadow_q.gate_en    <= 1'b1;
+      shadow_q.gate_icpt  <= GATE_ICPT_RESET;
+      shadow_q.gate_slope <= GATE_SLOPE_RESET;
+      shadow_q.gate_start <= GATE_START_RESET;
+    end else begin
+      if (wr_sel(SEL_SLOT_NUM)) shadow_q.slot <= wdata[SLOT_W-1:0];
+      if (wr_sel(SEL_SLOT_CTRL)) begin
+        shadow_q.et_en   <= wdata[SLOT_CTRL_ET_BIT];
+        shadow_q.gate_en <= wdata[SLOT_CTRL_GATE_BIT];
+      end
+      if (wr_sel(SEL_GATE_ICPT)) shadow_q.gate_icpt <= wdata[GATE_ICPT_W-1:0];
+      if (wr_sel(SEL_GATE_SLOPE)) shadow_q.gate_slope <= wdata[GATE_SLOPE_W-1:0];
+      if (wr_sel(SEL_GATE_START)) shadow_q.gate_start <= wdata[POS_W-1:0];
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        if (wr_arr(ARR_REGION) && ring_sel[c]) begin
+          shadow_q.region_base[c] <= wdata[REGION_BASE_LSB+:REGION_BASE_W];
+          shadow_q.region_size[c] <= wdata[REGION_SIZE_LSB+:CCE_CNT_W];
+        end
+        if (wr_arr(ARR_DEADLINE) && ring_sel[c]) begin
+          shadow_q.deadline[c] <= wdata[DEADLINE_W-1:0];
+        end
+      end
+      for (int i = 0; i < NUM_RNTI; i++) begin
+        if (wr_arr(ARR_RNTI) && entry_sel[i]) shadow_q.rnti[i] <= wdata[RNTI_W-1:0];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Descriptor rings
+  // ==========================================================================
+
+  logic [NUM_CARRIERS-1:0] prod_reject;
+  logic [NUM_CARRIERS-1:0] abort_start;
+
+  always_comb begin
+    prod_reject = (prod_write && !prod_accept) ? ring_sel : '0;
+    abort_start = '0;
+    if (wr_sel(SEL_ABORT)) begin
+      abort_start = wdata[NUM_CARRIERS-1:0] & ~ring.abort_pending & ~abort_req_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ring_base_q  <= '0;
+      ring_size_q  <= '0;
+      ring_prod_q  <= '0;
+      ring_reset_q <= '0;
+      abort_req_q  <= '0;
+    end else begin
+      ring_reset_q <= '0;
+      abort_req_q  <= abort_start;
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        if (ring_sel[c]) begin
+          if (wr_sel(SEL_RING_BASE_LO)) begin
+            ring_base_q[c][ADDR_LO_W-1:RING_BASE_LSB] <= wdata[ADDR_LO_W-1:RING_BASE_LSB];
+          end
+          if (wr_sel(SEL_RING_BASE_HI)) begin
+            ring_base_q[c][AXI_ADDR_W-1:ADDR_LO_W] <= wdata[ADDR_HI_W-1:0];
+          end
+          if (ring_size_write) begin
+            ring_size_q[c]  <= wdata[RING_LOG_W-1:0];
+            ring_prod_q[c]  <= '0;
+            ring_reset_q[c] <= 1'b1;
+          end
+          if (prod_write && prod_accept) ring_prod_q[c] <= wdata[RING_IDX_W-1:0];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Result ring
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      res_base_q       <= '0;
+      res_size_q       <= '0;
+      res_cons_q       <= '0;
+      coal_count_q     <= COAL_COUNT_W'(1);
+      coal_timer_q     <= '0;
+      res_ring_reset_q <= 1'b0;
+    end else begin
+      res_ring_reset_q <= res_size_write;
+      if (wr_sel(SEL_RES_BASE_LO)) begin
+        res_base_q[ADDR_LO_W-1:RES_BASE_LSB] <= wdata[ADDR_LO_W-1:RES_BASE_LSB];
+      end
+      if (wr_sel(SEL_RES_BASE_HI)) res_base_q[AXI_ADDR_W-1:ADDR_LO_W] <= wdata[ADDR_HI_W-1:0];
+      if (res_size_write) res_size_q <= wdata[RING_LOG_W-1:0];
+      if (res_size_write) res_cons_q <= '0;
+      else if (wr_sel(SEL_RES_CONS)) res_cons_q <= wdata[RING_IDX_W-1:0];
+      if (wr_sel(SEL_COAL_COUNT)) coal_count_q <= wdata[COAL_COUNT_W-1:0];
+      if (wr_sel(SEL_COAL_TIMER)) coal_timer_q <= wdata[COAL_TIMER_W-1:0];
+    end
+  end
+
+  // ==========================================================================
+  // Control, status and interrupt
+  // ==========================================================================
+
+  logic [       ERR_W-1:0] err_event;
+  logic [       ERR_W-1:0] err_clear;
+  logic [       ERR_W-1:0] err_rise;
+  logic [       IRQ_W-1:0] irq_set;
+  logic [       IRQ_W-1:0] irq_clear;
+  logic [       IRQ_W-1:0] irq_status_next;
+  logic [       IRQ_W-1:0] irq_enable_next;
+  logic [     NUM_CTX-1:0] slot_done_clear;
+  logic [NUM_CARRIERS-1:0] abort_done_clear;
+  logic [NUM_CARRIERS-1:0] prod_ovf_clear;
+  logic [       CAP_W-1:0] cap_value;
+  logic                    cap_write;
+
+  always_comb begin
+    err_event                    = evt_sched.err | evt_softbuf.err | evt_writer.err;
+    err_event[ERR_REC_WRITE]     = err_event[ERR_REC_WRITE] || res.wr_error;
+    err_event[ERR_COMMIT_REJECT] = err_event[ERR_COMMIT_REJECT] || commit_reject;
+    err_event[ERR_PROD_OVERFLOW] = err_event[ERR_PROD_OVERFLOW] || (prod_reject != '0);
+
+    // a bit rises when it is clear after this cycle's W1C
+    err_clear                    = wr_sel(SEL_ERR_STATUS) ? wdata[ERR_W-1:0] : '0;
+    err_rise                     = err_event & ~(err_status_q & ~err_clear);
+
+    irq_set                      = '0;
+    irq_set[IRQ_RESULT_BIT]      = res.irq_result;
+    irq_set[IRQ_SLOT_DONE_BIT]   = |ctx.close;
+    irq_set[IRQ_ABORT_DONE_BIT]  = |ring.abort_done;
+    irq_set[IRQ_ERROR_BIT]       = |err_rise;
+
+    irq_clear                    = wr_sel(SEL_IRQ_STATUS) ? wdata[IRQ_W-1:0] : '0;
+    irq_status_next              = (irq_status_q & ~irq_clear) | irq_set;
+    irq_enable_next              = wr_sel(SEL_IRQ_ENABLE) ? wdata[IRQ_W-1:0] : irq_enable_q;
+
+    slot_done_clear              = wr_sel(SEL_SLOT_DONE) ? wdata[NUM_CTX-1:0] : '0;
+    abort_done_clear             = wr_sel(SEL_ABORT_DONE) ? wdata[NUM_CARRIERS-1:0] : '0;
+    prod_ovf_clear               = wr_sel(SEL_PROD_OVF) ? wdata[NUM_CARRIERS-1:0] : '0;
+  end
+
+  // CARRIER_CAP takes 1 to 8 only
+  always_comb begin
+    cap_value = wdata[CAP_W-1:0];
+    cap_write = wr_sel(SEL_CARRIER_CAP) && (cap_value inside {[1 : CARRIER_CAP_MAX]});
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pready_q      <= 1'b0;
+      enable_q      <= 1'b0;
+      irq_status_q  <= '0;
+      irq_enable_q  <= '0;
+      irq_q         <= 1'b0;
+      err_status_q  <= '0;
+      err_addr_q    <= '0;
+      carrier_cap_q <= CARRIER_CAP_RESET;
+      slot_done_q   <= '0;
+      abort_done_q  <= '0;
+      prod_ovf_q    <= '0;
+    end else begin
+      pready_q     <= 1'b1;
+      irq_status_q <= irq_status_next;
+      irq_enable_q <= irq_enable_next;
+      irq_q        <= |(irq_status_next & irq_enable_next);
+      err_status_q <= (err_status_q & ~err_clear) | err_event;
+      if (wr_sel(SEL_CTRL)) enable_q <= wdata[CTRL_ENABLE_BIT];
+      if (res.wr_error) err_addr_q <= res.wr_error_addr;
+      if (cap_write) carrier_cap_q <= cap_value;
+
+      // write-one-to-clear flags, where a new event wins over the clear
+      slot_done_q  <= (slot_done_q & ~slot_done_clear) | ctx.close;
+      abort_done_q <= (abort_done_q & ~abort_done_clear) | ring.abort_done;
+      prod_ovf_q   <= (prod_ovf_q & ~prod_ovf_clear) | prod_reject;
+    end
+  end
+
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
+
+  // two sources may count the same event kind in one cycle
+  logic [NUM_CNT-1:0][1:0] cnt_step;
+
+  always_comb begin
+    for (int n = 0; n < NUM_CNT; n++) begin
+      cnt_step[n] = 2'(evt_sched.cnt[n]) + 2'(evt_softbuf.cnt[n]) + 2'(evt_writer.cnt[n]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cnt_q <= '0;
+    end else begin
+      for (int n = 0; n < NUM_CNT; n++) begin
+        if (wr_arr(ARR_CNT) && (access_hit.index == 4'(n))) begin
+          cnt_q[n] <= '0;
+        end else begin
+          cnt_q[n] <= cnt_q[n] + CNT_W'(cnt_step[n]);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Read data
+  // ==========================================================================
+
+  // Read data and the error response are formed in the setup phase and held
+  // for the access phase, which keeps the read mux off the bus output path.
+  logic      [APB_DATA_W-1:0] read_value;
+  logic      [ CARRIER_W-1:0] read_ring;
+  axi_addr_t                  read_base;
+
+  always_comb begin
+    read_ring  = access_hit.index[CARRIER_W-1:0];
+    read_base  = {ring_base_q[read_ring], RING_BASE_LSB'(0)};
+    read_value = '0;
+    unique case (access_hit.sel)
+      SEL_ID:           read_value = KSC_ID_VALUE;
+      SEL_BUILD: begin
+        read_value[BUILD_CORES_LSB+:BUILD_CORES_W] = BUILD_CORES_W'(NUM_CORES);
+        read_value[BUILD_PBCH_BIT]                 = PBCH_EN;
+        read_value[BUILD_GATE_BIT]                 = GATE_EN;
+      end
+      SEL_CTRL:         read_value[CTRL_ENABLE_BIT] = enable_q;
+      SEL_STATUS: begin
+        read_value[STATUS_IDLE_BIT]                     = ring.idle && res.idle;
+        read_value[STATUS_RES_FULL_BIT]                 = res.full;
+        read_value[STATUS_CTX_OPEN_LSB+:NUM_CTX]        = ctx_valid_q;
+        read_value[STATUS_ABORT_PEND_LSB+:NUM_CARRIERS] = ring.abort_pending;
+      end
+      SEL_IRQ_STATUS:   read_value[IRQ_W-1:0] = irq_status_q;
+      SEL_IRQ_ENABLE:   read_value[IRQ_W-1:0] = irq_enable_q;
+      SEL_ERR_STATUS:   read_value[ERR_W-1:0] = err_status_q;
+      SEL_ERR_ADDR_LO:  read_value = err_addr_q[ADDR_LO_W-1:0];
+      SEL_ERR_ADDR_HI:  read_value[ADDR_HI_W-1:0] = err_addr_q[AXI_ADDR_W-1:ADDR_LO_W];
+      SEL_CARRIER_CAP:  read_value[CAP_W-1:0] = carrier_cap_q;
+      SEL_SLOT_DONE:    read_value[NUM_CTX-1:0] = slot_done_q;
+      SEL_ABORT_DONE:   read_value[NUM_CARRIERS-1:0] = abort_done_q;
+      SEL_PROD_OVF:     read_value[NUM_CARRIERS-1:0] = prod_ovf_q;
+      SEL_RES_BASE_LO:  read_value[ADDR_LO_W-1:RES_BASE_LSB] = res_base_q[ADDR_LO_W-1:RES_BASE_LSB];
+      SEL_RES_BASE_HI:  read_value[ADDR_HI_W-1:0] = res_base_q[AXI_ADDR_W-1:ADDR_LO_W];
+      SEL_RES_SIZE:     read_value[RING_LOG_W-1:0] = res_size_q;
+      SEL_RES_PROD:     read_value[RING_IDX_W-1:0] = res.prod;
+      SEL_RES_CONS:     read_value[RING_IDX_W-1:0] = res_cons_q;
+      SEL_COAL_COUNT:   read_value[COAL_COUNT_W-1:0] = coal_count_q;
+      SEL_COAL_TIMER:   read_value[COAL_TIMER_W-1:0] = coal_timer_q;
+      SEL_RING_BASE_LO: read_value = read_base[ADDR_LO_W-1:0];
+      SEL_RING_BASE_HI: read_value[ADDR_HI_W-1:0] = read_base[AXI_ADDR_W-1:ADDR_LO_W];
+      SEL_RING_SIZE:    read_value[RING_LOG_W-1:0] = ring_size_q[read_ring];
+      SEL_RING_PROD:    read_value[RING_IDX_W-1:0] = ring_prod_q[read_ring];
+      SEL_RING_CONS:    read_value[RING_IDX_W-1:0] = ring.cons[read_ring];
+      SEL_SLOT_NUM:     read_value[SLOT_W-1:0] = shadow_q.slot;
+      SEL_SLOT_CTRL: begin
+        read_value[SLOT_CTRL_ET_BIT]   = shadow_q.et_en;
+        read_value[SLOT_CTRL_GATE_BIT] = shadow_q.gate_en;
+      end
+      SEL_GATE_ICPT:    read_value[GATE_ICPT_W-1:0] = shadow_q.gate_icpt;
+      SEL_GATE_SLOPE:   read_value[GATE_SLOPE_W-1:0] = shadow_q.gate_slope;
+      SEL_GATE_START:   read_value[POS_W-1:0] = shadow_q.gate_start;
+      default:          ;
+    endcase
+
+    unique case (access_hit.arr)
+      ARR_CTX_STATUS: begin
+        read_value[NUM_CTX-1:0] = ctx_valid_q;
+        for (int x = 0; x < NUM_CTX; x++) begin
+          read_value[CTX_STATUS_SLOT_LSB+SLOT_W*x+:SLOT_W] = cfg_q[x].slot;
+        end
+      end
+      ARR_REGION: begin
+        read_value[REGION_BASE_LSB+:REGION_BASE_W] = shadow_q.region_base[read_ring];
+        read_value[REGION_SIZE_LSB+:CCE_CNT_W]     = shadow_q.region_size[read_ring];
+      end
+      ARR_DEADLINE: read_value[DEADLINE_W-1:0] = shadow_q.deadline[read_ring];
+      ARR_RNTI:     read_value[RNTI_W-1:0] = shadow_q.rnti[access_hit.index];
+      ARR_CNT:      read_value = cnt_q[access_hit.index[2:0]];
+      default:      ;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture) begin
+      rdata_q  <= apb.pwrite ? '0 : read_value;
+      slverr_q <= (access_hit.sel == SEL_NONE) && (access_hit.arr == ARR_NONE);
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  always_comb begin
+    apb.pready       = pready_q;
+    apb.prdata       = slverr_q ? '0 : rdata_q;
+    apb.pslverr      = apb.psel && apb.penable && pready_q && slverr_q;
+
+    ctx.open         = ctx_open_q;
+    ctx.valid        = ctx_valid_q;
+    ctx.cfg          = cfg_q;
+
+    ring.enable      = enable_q;
+    ring.carrier_cap = carrier_cap_q;
+    ring.prod        = ring_prod_q;
+    ring.ring_reset  = ring_reset_q;
+    ring.abort_req   = abort_req_q;
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      ring.base[c]     = {ring_base_q[c], RING_BASE_LSB'(0)};
+      ring.size_log[c] = ring_size_q[c];
+    end
+
+    res.enable     = enable_q;
+    res.base       = {res_base_q, RES_BASE_LSB'(0)};
+    res.size_log   = res_size_q;
+    res.cons       = res_cons_q;
+    res.ring_reset = res_ring_reset_q;
+    res.coal_count = coal_count_q;
+    res.coal_timer = coal_timer_q;
+
+    irq            = irq_q;
+  end
+
+  // strobes and protection are ignored, every write is a full word
+  logic unused_apb;
+  assign unused_apb = ^{apb.pstrb, apb.pprot};
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/regs/ksc_regs.sv

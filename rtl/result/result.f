@@ -1,0 +1,1 @@
+rtl/result/ksc_result_writer.sv
