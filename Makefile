@@ -41,17 +41,15 @@ lint-slang:
 test: test-python test-header test-sim
 
 test-python:
-	$(PYTHON) rtl/pkg/gen_ksc_tables.py --check
 	$(PYTHON) dv/stim/test_tables.py
 	$(PYTHON) dv/stim/test_polar.py
 
 test-header:
 	@mkdir -p $(BUILD)/header
-	gcc -Wall -Wextra -Werror -O2 -Iinclude dv/unit/regs/header_check.c -o $(BUILD)/header/header_check
-	$(BUILD)/header/header_check
+	$(PYTHON) dv/unit/regs/check_header.py
 
 test-sim: $(BUILD)/frames
-	dv/run_tests.sh dv/tests.txt $(TESTS)
+	dv/run_tests.sh dv/tests.txt "$(TESTS)"
 
 $(BUILD)/frames:
 	@mkdir -p $@

@@ -401,7 +401,7 @@ IRQ_STATUS.ERROR.
 -------------------------
 
 The result ring is described by the registers below. RES_SIZE can be written only while
-CTRL.ENABLE is 0, and a write resets RES_PROD, the sequence number and the phase.
+CTRL.ENABLE is 0, and a write resets RES_PROD, RES_CONS, the sequence number and the phase.
 
 .. list-table:: Result ring registers
    :header-rows: 1
@@ -946,12 +946,45 @@ The outcome wherever two requests meet on one address or resource is given below
 13 Reliability Gate
 ===================
 
-At each node boundary after GATE_START frozen positions have been passed, the gate compares the
-best path's absolute metric with a threshold and ends the decode as GATE_REJECT when the metric is
-larger. The threshold scales with the candidate's total channel reliability, so that one setting
-serves every aggregation level. With F the number of frozen positions passed and M the sum of the
-absolute channel LLRs written into the core's channel buffer, the threshold is
-(GATE_ICPT + GATE_SLOPE x F / 16) x M / 4096.
+The gate ends a DCI decode early when the best path's metric grows faster than that of a received
+codeword. It is present when GATE_EN is 1 and acts on a decode when SLOT_CTRL.GATE_EN of the
+candidate's slot context is 1. PBCH decodes are never gated. The threshold scales with the
+candidate's total channel reliability, so that one setting serves every aggregation level,
+although the metric of an AL16 codeword grows with its repetitions.
+
+13.1 Threshold
+--------------
+
+The channel reliability M is the sum of abs(y) over the N channel LLRs y that rate recovery writes
+for the decode (Decoder Algorithm, section 10), where a value of magnitude 127 counts as 0.
+Magnitude 127 marks a shortened position, because de-repetition adds at most four values of
+magnitude 31. M is therefore below 2^16.
+
+With B the best path's absolute metric (the offset of Decoder Algorithm, section 5.4) and F the
+number of frozen positions passed, a check fails when
+
+.. code-block:: text
+
+   B x 65536  >  (16 x GATE_ICPT + GATE_SLOPE x F) x M
+
+in exact integer arithmetic. This is B > T with T = (GATE_ICPT + GATE_SLOPE x F / 16) x M / 4096
+rounded down once, with no intermediate rounding. For example, GATE_ICPT = 512, GATE_SLOPE = 32,
+F = 100 and M = 10,000 give T = floor(113,920,000 / 65,536) = 1,738, so B = 1,738 passes and
+B = 1,739 fails.
+
+13.2 Check points
+-----------------
+
+A node boundary follows every node operation of the walk (rate-0, rate-1, repetition and SPC
+nodes, single leaves included, Decoder Algorithm section 4), once the node's last split and
+rebasing are done. The last node of the walk also ends at a boundary. F at a boundary counts the
+frozen positions among u_0 up to the node's last leaf. A boundary is checked when F is at least
+GATE_START, and the first failed check ends the decode. Every member of the group then retires as
+GATE_REJECT, and CNT_GATE counts the decode once.
+
+With early termination enabled, the first boundary at which either event occurs ends the decode.
+When every path has failed at a boundary whose check also fails, the result is CRC_EARLY_STOP. A
+cancel takes precedence over both (section 8.5).
 
 14 PBCH
 =======
