@@ -355,9 +355,11 @@ package ksc_pkg;
 
   // reset values
   localparam logic [CAP_W-1:0] CARRIER_CAP_RESET = 4'd8;
-  localparam logic [15:0] GATE_ICPT_RESET = 16'd512;
-  localparam logic [11:0] GATE_SLOPE_RESET = 12'd32;
-  localparam logic [POS_W-1:0] GATE_START_RESET = 9'd64;
+  localparam int GATE_ICPT_W = 16;
+  localparam int GATE_SLOPE_W = 12;
+  localparam logic [GATE_ICPT_W-1:0] GATE_ICPT_RESET = 16'd17;
+  localparam logic [GATE_SLOPE_W-1:0] GATE_SLOPE_RESET = 12'd42;
+  localparam logic [POS_W-1:0] GATE_START_RESET = 9'd0;
 
   // ==========================================================================
   // Slot context
@@ -367,8 +369,8 @@ package ksc_pkg;
     logic [SLOT_W-1:0]                                slot;
     logic                                             et_en;
     logic                                             gate_en;
-    logic [15:0]                                      gate_icpt;
-    logic [11:0]                                      gate_slope;
+    logic [GATE_ICPT_W-1:0]                           gate_icpt;
+    logic [GATE_SLOPE_W-1:0]                          gate_slope;
     logic [POS_W-1:0]                                 gate_start;
     logic [NUM_CARRIERS-1:0][REGION_BASE_W-1:0]       region_base;
     logic [NUM_CARRIERS-1:0][CCE_CNT_W-1:0]           region_size;
