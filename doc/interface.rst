@@ -514,17 +514,17 @@ into a free slot context. An open context never changes.
    * - 0x208
      - GATE_ICPT
      - RW
-     - 512
+     - 17
      - [15:0] gate intercept
    * - 0x20C
      - GATE_SLOPE
      - RW
-     - 32
+     - 42
      - [11:0] gate slope, 1/16 per frozen position
    * - 0x210
      - GATE_START
      - RW
-     - 64
+     - 0
      - [8:0] frozen positions passed before the first gate check
    * - 0x214
      - COMMIT
