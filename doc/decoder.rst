@@ -210,11 +210,19 @@ path:
 The mask starts as the group's RNTI select mask. PBCH checks all 24 bits as unmasked. A failed path
 stays in the list and competes on metric like any other path.
 
+A rate-1 or SPC node can decide payload bits and CRC bits together. Every CRC bit of a node is
+checked against the accumulator after all payload bits of that node have been added. This gives
+the same result as checking in leaf order, because a payload bit that follows CRC bit p_j in the
+node has a zero in bit 23 - j of its column.
+
 7.4 Early termination
 ---------------------
 
 With early termination enabled, the decode ends as soon as every live path has failed, and every
-member receives CRC_EARLY_STOP. The check is made after each node.
+member receives CRC_EARLY_STOP. The check is made after each node, including the last one, so a
+decode whose live paths have all failed at the end also reports CRC_EARLY_STOP. A copy inherits
+its parent's failure, so once every live path has failed no later path can pass. The outcome
+therefore does not depend on how many cycles after the check the core stops.
 
 7.5 Survivor choice
 -------------------
@@ -225,6 +233,10 @@ select mask M takes, among the RNTI indices in M that have a survivor, the one w
 absolute metric, lowest RNTI index on ties. The member result is DCI_FOUND with that RNTI index,
 the absolute metric of the path and its A payload bits, or NO_DCI when no index in M has a
 survivor. A member's result never depends on which other candidates shared its decode.
+
+For PBCH only index r = 0 is reported, whatever the group mask. Its survivor is the live path with
+the smallest metric that has not failed, lowest slot on ties. The CRC seed of the code parameters
+is not used for PBCH, and the accumulator starts at zero.
 
 8 Cycle Budget
 ==============
@@ -247,6 +259,11 @@ fixed overhead of at most 40 cycles for start, final CRC, survivor choice and ha
      - 2 min(L - 1, S), plus 1 when S >= 4
    * - SPC node of size S
      - 1 + 2 (min(L, S) - 1)
+
+The fixed overhead is n + 10 cycles, 19 at N = 512. Between start and the first f step the core
+takes the buffers and builds the node-type map in n + 3 cycles, and after the last node it needs
+7 cycles for the bit stages, the survivor choice and the result load. A result that waits for the
+previous one to be released adds its waiting time to res_cycles.
 
 9 Code Construction
 ===================

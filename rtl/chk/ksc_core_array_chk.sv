@@ -1,0 +1,110 @@
+// ----------------------------------------------------------------------------
+// ksc_core_array_chk.sv : LLR bank ownership and lineage checks
+// ----------------------------------------------------------------------------
+
+// Each bank carries a write count, and each path row records the count that its lineage
+// wrote. A read through a pointer whose bank was written since then has lost its data.
+module ksc_core_array_chk
+  import ksc_pkg::*;
+  import ksc_core_pkg::*;
+(
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic [  N_LOG_W-1:0]                         n_log,
+    input logic                                         step_valid,
+    input logic                                         step_first,
+    input logic [  N_LOG_W-1:0]                         step_stage,
+    input logic                                         pe_valid,
+    input logic [  N_LOG_W-1:0]                         pe_stage,
+    input logic                                         copy_valid,
+    input logic [LIST_SIZE-1:0][PATH_W-1:0]             copy_parent,
+    input logic [LIST_SIZE-1:0]                         live,
+    input logic [LIST_SIZE-1:0][STAGES-1:0][PATH_W-1:0] ptr
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  localparam int VERSION_W = 16;
+
+  typedef logic [VERSION_W-1:0] version_t;
+
+  version_t bank_version[LIST_SIZE][STAGES];
+  version_t path_version[LIST_SIZE][STAGES];
+  logic     path_valid  [LIST_SIZE][STAGES];
+
+  // ==========================================================================
+  // Shadow versions
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int q = 0; q < LIST_SIZE; q++) begin
+        for (int s = 0; s < STAGES; s++) begin
+          bank_version[q][s] <= '0;
+          path_version[q][s] <= '0;
+          path_valid[q][s]   <= 1'b0;
+        end
+      end
+    end else if (copy_valid) begin
+      for (int l = 0; l < LIST_SIZE; l++) begin
+        if (live[l]) begin
+          path_version[l] <= path_version[copy_parent[l]];
+          path_valid[l]   <= path_valid[copy_parent[l]];
+        end
+      end
+    end else if (step_valid && step_first) begin
+      for (int l = 0; l < LIST_SIZE; l++) begin
+        if (live[l]) begin
+          bank_version[l][step_stage] <= bank_version[l][step_stage] + VERSION_W'(1);
+          path_version[l][step_stage] <= bank_version[l][step_stage] + VERSION_W'(1);
+          path_valid[l][step_stage]   <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Reads and writes
+  // ==========================================================================
+
+  logic               own_reads;
+  logic [N_LOG_W-1:0] parent;
+
+  assign parent = step_stage + N_LOG_W'(1);
+
+  always_comb begin
+    own_reads = 1'b1;
+    if (step_valid && (parent != n_log)) begin
+      for (int l = 0; l < LIST_SIZE; l++) begin
+        if (live[l] && (!path_valid[l][parent] ||
+                        (bank_version[ptr[l][parent]][parent] != path_version[l][parent]))) begin
+          own_reads = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_own_lineage :
+  assert property (own_reads);
+
+  // After a step every live path points at its own bank for the stage it wrote, so no bank
+  // has two live writers.
+  logic own_writes;
+
+  always_comb begin
+    own_writes = 1'b1;
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      if (live[l] && (ptr[l][pe_stage] != PATH_W'(l))) own_writes = 1'b0;
+    end
+  end
+
+  a_own_writes :
+  assert property (pe_valid |-> own_writes);
+
+  a_copy_apart :
+  assert property (copy_valid |-> !step_valid && !pe_valid);
+
+endmodule

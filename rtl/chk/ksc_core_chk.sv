@@ -1,0 +1,78 @@
+// ----------------------------------------------------------------------------
+// ksc_core_chk.sv : decoder core start, cancel and result checks
+// ----------------------------------------------------------------------------
+
+module ksc_core_chk
+  import ksc_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        start,
+    input logic                        busy,
+    input logic                        running,
+    input logic                        cancel_running,
+    input logic                        res_valid,
+    input logic                        res_ready,
+    input logic         [ GROUP_W-1:0] res_group,
+    input dec_status_e                 res_status,
+    input rnti_result_t [NUM_RNTI-1:0] res_rnti,
+    input logic         [        15:0] res_cycles
+);
+
+  localparam int CANCEL_BOUND = 32;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ==========================================================================
+  // Start and busy
+  // ==========================================================================
+
+  a_no_x :
+  assert property (!$isunknown({start, busy, res_valid}));
+
+  a_start_busy :
+  assert property (start |=> busy);
+
+  a_start_idle :
+  assert property (start |-> !running);
+
+  // ==========================================================================
+  // Result hold
+  // ==========================================================================
+
+  a_res_hold :
+  assert property (res_valid && !res_ready |=> res_valid && $stable(
+      res_group
+  ) && $stable(
+      res_status
+  ) && $stable(
+      res_rnti
+  ) && $stable(
+      res_cycles
+  ));
+
+  a_res_known :
+  assert property (res_valid |-> !$isunknown({res_group, res_status, res_rnti}));
+
+  a_res_busy :
+  assert property (res_valid |-> busy);
+
+  // A result other than DONE never reports a passing RNTI
+  a_res_found :
+  assert property (res_valid && (res_status != DEC_DONE) |->
+                                (res_rnti[0].found == 1'b0) && (res_rnti[NUM_RNTI-1].found == 1'b0));
+
+  // ==========================================================================
+  // Cancel
+  // ==========================================================================
+
+  a_cancel_stop :
+  assert property (running && cancel_running |-> ##[1:CANCEL_BOUND] !running);
+
+  c_cancel :
+  cover property (running && cancel_running);
+
+endmodule

@@ -1,0 +1,132 @@
+// ----------------------------------------------------------------------------
+// ksc_core_path_chk.sv : list selection, metric and sequencing checks
+// ----------------------------------------------------------------------------
+
+module ksc_core_path_chk
+  import ksc_pkg::*;
+  import ksc_core_pkg::*;
+(
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    init,
+    input logic                                    node_valid,
+    input logic                                    c1_fire,
+    input logic                                    c1_sched,
+    input logic                                    commit,
+    input logic                                    add_now,
+    input logic                                    stage_a,
+    input logic        [LIST_SIZE-1:0]             live,
+    input metric_t     [LIST_SIZE-1:0]             metric,
+    input metric_t     [LIST_SIZE-1:0]             penalty0,
+    input metric_t     [LIST_SIZE-1:0]             penalty1,
+    input logic        [LIST_SIZE-1:0]             new_live,
+    input logic        [LIST_SIZE-1:0][PATH_W-1:0] new_parent,
+    input logic        [LIST_SIZE-1:0]             new_bit,
+    input metric_abs_t                             offset
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ==========================================================================
+  // Distinct survivors
+  // ==========================================================================
+
+  // Two live slots never come from the same candidate, so their histories differ
+  logic distinct;
+
+  always_comb begin
+    distinct = 1'b1;
+    for (int t = 0; t < LIST_SIZE; t++) begin
+      for (int u = t + 1; u < LIST_SIZE; u++) begin
+        if (new_live[t] && new_live[u] && (new_parent[t] == new_parent[u]) && (new_bit[t] == new_bit[u])) begin
+          distinct = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_distinct :
+  assert property (commit |-> distinct);
+
+  // Every survivor descends from a live path, and a parent keeps its own slot
+  logic lineage;
+
+  always_comb begin
+    lineage = 1'b1;
+    for (int t = 0; t < LIST_SIZE; t++) begin
+      if (new_live[t] && !live[new_parent[t]]) lineage = 1'b0;
+      if (new_live[t] && new_live[new_parent[t]] && (new_parent[new_parent[t]] != new_parent[t])) lineage = 1'b0;
+    end
+  end
+
+  a_lineage :
+  assert property (commit |-> lineage);
+
+  a_list_full :
+  assert property (commit |-> $countones(
+      new_live
+  ) == (($countones(
+      live
+  ) * 2 > LIST_SIZE) ? LIST_SIZE : $countones(
+      live
+  ) * 2));
+
+  // ==========================================================================
+  // Metrics
+  // ==========================================================================
+
+  // A sum below its addend would mean a wrapped metric
+  logic no_wrap;
+
+  always_comb begin
+    no_wrap = 1'b1;
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      if (live[l] && ((metric_add(
+              metric[l], penalty0[l]
+          ) < metric[l]) || (metric_add(
+              metric[l], penalty1[l]
+          ) < metric[l]))) begin
+        no_wrap = 1'b0;
+      end
+    end
+  end
+
+  a_no_wrap :
+  assert property (c1_fire |-> no_wrap);
+
+  // After every update the best live path sits at zero
+  logic rebased;
+
+  always_comb begin
+    rebased = 1'b0;
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      if (live[l] && (metric[l] == '0)) rebased = 1'b1;
+    end
+  end
+
+  a_rebased :
+  assert property (commit || add_now |=> rebased);
+
+  a_offset_grows :
+  assert property (!init |=> offset >= $past(offset));
+
+  a_live_known :
+  assert property (!$isunknown(live));
+
+  // ==========================================================================
+  // Sequencing
+  // ==========================================================================
+
+  a_node_free :
+  assert property (node_valid |-> !c1_sched && !commit && !stage_a);
+
+  a_split_pace :
+  assert property (c1_fire |-> !commit);
+
+  a_add_alone :
+  assert property (add_now |-> !commit && !c1_fire);
+
+endmodule

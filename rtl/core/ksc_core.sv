@@ -1,0 +1,352 @@
+// ----------------------------------------------------------------------------
+// ksc_core.sv : CRC-aided list decoder core
+// ----------------------------------------------------------------------------
+
+module ksc_core
+  import ksc_pkg::*;
+  import ksc_core_pkg::*;
+#(
+    parameter int CORE_ID = 0,
+    // The reliability gate is not built yet, so GATE_EN has no logic behind it.
+    /* verilator lint_off UNUSEDPARAM */
+    parameter bit GATE_EN = 1
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input logic               clk,
+    input logic               rst_n,
+          ksc_chan_if.core_in chan,
+          ksc_code_if.core_in code,
+          ksc_ctx_if.user     ctx,
+          ksc_dec_if.core     dec
+);
+
+  ksc_core_ctl_if ctl ();
+  ksc_core_step_if step ();
+  ksc_core_node_if node ();
+  ksc_core_path_if path ();
+  ksc_core_bits_if bits ();
+  ksc_core_info_if info ();
+  ksc_core_final_if final_res ();
+
+  // ==========================================================================
+  // Code tables
+  // ==========================================================================
+
+  typedef node_info_t [INFO_ROWS-1:0][NODE_BITS-1:0] info_table_t;
+
+  logic                          code_valid_q;
+  code_kind_e                    code_kind_q;
+  logic        [            7:0] code_addr_q;
+  logic        [CODE_DATA_W-1:0] code_data_q;
+  logic                          code_last_q;
+  logic                          code_full_q;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  code_param_t                   code_param;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [    GROUP_W-1:0] group_next_q;
+  logic        [            1:0] dtype_next_q;
+  logic        [      CTX_W-1:0] ctx_next_q;
+  logic        [    N_LOG_W-1:0] n_log_next_q;
+  logic        [        A_W-1:0] a_next_q;
+  logic        [   NUM_RNTI-1:0] rnti_mask_next_q;
+  logic        [      CRC_W-1:0] crc_seed_next_q;
+  logic        [      N_MAX-1:0] frozen_next_q;
+  info_table_t                   info_next_q;
+  logic        [    N_LOG_W-1:0] n_log_q;
+  logic        [        A_W-1:0] a_q;
+  logic                          pbch_q;
+  logic        [      CTX_W-1:0] ctx_q;
+  logic        [   NUM_RNTI-1:0] rnti_mask_q;
+  logic        [      CRC_W-1:0] crc_seed_q;
+  logic        [      N_MAX-1:0] frozen_q;
+  info_table_t                   info_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      code_valid_q <= 1'b0;
+      code_kind_q  <= CODE_PARAM;
+      code_addr_q  <= '0;
+      code_last_q  <= 1'b0;
+    end else begin
+      code_valid_q <= code.valid && (code.core == CORE_W'(CORE_ID));
+      code_kind_q  <= code.kind;
+      code_addr_q  <= code.addr;
+      code_last_q  <= code.last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    code_data_q <= code.data;
+  end
+
+  // Payload index of a CRC column: a payload bit a_i adds x^(24 + m) with m = A - 1 - i
+  function automatic node_info_t info_resolve(input info_entry_t entry);
+    node_info_t resolved;
+    resolved.is_crc  = entry.is_crc;
+    resolved.value   = entry.value;
+    resolved.pay_ok  = 1'b0;
+    resolved.pay_exp = '0;
+    for (int m = 0; m < A_MAX; m++) begin
+      if (!entry.is_crc && (entry.value == ksc_tables_pkg::CRC24C_XPOW[CRC_W+m])) begin
+        resolved.pay_ok  = 1'b1;
+        resolved.pay_exp = A_W'(m);
+      end
+    end
+    return resolved;
+  endfunction
+
+  // K is implied by the frozen mask, so the core keeps no copy of it
+  assign code_param = code_data_q[$bits(code_param_t)-1:0];
+
+  always_ff @(posedge clk) begin
+    if (code_valid_q) begin
+      case (code_kind_q)
+        CODE_PARAM: begin
+          group_next_q     <= code_param.group;
+          dtype_next_q     <= code_param.dtype;
+          ctx_next_q       <= code_param.ctx;
+          n_log_next_q     <= code_param.n_log;
+          a_next_q         <= code_param.a;
+          rnti_mask_next_q <= code_param.rnti_mask;
+          crc_seed_next_q  <= code_param.crc_seed;
+        end
+        CODE_FROZEN: begin
+          for (int w = 0; w < CODE_FROZEN_WORDS; w++) begin
+            if (code_addr_q == 8'(w)) frozen_next_q[CODE_DATA_W*w+:CODE_DATA_W] <= code_data_q;
+          end
+        end
+        CODE_INFO: begin
+          for (int e = 0; e < INFO_PER_WORD; e++) begin
+            for (int w = 0; w < INFO_WORDS; w++) begin
+              if (code_addr_q == 8'(w)) begin
+                info_next_q[(INFO_PER_WORD*w+e)/NODE_BITS][(INFO_PER_WORD*w+e)%NODE_BITS] <=
+                    info_resolve(code_data_q[INFO_ENTRY_W*e+:INFO_ENTRY_W]);
+              end
+            end
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Decode control
+  // ==========================================================================
+
+  typedef enum logic [2:0] {
+    CORE_IDLE   = 3'd0,
+    CORE_INIT   = 3'd1,
+    CORE_RUN    = 3'd2,
+    CORE_FINAL  = 3'd3,
+    CORE_RESULT = 3'd4
+  } core_state_e;
+
+  core_state_e               state_q;
+  logic                      start;
+  logic                      chan_full;
+  logic                      walk_done;
+  logic        [GROUP_W-1:0] group_q;
+  logic                      cancelled_q;
+  logic                      cancel_now;
+  logic        [       15:0] cycles_q;
+
+  assign start      = (state_q == CORE_IDLE) && code_full_q && chan_full;
+  assign cancel_now = dec.cancel[group_q];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      code_full_q <= 1'b0;
+    end else if (code_valid_q && code_last_q) begin
+      code_full_q <= 1'b1;
+    end else if (start) begin
+      code_full_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      n_log_q     <= n_log_next_q;
+      a_q         <= a_next_q;
+      pbch_q      <= dtype_next_q == 2'(DESC_PBCH);
+      ctx_q       <= ctx_next_q;
+      rnti_mask_q <= rnti_mask_next_q;
+      crc_seed_q  <= crc_seed_next_q;
+      frozen_q    <= frozen_next_q;
+      info_q      <= info_next_q;
+    end
+  end
+
+  logic result_load;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q     <= CORE_IDLE;
+      group_q     <= '0;
+      cancelled_q <= 1'b0;
+      cycles_q    <= '0;
+    end else begin
+      if (cycles_q != '1) cycles_q <= cycles_q + 16'd1;
+      case (state_q)
+        CORE_IDLE: begin
+          if (start) begin
+            group_q     <= group_next_q;
+            cycles_q    <= 16'd1;
+            cancelled_q <= dec.cancel[group_next_q];
+            state_q     <= dec.cancel[group_next_q] ? CORE_RESULT : CORE_INIT;
+          end
+        end
+        CORE_INIT: state_q <= CORE_RUN;
+        CORE_RUN: begin
+          if (cancel_now) cancelled_q <= 1'b1;
+          if (walk_done) state_q <= CORE_FINAL;
+        end
+        CORE_FINAL: begin
+          if (final_res.valid) state_q <= CORE_RESULT;
+        end
+        CORE_RESULT: begin
+          if (result_load) state_q <= CORE_IDLE;
+        end
+        default:   state_q <= CORE_IDLE;
+      endcase
+    end
+  end
+
+  logic walk_done_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_done_q <= 1'b0;
+    end else begin
+      walk_done_q <= walk_done && (state_q == CORE_RUN);
+    end
+  end
+
+  assign final_res.req = walk_done_q;
+
+  // ==========================================================================
+  // Result register
+  // ==========================================================================
+
+  logic        res_valid_q;
+  logic        early;
+  dec_status_e status;
+
+  assign result_load = (state_q == CORE_RESULT) && !res_valid_q;
+  assign early       = ctl.et_en && bits.all_failed;
+
+  always_comb begin
+    if (cancelled_q || cancel_now) status = DEC_CANCELLED;
+    else if (early) status = DEC_EARLY;
+    else status = DEC_DONE;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      res_valid_q <= 1'b0;
+    end else if (result_load) begin
+      res_valid_q <= 1'b1;
+    end else if (dec.res_ready) begin
+      res_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (result_load) begin
+      dec.res_group   <= group_q;
+      dec.res_status  <= status;
+      dec.res_cycles  <= (cycles_q == '1) ? cycles_q : cycles_q + 16'd1;
+      dec.res_payload <= final_res.payload;
+      for (int r = 0; r < NUM_RNTI; r++) begin
+        dec.res_rnti[r] <= final_res.rnti[r];
+        if (status != DEC_DONE) dec.res_rnti[r].found <= 1'b0;
+      end
+    end
+  end
+
+  assign dec.res_valid   = res_valid_q;
+  assign dec.start       = start;
+  assign dec.start_group = group_next_q;
+  assign dec.busy        = (state_q != CORE_IDLE) || res_valid_q;
+
+  // ==========================================================================
+  // Units
+  // ==========================================================================
+
+  assign ctl.init        = state_q == CORE_INIT;
+  assign ctl.n_log       = n_log_q;
+  assign ctl.a           = a_q;
+  assign ctl.pbch        = pbch_q;
+  assign ctl.rnti_mask   = rnti_mask_q;
+  assign ctl.crc_seed    = crc_seed_q;
+  assign ctl.rnti        = ctx.cfg[ctx_q].rnti;
+  assign ctl.et_en       = ctx.cfg[ctx_q].et_en;
+  assign ctl.frozen      = frozen_q;
+
+  // Information roles of the node being issued. Bank b holds the entries k with k mod 8 = b,
+  // so eight consecutive entries are one row per bank followed by a rotation.
+  node_info_t [NODE_BITS-1:0] bank_entry;
+
+  always_comb begin
+    logic [K_W-4:0] row;
+    for (int b = 0; b < NODE_BITS; b++) begin
+      row = node.k0[K_W-1:3] + ((3'(b) < node.k0[2:0]) ? (K_W - 3)'(1) : '0);
+      bank_entry[b] = '0;
+      for (int r = 0; r < INFO_ROWS; r++) begin
+        if (row == (K_W - 3)'(r)) bank_entry[b] = info_q[r][b];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (node.valid) begin
+      for (int e = 0; e < NODE_BITS; e++) info.entry[e] <= bank_entry[3'(e)+node.k0[2:0]];
+    end
+  end
+
+  ksc_tree_ctrl u_tree_ctrl (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ctl  (ctl),
+      .stop (cancel_now && (state_q == CORE_RUN)),
+      .step (step),
+      .node (node),
+      .bits (bits),
+      .done (walk_done)
+  );
+
+  ksc_llr_array #(
+      .CORE_ID(CORE_ID)
+  ) u_llr_array (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .chan     (chan),
+      .chan_swap(start),
+      .chan_full(chan_full),
+      .ctl      (ctl),
+      .step     (step),
+      .path     (path)
+  );
+
+  ksc_path_mgr u_path_mgr (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .ctl      (ctl),
+      .node     (node),
+      .path     (path),
+      .bits     (bits),
+      .info     (info),
+      .final_res(final_res)
+  );
+
+  ksc_crc_select u_crc_select (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .ctl      (ctl),
+      .bits     (bits),
+      .info     (info),
+      .final_res(final_res)
+  );
+
+endmodule

@@ -1,0 +1,22 @@
+// ----------------------------------------------------------------------------
+// ksc_core_ctl_if.sv : decode parameters shared by the core units
+// ----------------------------------------------------------------------------
+
+// init pulses once per decode, in the cycle after the code tables have moved to current. The
+// fields hold for the whole decode.
+interface ksc_core_ctl_if;
+  import ksc_pkg::*;
+
+  logic                            init;
+  logic [ N_LOG_W-1:0]             n_log;
+  logic [     A_W-1:0]             a;
+  logic                            pbch;
+  logic [NUM_RNTI-1:0]             rnti_mask;
+  logic [   CRC_W-1:0]             crc_seed;
+  logic [NUM_RNTI-1:0][RNTI_W-1:0] rnti;
+  logic                            et_en;
+  logic [   N_MAX-1:0]             frozen;
+
+  modport core(output init, n_log, a, pbch, rnti_mask, crc_seed, rnti, et_en, frozen);
+  modport unit(input init, n_log, a, pbch, rnti_mask, crc_seed, rnti, et_en, frozen);
+endinterface

@@ -1,0 +1,20 @@
+// ----------------------------------------------------------------------------
+// ksc_core_node_if.sv : node operations from the tree controller
+// ----------------------------------------------------------------------------
+
+// valid marks the first cycle of a node operation, the cycle after its alpha was written.
+// leaf is the node's first u position and k0 its first information-bit index.
+interface ksc_core_node_if;
+  import ksc_pkg::*;
+
+  logic                valid;
+  node_e               kind;
+  logic  [N_LOG_W-1:0] stage;
+  logic  [  POS_W-1:0] leaf;
+  logic  [    K_W-1:0] k0;
+  logic                idle;
+
+  modport ctrl(output valid, kind, stage, leaf, k0, input idle);
+  modport path(input valid, kind, stage, leaf, k0, output idle);
+  modport info(input valid, k0);
+endinterface

@@ -1,0 +1,74 @@
+// ----------------------------------------------------------------------------
+// ksc_core_pkg.sv : decoder core widths, records and arithmetic
+// ----------------------------------------------------------------------------
+
+package ksc_core_pkg;
+  import ksc_pkg::*;
+
+  // ==========================================================================
+  // Dimensions
+  // ==========================================================================
+
+  localparam int PE_COUNT = 64;
+  localparam int NODE_BITS = 8;
+  localparam int NODE_WORD = 32;
+  localparam int SUM_W = 13;
+  localparam int ACC_W = 15;
+  localparam int STAGES = N_LOG_MAX;
+  localparam int CANDS = 2 * LIST_SIZE;
+  localparam int INFO_ROWS = (K_MAX + NODE_BITS - 1) / NODE_BITS;
+  localparam int ABS_W = LLR_W - 1;
+
+  typedef logic [ABS_W-1:0] llr_abs_t;
+
+  // Information-bit role with the payload index resolved from the CRC column
+  typedef struct packed {
+    logic             is_crc;
+    logic [CRC_W-1:0] value;
+    logic             pay_ok;
+    logic [A_W-1:0]   pay_exp;
+  } node_info_t;
+
+  // ==========================================================================
+  // Arithmetic
+  // ==========================================================================
+
+  function automatic llr_t sat_llr(input logic signed [LLR_W:0] value);
+    if (value > (LLR_W + 1)'(LLR_MAX)) return llr_t'(LLR_MAX);
+    if (value < -(LLR_W + 1)'(LLR_MAX)) return llr_t'(-LLR_MAX);
+    return value[LLR_W-1:0];
+  endfunction
+
+  function automatic llr_abs_t llr_abs(input llr_t value);
+    return value[LLR_W-1] ? llr_abs_t'(-value) : value[ABS_W-1:0];
+  endfunction
+
+  function automatic metric_t sat_metric(input logic [ACC_W:0] value);
+    return (value > (ACC_W + 1)'(METRIC_MAX)) ? metric_t'(METRIC_MAX) : value[METRIC_W-1:0];
+  endfunction
+
+  function automatic metric_t metric_add(input metric_t base, input metric_t penalty);
+    logic [METRIC_W:0] sum;
+    sum = {1'b0, base} + {1'b0, penalty};
+    return sum[METRIC_W] ? metric_t'(METRIC_MAX) : sum[METRIC_W-1:0];
+  endfunction
+
+  function automatic metric_abs_t offset_add(input metric_abs_t base, input metric_t amount);
+    logic [METRIC_ABS_W:0] sum;
+    sum = {1'b0, base} + (METRIC_ABS_W + 1)'(amount);
+    return sum[METRIC_ABS_W] ? '1 : sum[METRIC_ABS_W-1:0];
+  endfunction
+
+  // Polar transform of an 8-bit word, its own inverse
+  function automatic logic [NODE_BITS-1:0] polar8(input logic [NODE_BITS-1:0] word);
+    logic [NODE_BITS-1:0] x;
+    x = word;
+    for (int half = 1; half < NODE_BITS; half = half * 2) begin
+      for (int i = 0; i < NODE_BITS; i++) begin
+        if ((i & half) == 0) x[i] = x[i] ^ x[i+half];
+      end
+    end
+    return x;
+  endfunction
+
+endpackage

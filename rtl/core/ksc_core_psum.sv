@@ -1,0 +1,84 @@
+// ----------------------------------------------------------------------------
+// ksc_core_psum.sv : partial-sum registers of the eight paths
+// ----------------------------------------------------------------------------
+
+// part[l][s] holds the word of the left child at stage s on path l. A finished node XORs its
+// word into every stage at and above its own, into the blocks that its u block covers, so the
+// left child's word is complete when the g step of its sibling reads it. An f step clears the
+// stage it writes.
+module ksc_core_psum
+  import ksc_pkg::*;
+  import ksc_core_pkg::*;
+(
+    input  logic                                clk,
+    input  logic                                copy_valid,
+    input  logic [LIST_SIZE-1:0][   PATH_W-1:0] copy_parent,
+    input  logic                                node_end,
+    input  logic [  N_LOG_W-1:0]                node_stage,
+    input  logic [    POS_W-1:0]                node_leaf,
+    input  logic [LIST_SIZE-1:0][NODE_WORD-1:0] node_word,
+    input  logic                                clear,
+    input  logic [  N_LOG_W-1:0]                clear_stage,
+    input  logic [  N_LOG_W-1:0]                read_stage,
+    input  logic [          1:0]                read_beat,
+    output logic [LIST_SIZE-1:0][ PE_COUNT-1:0] beta
+);
+
+  localparam int WORD_LOG = $clog2(NODE_WORD);
+
+  logic [STAGES-1:0][LIST_SIZE-1:0][PE_COUNT-1:0] stage_beta;
+
+  for (genvar s = 0; s < STAGES; s++) begin : g_stage
+    localparam int SIZE = 1 << s;
+    localparam int BEATS = (SIZE + PE_COUNT - 1) / PE_COUNT;
+    localparam int PE_LANES = (SIZE < PE_COUNT) ? SIZE : PE_COUNT;
+    localparam int TOP = (s < WORD_LOG) ? s : WORD_LOG;
+
+    logic [LIST_SIZE-1:0][SIZE-1:0] part_q;
+    logic [LIST_SIZE-1:0][SIZE-1:0] gain;
+
+    // Bits that a finished node of size 2^t adds: block c of this stage takes the node's word
+    // when c lies inside the node's block index b (c AND NOT b is zero).
+    always_comb begin
+      for (int l = 0; l < LIST_SIZE; l++) begin
+        for (int j = 0; j < SIZE; j++) begin
+          gain[l][j] = 1'b0;
+          for (int t = 0; t <= TOP; t++) begin
+            if (node_stage == N_LOG_W'(t)) begin
+              gain[l][j] = (((j >> t) & ~((int'(node_leaf) % SIZE) >> t)) == 0) && node_word[l][j%(1<<t)];
+            end
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int l = 0; l < LIST_SIZE; l++) begin
+        logic [SIZE-1:0] next;
+        next = copy_valid ? part_q[copy_parent[l]] : part_q[l];
+        if (copy_valid && node_end && (node_stage <= N_LOG_W'(s))) next = next ^ gain[l];
+        if (clear && (clear_stage == N_LOG_W'(s))) next = '0;
+        part_q[l] <= next;
+      end
+    end
+
+    always_comb begin
+      stage_beta[s] = '0;
+      for (int l = 0; l < LIST_SIZE; l++) begin
+        for (int b = 0; b < BEATS; b++) begin
+          if (read_beat == 2'(b)) begin
+            for (int i = 0; i < PE_LANES; i++) stage_beta[s][l][i] = part_q[l][PE_COUNT*b+i];
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    beta = '0;
+    for (int s = 0; s < STAGES; s++) begin
+      if (read_stage == N_LOG_W'(s)) beta = stage_beta[s];
+    end
+  end
+
+endmodule

@@ -1,0 +1,18 @@
+// ----------------------------------------------------------------------------
+// ksc_core_step_if.sv : f and g step issue to the LLR array
+// ----------------------------------------------------------------------------
+
+// One beat per cycle in the read cycle of the step. stage is the child stage that the step
+// writes, beat selects 64 of its LLRs.
+interface ksc_core_step_if;
+  import ksc_pkg::*;
+
+  logic               valid;
+  logic               gstep;
+  logic [N_LOG_W-1:0] stage;
+  logic [        1:0] beat;
+  logic               first;
+
+  modport ctrl(output valid, gstep, stage, beat, first);
+  modport array(input valid, gstep, stage, beat, first);
+endinterface

@@ -1,0 +1,151 @@
+// ----------------------------------------------------------------------------
+// ksc_crc_select.sv : CRC accumulators, RNTI masks and survivor choice
+// ----------------------------------------------------------------------------
+
+module ksc_crc_select
+  import ksc_pkg::*;
+  import ksc_core_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+          ksc_core_ctl_if.unit  ctl,
+          ksc_core_bits_if.crc  bits,
+          ksc_core_info_if.unit info,
+          ksc_core_final_if.crc final_res
+);
+
+  // ==========================================================================
+  // Per-path CRC state
+  // ==========================================================================
+
+  logic [LIST_SIZE-1:0][   CRC_W-1:0] acc_q;
+  logic [LIST_SIZE-1:0][NUM_RNTI-1:0] mask_q;
+  logic [LIST_SIZE-1:0]               failed_q;
+  logic [LIST_SIZE-1:0]               live_q;
+
+  // Columns of the node's payload bits decided as one, per path
+  logic [LIST_SIZE-1:0][   CRC_W-1:0] node_xor;
+  logic [LIST_SIZE-1:0][   CRC_W-1:0] acc_next;
+  logic [LIST_SIZE-1:0][NUM_RNTI-1:0] mask_next;
+  logic [LIST_SIZE-1:0]               failed_next;
+
+  // The interleaver puts every payload bit that a CRC bit depends on ahead of it, so a later
+  // payload bit of the same node has a zero in that CRC bit's column. Every CRC bit of a node
+  // is therefore checked against the accumulator after all of the node's payload bits.
+  always_comb begin
+    logic [   PATH_W-1:0] p;
+    logic [CRC_IDX_W-1:0] j;
+    logic                 expect_bit;
+    j          = '0;
+    expect_bit = 1'b0;
+    for (int t = 0; t < LIST_SIZE; t++) begin
+      p              = bits.parent[t];
+      node_xor[t]    = '0;
+      acc_next[t]    = acc_q[p];
+      mask_next[t]   = mask_q[p];
+      failed_next[t] = failed_q[p];
+      if (bits.node_end) begin
+        for (int e = 0; e < NODE_BITS; e++) begin
+          if ((e < int'(bits.count)) && !info.entry[e].is_crc && bits.dbits[t][e]) begin
+            node_xor[t] = node_xor[t] ^ info.entry[e].value;
+          end
+        end
+        acc_next[t] = acc_next[t] ^ node_xor[t];
+        for (int e = 0; e < NODE_BITS; e++) begin
+          j          = info.entry[e].value[CRC_IDX_W-1:0];
+          expect_bit = acc_next[t][CRC_W-1-int'(j)];
+          if ((e < int'(bits.count)) && info.entry[e].is_crc) begin
+            if (ctl.pbch || (j < CRC_IDX_W'(CRC_UNMASKED))) begin
+              if (bits.dbits[t][e] != expect_bit) failed_next[t] = 1'b1;
+            end else begin
+              for (int r = 0; r < NUM_RNTI; r++) begin
+                if (ctl.rnti[r][RNTI_W-1-(int'(j)-CRC_UNMASKED)] != (bits.dbits[t][e] ^ expect_bit)) begin
+                  mask_next[t][r] = 1'b0;
+                end
+              end
+            end
+          end
+        end
+        if (!ctl.pbch && (mask_next[t] == '0)) failed_next[t] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acc_q    <= '0;
+      mask_q   <= '0;
+      failed_q <= '0;
+      live_q   <= '0;
+    end else if (ctl.init) begin
+      for (int t = 0; t < LIST_SIZE; t++) begin
+        acc_q[t]  <= ctl.pbch ? '0 : ctl.crc_seed;
+        mask_q[t] <= ctl.rnti_mask;
+      end
+      failed_q <= '0;
+      live_q   <= LIST_SIZE'(1);
+    end else if (bits.valid) begin
+      acc_q    <= acc_next;
+      mask_q   <= mask_next;
+      failed_q <= failed_next;
+      live_q   <= bits.live;
+    end
+  end
+
+  assign bits.all_failed = &(failed_q | ~live_q);
+
+  // ==========================================================================
+  // Survivor choice
+  // ==========================================================================
+
+  // Stage one registers the passing paths per RNTI index and the absolute metrics. Stage two
+  // keeps, per index, the smallest metric with the lowest slot on ties.
+  logic                                        pick_q;
+  logic                                        done_q;
+  logic         [ NUM_RNTI-1:0][LIST_SIZE-1:0] pass_q;
+  metric_t      [LIST_SIZE-1:0]                metric_q;
+  metric_abs_t  [LIST_SIZE-1:0]                abs_q;
+  rnti_result_t [ NUM_RNTI-1:0]                result_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick_q <= 1'b0;
+      done_q <= 1'b0;
+    end else begin
+      pick_q <= final_res.req;
+      done_q <= pick_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (final_res.req) begin
+      for (int r = 0; r < NUM_RNTI; r++) begin
+        for (int l = 0; l < LIST_SIZE; l++) begin
+          pass_q[r][l] <= live_q[l] && !failed_q[l] && (ctl.pbch ? (r == 0) : mask_q[l][r]);
+        end
+      end
+      for (int l = 0; l < LIST_SIZE; l++) begin
+        metric_q[l] <= bits.metric[l];
+        abs_q[l]    <= offset_add(bits.offset, bits.metric[l]);
+      end
+    end
+    if (pick_q) begin
+      for (int r = 0; r < NUM_RNTI; r++) begin
+        rnti_result_t best;
+        best = '0;
+        for (int l = LIST_SIZE - 1; l >= 0; l--) begin
+          if (pass_q[r][l] && (!best.found || (metric_q[l] <= metric_q[best.path]))) begin
+            best.found  = 1'b1;
+            best.path   = PATH_W'(l);
+            best.metric = abs_q[l];
+          end
+        end
+        result_q[r] <= best;
+      end
+    end
+  end
+
+  assign final_res.valid = done_q;
+  assign final_res.rnti  = result_q;
+
+endmodule

@@ -1,0 +1,284 @@
+// ----------------------------------------------------------------------------
+// ksc_llr_array.sv : stage banks, path pointers and f/g processing elements
+// ----------------------------------------------------------------------------
+
+module ksc_llr_array
+  import ksc_pkg::*;
+  import ksc_core_pkg::*;
+#(
+    parameter int CORE_ID = 0
+) (
+    input  logic                  clk,
+    input  logic                  rst_n,
+           ksc_chan_if.core_in    chan,
+    input  logic                  chan_swap,
+    output logic                  chan_full,
+           ksc_core_ctl_if.unit   ctl,
+           ksc_core_step_if.array step,
+           ksc_core_path_if.array path
+);
+
+  localparam int WIN = 2 * PE_COUNT;
+
+  // ==========================================================================
+  // Channel buffers
+  // ==========================================================================
+
+  // Rate recovery fills the next buffer while the current one is decoded. -128 cannot come
+  // from rate recovery, and it is clamped to keep the internal range symmetric.
+  llr_t [N_MAX-1:0] chan_next;
+  llr_t [N_MAX-1:0] chan_cur;
+  logic             chan_hit;
+
+  assign chan_hit = chan.valid && (chan.core == CORE_W'(CORE_ID));
+
+  always_ff @(posedge clk) begin
+    if (chan_hit) begin
+      for (int i = 0; i < CHAN_ROW_LLRS; i++) begin
+        chan_next[CHAN_ROW_LLRS*chan.row+i] <= (chan.data[i] == llr_t'(-LLR_MAX - 1)) ? llr_t'(-LLR_MAX) : chan.data[i];
+      end
+    end
+    if (chan_swap) chan_cur <= chan_next;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chan_full <= 1'b0;
+    end else if (chan_hit && chan.last) begin
+      chan_full <= 1'b1;
+    end else if (chan_swap) begin
+      chan_full <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Path pointers
+  // ==========================================================================
+
+  // ptr[l][s] names the physical bank set that holds stage s for path l
+  logic [LIST_SIZE-1:0][STAGES-1:0][PATH_W-1:0] ptr_q;
+  logic [  N_LOG_W-1:0]                         parent_stage;
+
+  assign parent_stage = step.stage + N_LOG_W'(1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ptr_q <= '0;
+    end else if (path.copy_valid) begin
+      for (int l = 0; l < LIST_SIZE; l++) begin
+        if (path.live[l]) ptr_q[l] <= ptr_q[path.copy_parent[l]];
+      end
+    end else if (step.valid && step.first) begin
+      for (int l = 0; l < LIST_SIZE; l++) ptr_q[l][step.stage] <= PATH_W'(l);
+    end
+  end
+
+  // ==========================================================================
+  // Stage banks and read windows
+  // ==========================================================================
+
+  // PE stage registers, declared here for the bank writes
+  logic                                         pe_valid_q;
+  logic                                         pe_gstep_q;
+  logic [  N_LOG_W-1:0]                         pe_stage_q;
+  logic [          1:0]                         pe_beat_q;
+  logic                                         pe_first_q;
+  llr_t [LIST_SIZE-1:0][ PE_COUNT-1:0]          pe_a_q;
+  llr_t [LIST_SIZE-1:0][ PE_COUNT-1:0]          pe_b_q;
+  llr_t [LIST_SIZE-1:0][ PE_COUNT-1:0]          pe_out;
+
+  // win[s][q] is the pair (a, b) of the step that reads stage s from bank set q. Stage 0 is
+  // never a parent, so leaf LLRs live only in the PE output register.
+  llr_t [   STAGES-1:0][LIST_SIZE-1:0][WIN-1:0] win;
+
+  assign win[0] = '0;
+
+  for (genvar s = 1; s < STAGES; s++) begin : g_bank
+    localparam int SIZE = 1 << s;
+    localparam int HALF = SIZE / 2;
+    localparam int PE_LANES = (SIZE < PE_COUNT) ? SIZE : PE_COUNT;
+    localparam int BEATS = (SIZE + PE_COUNT - 1) / PE_COUNT;
+
+    llr_t mem[LIST_SIZE][SIZE];
+
+    // Write own bank
+    always_ff @(posedge clk) begin
+      if (pe_valid_q && (pe_stage_q == N_LOG_W'(s))) begin
+        for (int l = 0; l < LIST_SIZE; l++) begin
+          if (path.live[l]) begin
+            for (int b = 0; b < BEATS; b++) begin
+              if (pe_beat_q == 2'(b)) begin
+                for (int i = 0; i < PE_LANES; i++) mem[l][PE_COUNT*b+i] <= pe_out[l][i];
+              end
+            end
+          end
+        end
+      end
+    end
+
+    // Read window
+    if (SIZE <= WIN) begin : g_small
+      always_comb begin
+        win[s] = '0;
+        for (int q = 0; q < LIST_SIZE; q++) begin
+          for (int i = 0; i < HALF; i++) begin
+            win[s][q][i]          = mem[q][i];
+            win[s][q][PE_COUNT+i] = mem[q][HALF+i];
+          end
+        end
+      end
+    end else begin : g_wide
+      always_comb begin
+        win[s] = '0;
+        for (int q = 0; q < LIST_SIZE; q++) begin
+          for (int b = 0; b < HALF / PE_COUNT; b++) begin
+            if (step.beat == 2'(b)) begin
+              for (int i = 0; i < PE_COUNT; i++) begin
+                win[s][q][i]          = mem[q][PE_COUNT*b+i];
+                win[s][q][PE_COUNT+i] = mem[q][HALF+PE_COUNT*b+i];
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Channel window for the root's children
+  llr_t [WIN-1:0] chan_win;
+
+  always_comb begin
+    chan_win = '0;
+    for (int n = N_LOG_MIN; n <= N_LOG_MAX; n++) begin
+      if (ctl.n_log == N_LOG_W'(n)) begin
+        for (int b = 0; b < (((1 << n) / 2 + PE_COUNT - 1) / PE_COUNT); b++) begin
+          if (step.beat == 2'(b)) begin
+            for (int i = 0; i < PE_COUNT && i < (1 << n) / 2; i++) begin
+              chan_win[i]          = chan_cur[PE_COUNT*b+i];
+              chan_win[PE_COUNT+i] = chan_cur[(1<<n)/2+PE_COUNT*b+i];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Stage select, then crossbar
+  llr_t [LIST_SIZE-1:0][WIN-1:0] stage_win;
+  llr_t [LIST_SIZE-1:0][WIN-1:0] path_win;
+
+  always_comb begin
+    for (int q = 0; q < LIST_SIZE; q++) begin
+      stage_win[q] = '0;
+      for (int s = 1; s < STAGES; s++) begin
+        if (parent_stage == N_LOG_W'(s)) stage_win[q] = win[s][q];
+      end
+    end
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      if (parent_stage == ctl.n_log) begin
+        path_win[l] = chan_win;
+      end else begin
+        path_win[l] = stage_win[ptr_q[l][parent_stage[3:0]]];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Read register
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pe_valid_q <= 1'b0;
+      pe_gstep_q <= 1'b0;
+      pe_stage_q <= '0;
+      pe_beat_q  <= '0;
+      pe_first_q <= 1'b0;
+    end else begin
+      pe_valid_q <= step.valid;
+      pe_gstep_q <= step.gstep;
+      pe_stage_q <= step.stage;
+      pe_beat_q  <= step.beat;
+      pe_first_q <= step.first;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step.valid) begin
+      for (int l = 0; l < LIST_SIZE; l++) begin
+        pe_a_q[l] <= path_win[l][PE_COUNT-1:0];
+        pe_b_q[l] <= path_win[l][WIN-1:PE_COUNT];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Processing elements
+  // ==========================================================================
+
+  function automatic llr_t pe_f(input llr_t a, input llr_t b);
+    llr_abs_t magnitude;
+    magnitude = (llr_abs(a) < llr_abs(b)) ? llr_abs(a) : llr_abs(b);
+    return (a[LLR_W-1] ^ b[LLR_W-1]) ? -llr_t'({1'b0, magnitude}) : llr_t'({1'b0, magnitude});
+  endfunction
+
+  function automatic llr_t pe_g(input llr_t a, input llr_t b, input logic beta);
+    logic signed [LLR_W:0] sum;
+    sum = beta ? ((LLR_W + 1)'(b) - (LLR_W + 1)'(a)) : ((LLR_W + 1)'(b) + (LLR_W + 1)'(a));
+    return sat_llr(sum);
+  endfunction
+
+  always_comb begin
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      for (int i = 0; i < PE_COUNT; i++) begin
+        pe_out[l][i] = pe_gstep_q ? pe_g(pe_a_q[l][i], pe_b_q[l][i], path.beta[l][i]) :
+            pe_f(pe_a_q[l][i], pe_b_q[l][i]);
+      end
+    end
+  end
+
+  assign path.pe_valid = pe_valid_q;
+  assign path.pe_gstep = pe_gstep_q;
+  assign path.pe_stage = pe_stage_q;
+  assign path.pe_beat  = pe_beat_q;
+
+  // ==========================================================================
+  // Node alpha and statistics
+  // ==========================================================================
+
+  logic               alpha_valid_q;
+  logic               alpha_first_q;
+  logic [N_LOG_W-1:0] alpha_stage_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alpha_valid_q <= 1'b0;
+      alpha_first_q <= 1'b0;
+      alpha_stage_q <= '0;
+    end else begin
+      alpha_valid_q <= pe_valid_q;
+      alpha_first_q <= pe_first_q;
+      alpha_stage_q <= pe_stage_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pe_valid_q) path.alpha <= pe_out;
+  end
+
+  assign path.alpha_valid = alpha_valid_q;
+  assign path.alpha_first = alpha_first_q;
+
+  for (genvar l = 0; l < LIST_SIZE; l++) begin : g_stat
+    ksc_core_node_stat u_stat (
+        .alpha    (path.alpha[l]),
+        .stage    (alpha_stage_q),
+        .neg_sum  (path.neg_sum[l]),
+        .pos_sum  (path.pos_sum[l]),
+        .hard     (path.hard[l]),
+        .order    (path.order[l]),
+        .order_abs(path.order_abs[l])
+    );
+  end
+
+endmodule

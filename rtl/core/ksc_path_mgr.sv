@@ -1,0 +1,405 @@
+// ----------------------------------------------------------------------------
+// ksc_path_mgr.sv : path metrics, node sequencing, partial sums and bits
+// ----------------------------------------------------------------------------
+
+module ksc_path_mgr
+  import ksc_pkg::*;
+  import ksc_core_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+          ksc_core_ctl_if.unit   ctl,
+          ksc_core_node_if.path  node,
+          ksc_core_path_if.path  path,
+          ksc_core_bits_if.path  bits,
+          ksc_core_info_if.unit  info,
+          ksc_core_final_if.path final_res
+);
+
+  // ==========================================================================
+  // Path state
+  // ==========================================================================
+
+  logic        [LIST_SIZE-1:0]                     live_q;
+  metric_t     [LIST_SIZE-1:0]                     metric_q;
+  metric_abs_t                                     offset_q;
+
+  // Node context, copied with the path at every commit
+  logic        [LIST_SIZE-1:0][NODE_WORD-1:0]      word_q;
+  logic        [LIST_SIZE-1:0][NODE_BITS-1:0][2:0] order_q;
+  llr_abs_t    [LIST_SIZE-1:0][NODE_BITS-1:0]      order_abs_q;
+  logic        [LIST_SIZE-1:0]                     flip0_q;
+
+  // ==========================================================================
+  // Node sequence
+  // ==========================================================================
+
+  node_e                                           kind_q;
+  logic        [  N_LOG_W-1:0]                     stage_q;
+  logic        [    POS_W-1:0]                     leaf_q;
+  logic        [          2:0]                     split_q;
+  logic        [          2:0]                     split_last_q;
+  logic                                            c1_sched_q;
+  logic        [          2:0]                     c2_split_q;
+  logic                                            c2_end_q;
+
+  node_e                                           kind_now;
+  logic        [  N_LOG_W-1:0]                     stage_now;
+  logic                                            c1_fire;
+  logic        [          2:0]                     c1_split;
+  logic        [          2:0]                     c1_last;
+  logic        [NODE_BITS-1:0]                     size_mask;
+
+  assign kind_now  = node.valid ? node.kind : kind_q;
+  assign stage_now = node.valid ? node.stage : stage_q;
+  assign c1_fire   = c1_sched_q || (node.valid && (node.kind == NODE_RATE1) && (node.stage <= N_LOG_W'(1)));
+  assign c1_split  = node.valid ? 3'd0 : split_q;
+  assign c1_last   = node.valid ? ((node.stage == '0) ? 3'd0 : 3'd1) : split_last_q;
+
+  always_comb begin
+    for (int i = 0; i < NODE_BITS; i++) size_mask[i] = i < (1 << stage_now);
+  end
+
+  // Splits per node: rate-1 min(L - 1, S), SPC min(L, S) - 1 starting at p1, repetition one
+  function automatic logic [2:0] last_split(input node_e kind, input logic [N_LOG_W-1:0] stage);
+    case (kind)
+      NODE_RATE1: return (stage >= N_LOG_W'(3)) ? 3'd6 : 3'((1 << stage) - 1);
+      NODE_SPC:   return (stage >= N_LOG_W'(3)) ? 3'd7 : 3'((1 << stage) - 1);
+      default:    return 3'd0;
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // Penalties
+  // ==========================================================================
+
+  metric_t [LIST_SIZE-1:0] pen0;
+  metric_t [LIST_SIZE-1:0] pen1;
+  metric_t [LIST_SIZE-1:0] rep_pen0_q;
+  metric_t [LIST_SIZE-1:0] rep_pen1_q;
+  logic    [    ACC_W-1:0] zero_acc_q [LIST_SIZE];
+  metric_t [LIST_SIZE-1:0] zero_pen_q;
+  logic                    zero_add_q;
+
+  always_comb begin
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      pen0[l] = '0;
+      pen1[l] = '0;
+      case (kind_now)
+        NODE_REP: begin
+          pen0[l] = rep_pen0_q[l];
+          pen1[l] = rep_pen1_q[l];
+        end
+        NODE_RATE1: begin
+          pen1[l] = node.valid ? metric_t'(path.order_abs[l][0]) : metric_t'(order_abs_q[l][c1_split]);
+        end
+        NODE_SPC: begin
+          pen1[l] = flip0_q[l] ?
+              metric_t'(order_abs_q[l][c1_split]) - metric_t'(order_abs_q[l][0]) :
+              metric_t'(order_abs_q[l][c1_split]) + metric_t'(order_abs_q[l][0]);
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Selection
+  // ==========================================================================
+
+  logic                                commit;
+  logic    [LIST_SIZE-1:0]             new_live;
+  logic    [LIST_SIZE-1:0][PATH_W-1:0] new_parent;
+  logic    [LIST_SIZE-1:0]             new_bit;
+  metric_t [LIST_SIZE-1:0]             new_metric;
+  metric_t                             min_metric;
+
+  ksc_core_select u_select (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (c1_fire),
+      .live      (live_q),
+      .metric    (metric_q),
+      .penalty0  (pen0),
+      .penalty1  (pen1),
+      .commit    (commit),
+      .new_live  (new_live),
+      .new_parent(new_parent),
+      .new_bit   (new_bit),
+      .new_metric(new_metric),
+      .min_metric(min_metric)
+  );
+
+  // ==========================================================================
+  // Penalty add with rebasing (rate-0 and the SPC parity fix)
+  // ==========================================================================
+
+  logic                    add_now;
+  metric_t [LIST_SIZE-1:0] add_pen;
+  metric_t [LIST_SIZE-1:0] add_sum;
+  metric_t                 add_min;
+  logic                    spc_start;
+
+  assign spc_start = node.valid && (node.kind == NODE_SPC);
+  assign add_now   = zero_add_q || spc_start;
+
+  always_comb begin
+    add_min = metric_t'(METRIC_MAX);
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      if (zero_add_q) begin
+        add_pen[l] = zero_pen_q[l];
+      end else begin
+        add_pen[l] = (^(path.hard[l] & size_mask)) ? metric_t'(path.order_abs[l][0]) : '0;
+      end
+      add_sum[l] = metric_add(metric_q[l], add_pen[l]);
+      if (live_q[l] && (add_sum[l] < add_min)) add_min = add_sum[l];
+    end
+  end
+
+  // ==========================================================================
+  // Sequencer and path registers
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live_q       <= '0;
+      metric_q     <= '0;
+      offset_q     <= '0;
+      kind_q       <= NODE_SPLIT;
+      stage_q      <= '0;
+      leaf_q       <= '0;
+      split_q      <= '0;
+      split_last_q <= '0;
+      c1_sched_q   <= 1'b0;
+      c2_split_q   <= '0;
+      c2_end_q     <= 1'b0;
+      zero_add_q   <= 1'b0;
+    end else if (ctl.init) begin
+      live_q     <= LIST_SIZE'(1);
+      metric_q   <= '0;
+      offset_q   <= '0;
+      c1_sched_q <= 1'b0;
+      zero_add_q <= 1'b0;
+    end else begin
+      zero_add_q <= 1'b0;
+
+      if (node.valid) begin
+        kind_q <= node.kind;
+        stage_q <= node.stage;
+        leaf_q <= node.leaf;
+        split_last_q <= last_split(node.kind, node.stage);
+        split_q <= (node.kind == NODE_SPC) ? 3'd1 : 3'd0;
+        c1_sched_q   <= (node.kind == NODE_REP) || (node.kind == NODE_SPC) ||
+            ((node.kind == NODE_RATE1) && (node.stage >= N_LOG_W'(2)));
+        zero_add_q <= node.kind == NODE_RATE0;
+      end
+
+      if (c1_fire) begin
+        c1_sched_q <= 1'b0;
+        split_q    <= c1_split + 3'd1;
+        c2_split_q <= c1_split;
+        c2_end_q   <= c1_split == c1_last;
+      end
+
+      if (commit) begin
+        live_q   <= new_live;
+        metric_q <= new_metric;
+        offset_q <= offset_add(offset_q, min_metric);
+        if (!c2_end_q) c1_sched_q <= 1'b1;
+      end else if (add_now) begin
+        for (int l = 0; l < LIST_SIZE; l++) metric_q[l] <= live_q[l] ? add_sum[l] - add_min : '0;
+        offset_q <= offset_add(offset_q, add_min);
+      end
+    end
+  end
+
+  // Rate-0 and repetition sums
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      logic [ACC_W-1:0] total;
+      total = (path.alpha_first ? '0 : zero_acc_q[l]) + ACC_W'(path.neg_sum[l]);
+      if (path.alpha_valid) zero_acc_q[l] <= total;
+      if (node.valid) begin
+        zero_pen_q[l] <= sat_metric((ACC_W + 1)'(total));
+        rep_pen0_q[l] <= sat_metric((ACC_W + 1)'(path.neg_sum[l]));
+        rep_pen1_q[l] <= sat_metric((ACC_W + 1)'(path.pos_sum[l]));
+      end
+    end
+  end
+
+  // Node context: loaded from the node statistics, copied and flipped at each commit
+  always_ff @(posedge clk) begin
+    if (node.valid) begin
+      for (int l = 0; l < LIST_SIZE; l++) begin
+        logic parity;
+        parity = ^(path.hard[l] & size_mask);
+        order_q[l]     <= path.order[l];
+        order_abs_q[l] <= path.order_abs[l];
+        word_q[l]      <= NODE_WORD'(path.hard[l]);
+        flip0_q[l]     <= 1'b0;
+        if (node.kind == NODE_SPC) begin
+          flip0_q[l] <= parity;
+          if (parity) word_q[l][5'(path.order[l][0])] <= !path.hard[l][path.order[l][0]];
+        end
+      end
+    end else if (commit) begin
+      for (int t = 0; t < LIST_SIZE; t++) begin
+        logic [PATH_W-1:0]    p;
+        logic [NODE_WORD-1:0] flip;
+        p    = new_parent[t];
+        flip = '0;
+        if (new_bit[t]) begin
+          flip[5'(order_q[p][c2_split_q])] = 1'b1;
+          if (kind_q == NODE_SPC) flip[5'(order_q[p][0])] = 1'b1;
+        end
+        order_q[t]     <= order_q[p];
+        order_abs_q[t] <= order_abs_q[p];
+        flip0_q[t]     <= flip0_q[p] ^ ((kind_q == NODE_SPC) && new_bit[t]);
+        word_q[t]      <= (kind_q == NODE_REP) ? {NODE_WORD{new_bit[t]}} : word_q[p] ^ flip;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Copy stage A: partial sums and decided bits
+  // ==========================================================================
+
+  logic                             a_valid_q;
+  logic [LIST_SIZE-1:0][PATH_W-1:0] a_parent_q;
+  logic [LIST_SIZE-1:0]             a_live_q;
+  logic                             a_end_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      a_valid_q  <= 1'b0;
+      a_parent_q <= '0;
+      a_live_q   <= '0;
+      a_end_q    <= 1'b0;
+    end else begin
+      a_valid_q  <= commit;
+      a_parent_q <= new_parent;
+      a_live_q   <= new_live;
+      a_end_q    <= c2_end_q;
+    end
+  end
+
+  logic [LIST_SIZE-1:0][NODE_WORD-1:0] end_word;
+  logic [LIST_SIZE-1:0][          7:0] end_bits;
+  logic [          3:0]                end_count;
+  logic [NODE_BITS-1:0]                word_mask;
+
+  always_comb begin
+    for (int i = 0; i < NODE_BITS; i++) word_mask[i] = i < (1 << stage_q);
+    end_count = '0;
+    case (kind_q)
+      NODE_RATE1: end_count = 4'(1 << stage_q);
+      NODE_SPC:   end_count = 4'((1 << stage_q) - 1);
+      NODE_REP:   end_count = 4'd1;
+      default:    end_count = '0;
+    endcase
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      end_word[l] = word_q[l];
+      end_bits[l] = polar8(word_q[l][NODE_BITS-1:0] & word_mask);
+      if (kind_q == NODE_SPC) end_bits[l] = end_bits[l] >> 1;
+      if (kind_q == NODE_REP) end_bits[l] = {7'b0, word_q[l][0]};
+    end
+  end
+
+  ksc_core_psum u_psum (
+      .clk        (clk),
+      .copy_valid (a_valid_q),
+      .copy_parent(a_parent_q),
+      .node_end   (a_end_q),
+      .node_stage (stage_q),
+      .node_leaf  (leaf_q),
+      .node_word  (end_word),
+      .clear      (path.pe_valid && !path.pe_gstep),
+      .clear_stage(path.pe_stage),
+      .read_stage (path.pe_stage),
+      .read_beat  (path.pe_beat),
+      .beta       (path.beta)
+  );
+
+  // ==========================================================================
+  // Copy stage B: decided information bits
+  // ==========================================================================
+
+  logic                             b_valid_q;
+  logic [LIST_SIZE-1:0][PATH_W-1:0] b_parent_q;
+  logic [LIST_SIZE-1:0]             b_live_q;
+  logic                             b_end_q;
+  logic [          3:0]             b_count_q;
+  logic [LIST_SIZE-1:0][       7:0] b_bits_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b_valid_q  <= 1'b0;
+      b_parent_q <= '0;
+      b_live_q   <= '0;
+      b_end_q    <= 1'b0;
+      b_count_q  <= '0;
+      b_bits_q   <= '0;
+    end else begin
+      b_valid_q  <= a_valid_q;
+      b_parent_q <= a_parent_q;
+      b_live_q   <= a_live_q;
+      b_end_q    <= a_end_q;
+      b_count_q  <= a_end_q ? end_count : '0;
+      b_bits_q   <= end_bits;
+    end
+  end
+
+  assign bits.valid    = b_valid_q;
+  assign bits.parent   = b_parent_q;
+  assign bits.live     = b_live_q;
+  assign bits.node_end = b_end_q;
+  assign bits.count    = b_count_q;
+  assign bits.dbits    = b_bits_q;
+  assign bits.metric   = metric_q;
+  assign bits.offset   = offset_q;
+
+  // Payload bits, placed by their index A - 1 - m where m is the column's exponent offset
+  logic [NODE_BITS-1:0][A_MAX-1:0] pay_hit;
+  logic [LIST_SIZE-1:0][A_MAX-1:0] payload_q;
+
+  always_comb begin
+    for (int e = 0; e < NODE_BITS; e++) begin
+      pay_hit[e] = '0;
+      if (b_end_q && (e < int'(b_count_q)) && !info.entry[e].is_crc && info.entry[e].pay_ok) begin
+        for (int i = 0; i < A_MAX; i++) begin
+          pay_hit[e][i] = A_W'(i) == ctl.a - A_W'(1) - info.entry[e].pay_exp;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctl.init) begin
+      payload_q <= '0;
+    end else if (b_valid_q) begin
+      for (int t = 0; t < LIST_SIZE; t++) begin
+        logic [A_MAX-1:0] next;
+        next = payload_q[b_parent_q[t]];
+        for (int e = 0; e < NODE_BITS; e++) begin
+          for (int i = 0; i < A_MAX; i++) begin
+            if (pay_hit[e][i]) next[i] = b_bits_q[t][e];
+          end
+        end
+        payload_q[t] <= next;
+      end
+    end
+  end
+
+  assign final_res.payload = payload_q;
+
+  // ==========================================================================
+  // Pointer copies and status
+  // ==========================================================================
+
+  assign path.copy_valid   = commit;
+  assign path.copy_parent  = new_parent;
+  assign path.live         = commit ? new_live : live_q;
+
+  assign node.idle         = !node.valid && !c1_sched_q && !commit && !zero_add_q && !a_valid_q && !b_valid_q;
+
+endmodule
