@@ -1,0 +1,136 @@
+# ----------------------------------------------------------------------------
+# core_frames.py : frame files with expected results for the core test
+# ----------------------------------------------------------------------------
+"""Usage: core_frames.py MODE SEED COUNT > FILE, MODE one of clean, awgn, noise, pbch.
+
+Each frame holds the code tables, the channel LLRs and, per RNTI index, the result of
+core_model.py. Clean frames are also checked against the transmitted payload at metric 0.
+"""
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "stim"))
+import ksc_polar as kp  # noqa: E402
+from core_model import Decoder  # noqa: E402
+
+XPOW = []
+st = 1
+poly = kp.crc24c_poly()
+for k in range(200):
+    XPOW.append(st)
+    carry = (st >> 23) & 1
+    st = ((st << 1) & 0xFFFFFF) ^ (poly if carry else 0)
+
+def small_code(a, n):
+    """A code of length 32 or 64, below what DCI sizes select, for the short-tree paths."""
+    k = a + 24
+    info = np.sort(np.array(list(kp.reliability(n))[-k:], dtype=int))
+    return kp.Code(a, k, n, n, "repeat", info, kp.interleaver_pattern(k))
+
+
+def frame_lines(a, al, rntis, rnti_idx, mask, rng, group=1, et_en=0, kind='clean', snr=None, pbch=False,
+                n_small=0):
+    if n_small:
+        code = small_code(a, n_small)
+    else:
+        code = kp.build_code(a, 864 if pbch else al * kp.CCE_BITS)
+    n = code.n; nlog = n.bit_length() - 1
+    payload = rng.integers(0, 2, a)
+    c = kp.nrCRCEncode(payload, '24C').ravel().astype(int) if pbch else kp.dci_crc_attach(payload, rntis[rnti_idx])
+    x = kp.polar_transform(kp.place_bits(code, c))
+    if kind == 'clean':
+        llr = np.where(x == 1, -31, 31)
+    elif kind == 'awgn':
+        y = kp.bpsk_awgn(x, snr, rng)
+        llr = np.clip(y, -31, 31)
+    elif kind == 'noise':
+        llr = np.clip(np.rint(rng.standard_normal(n) * snr), -127, 127).astype(int)
+    elif kind == 'big':
+        llr = rng.integers(-127, 128, n)
+    elif kind == 'zero':
+        llr = np.zeros(n, dtype=int)
+    _, seedv = kp.crc_matrix(a)
+    seed = 0
+    for i in range(24):
+        seed |= int(seedv[i]) << (23 - i)
+    if pbch:
+        seed = 0
+    frozen = [1] * n
+    for p in code.info:
+        frozen[int(p)] = 0
+    fw = [0] * 4
+    for p in range(n):
+        if frozen[p]:
+            fw[p // 128] |= 1 << (p % 128)
+    ent = []
+    model_ent = []
+    for kk in range(code.k):
+        ci = int(code.interleaver[kk])
+        if ci < a:
+            ent.append(int(XPOW[a + 23 - ci]))
+            model_ent.append((False, int(XPOW[a + 23 - ci]), ci))
+        else:
+            ent.append((1 << 24) | (ci - a))
+            model_ent.append((True, ci - a, None))
+    words = []
+    for w in range((code.k + 3) // 4):
+        v = 0
+        for e in range(4):
+            if 4 * w + e < code.k:
+                v |= ent[4 * w + e] << (25 * e)
+        words.append(v)
+    dec = Decoder([int(v) for v in llr], frozen, model_ent, a, seed, mask, rntis, pbch, et_en)
+    status, res = dec.run(mask)
+    if kind == 'clean':
+        r = res[rnti_idx]
+        assert status == 0 and r is not None and r[1] == 0 and r[2] == [int(b) for b in payload], "model fails clean frame"
+    out = []
+    out.append(f"frame {nlog} {a} {code.k} {int(pbch)} {mask:x} {seed:x} {group:x} 0 {et_en} {rnti_idx} {len(words)} {status} {dec.cycles}")
+    out.append("rnti " + " ".join(f"{r:x}" for r in rntis))
+    out.append("frozen " + " ".join(f"{v:x}" for v in fw))
+    out.append("info " + " ".join(f"{v:x}" for v in words))
+    out.append("llr " + " ".join(f"{int(v) & 0xff:x}" for v in llr))
+    for r in range(16):
+        if res[r] is None:
+            out.append("r 0 0 0 0")
+        else:
+            pv = 0
+            for i, b in enumerate(res[r][2]):
+                pv |= b << i
+            out.append(f"r 1 {res[r][0]} {res[r][1]} {pv:x}")
+    return out
+
+if __name__ == '__main__':
+    mode = sys.argv[1]
+    seed = int(sys.argv[2]) if len(sys.argv) > 2 else 1
+    count = int(sys.argv[3]) if len(sys.argv) > 3 else 20
+    rng = np.random.default_rng(seed)
+    rntis = [int(v) for v in rng.integers(0, 65536, 16)]
+    frames = []
+    sizes = [(40, 8), (12, 8), (64, 16), (140, 16), (20, 2), (12, 1), (30, 4), (100, 8), (57, 2), (12, 2), (45, 4), (90, 16), (24, 1), (140, 8), (70, 4)]
+    for f in range(count):
+        a, al = sizes[f % len(sizes)] if mode == 'clean' else sizes[int(rng.integers(0, len(sizes)))]
+        idx = int(rng.integers(0, 16))
+        mask = 0xffff if rng.random() < 0.5 else (int(rng.integers(1, 65536)) | (1 << idx))
+        et = int(rng.random() < 0.5)
+        if mode == 'clean':
+            frames.append(frame_lines(a, al, rntis, idx, mask, rng, group=f % 64, et_en=0))
+        elif mode == 'awgn':
+            snr = float(rng.uniform(-3.0, 2.0))
+            frames.append(frame_lines(a, al, rntis, idx, mask, rng, group=f % 64, et_en=et, kind='awgn', snr=snr))
+        elif mode == 'pbch':
+            kind = 'clean' if f % 3 == 0 else 'awgn'
+            frames.append(frame_lines(32, 8, rntis, 0, 1, rng, group=f % 64, et_en=et, kind=kind, snr=float(rng.uniform(-4.0, 0.0)), pbch=True))
+        elif mode == 'small':
+            a, n = [(4, 32), (8, 32), (12, 64), (30, 64)][f % 4]
+            kind = 'clean' if f % 3 == 0 else 'awgn'
+            frames.append(frame_lines(a, 1, rntis, idx, mask, rng, group=f % 64, et_en=et, kind=kind,
+                                      snr=float(rng.uniform(-2.0, 3.0)), n_small=n))
+        elif mode == 'noise':
+            kind = ['noise', 'big', 'zero'][f % 3]
+            frames.append(frame_lines(a, al, rntis, idx, mask, rng, group=f % 64, et_en=et, kind=kind, snr=float(rng.uniform(2, 60))))
+    print(len(frames))
+    for fr in frames:
+        print("\n".join(fr))

@@ -1,0 +1,7 @@
+-f rtl/core/core.f
+rtl/chk/ksc_core_chk.sv
+rtl/chk/ksc_core_path_chk.sv
+rtl/chk/ksc_core_array_chk.sv
+rtl/chk/ksc_core_crc_chk.sv
+rtl/chk/ksc_core_bind.sv
+dv/unit/core/ksc_core_unit_tb.sv

@@ -1,0 +1,360 @@
+// ----------------------------------------------------------------------------
+// ksc_core_unit_tb.sv : frame-file testbench of one decoder core
+// ----------------------------------------------------------------------------
+
+module ksc_core_unit_tb;
+  import ksc_pkg::*;
+
+  localparam int MAX_FRAMES = 512;
+
+  // ==========================================================================
+  // Clock, reset and design under test
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = !clk;
+
+  ksc_chan_if chan ();
+  ksc_code_if code ();
+  ksc_ctx_if ctx ();
+  ksc_dec_if dec ();
+
+  ksc_core #(
+      .CORE_ID(0),
+      .GATE_EN(1'b1)
+  ) u_dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .chan (chan),
+      .code (code),
+      .ctx  (ctx),
+      .dec  (dec)
+  );
+
+  // ==========================================================================
+  // Frames
+  // ==========================================================================
+
+  typedef struct {
+    int                     n_log;
+    int                     a;
+    int                     k;
+    int                     dtype;
+    logic [NUM_RNTI-1:0]    rnti_mask;
+    logic [CRC_W-1:0]       crc_seed;
+    logic [GROUP_W-1:0]     group;
+    int                     et_en;
+    int                     rnti_idx;
+    int                     info_words;
+    logic [15:0]            rnti[NUM_RNTI];
+    logic [CODE_DATA_W-1:0] frozen[CODE_FROZEN_WORDS];
+    logic [CODE_DATA_W-1:0] info[INFO_WORDS];
+    logic [LLR_W-1:0]       llr[N_MAX];
+    int                     ctx;
+    int                     exp_status;
+    int                     exp_cycles;
+    logic                   exp_found[NUM_RNTI];
+    int                     exp_path[NUM_RNTI];
+    int                     exp_metric[NUM_RNTI];
+    logic [A_MAX-1:0]       exp_payload[NUM_RNTI];
+  } frame_t;
+
+  frame_t frames             [MAX_FRAMES];
+  longint cancel_at          [MAX_FRAMES];
+  bit     cancel_running     [MAX_FRAMES];
+  longint cycle;
+  int     cancel_pct;
+  int     cancel_latency_max;
+
+  always @(posedge clk) cycle <= cycle + 1;
+  int frame_count;
+  int gap_pct;
+  int res_hold_pct;
+
+  task automatic read_frames(input string path);
+    int    fd;
+    int    count;
+    int    bit_value;
+    string tag;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    void'($fscanf(fd, "%d", count));
+    for (int f = 0; f < count; f++) begin
+      frame_t fr;
+      void'($fscanf(
+          fd,
+          "%s %d %d %d %d %h %h %h %d %d %d %d %d %d",
+          tag,
+          fr.n_log,
+          fr.a,
+          fr.k,
+          fr.dtype,
+          fr.rnti_mask,
+          fr.crc_seed,
+          fr.group,
+          fr.ctx,
+          fr.et_en,
+          fr.rnti_idx,
+          fr.info_words,
+          fr.exp_status,
+          fr.exp_cycles
+      ));
+      if (tag != "frame") $fatal(1, "frame %0d: bad header tag %s", f, tag);
+      fr.ctx = f % NUM_CTX;
+      void'($fscanf(fd, "%s", tag));
+      for (int r = 0; r < NUM_RNTI; r++) void'($fscanf(fd, "%h", fr.rnti[r]));
+      void'($fscanf(fd, "%s", tag));
+      for (int w = 0; w < CODE_FROZEN_WORDS; w++) void'($fscanf(fd, "%h", fr.frozen[w]));
+      void'($fscanf(fd, "%s", tag));
+      for (int w = 0; w < fr.info_words; w++) void'($fscanf(fd, "%h", fr.info[w]));
+      void'($fscanf(fd, "%s", tag));
+      if (tag != "llr") $fatal(1, "frame %0d: bad llr tag %s", f, tag);
+      for (int i = 0; i < (1 << fr.n_log); i++) void'($fscanf(fd, "%h", fr.llr[i]));
+      for (int r = 0; r < NUM_RNTI; r++) begin
+        int found;
+        void'($fscanf(fd, "%s %d %d %d %h", tag, found, fr.exp_path[r], fr.exp_metric[r], fr.exp_payload[r]));
+        if (tag != "r") $fatal(1, "frame %0d: bad result tag %s", f, tag);
+        fr.exp_found[r] = found[0];
+      end
+      frames[f] = fr;
+    end
+    frame_count = count;
+    $fclose(fd);
+  endtask
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+
+  // Code and channel writes of one frame, interleaved at random with random gaps
+  task automatic send_frame(input frame_t fr);
+    code_param_t                   param;
+    int                            code_total;
+    int                            chan_total;
+    int                            code_sent;
+    int                            chan_sent;
+    int                            frozen_words;
+    logic        [CODE_DATA_W-1:0] code_words   [64];
+    code_kind_e                    code_kinds   [64];
+    logic        [            7:0] code_addrs   [64];
+
+    param           = '0;
+    param.group     = fr.group;
+    param.dtype     = 2'(fr.dtype);
+    param.ctx       = CTX_W'(fr.ctx);
+    param.n_log     = N_LOG_W'(fr.n_log);
+    param.k         = K_W'(fr.k);
+    param.a         = A_W'(fr.a);
+    param.rnti_mask = fr.rnti_mask;
+    param.crc_seed  = fr.crc_seed;
+
+    for (int r = 0; r < NUM_RNTI; r++) ctx.cfg[fr.ctx].rnti[r] = fr.rnti[r];
+    ctx.cfg[fr.ctx].et_en = fr.et_en[0];
+    frozen_words = ((1 << fr.n_log) + CODE_DATA_W - 1) / CODE_DATA_W;
+    code_total = 0;
+    code_words[code_total] = CODE_DATA_W'(param);
+    code_kinds[code_total] = CODE_PARAM;
+    code_addrs[code_total] = '0;
+    code_total++;
+    for (int w = 0; w < frozen_words; w++) begin
+      code_words[code_total] = fr.frozen[w];
+      code_kinds[code_total] = CODE_FROZEN;
+      code_addrs[code_total] = 8'(w);
+      code_total++;
+    end
+    for (int w = 0; w < fr.info_words; w++) begin
+      code_words[code_total] = fr.info[w];
+      code_kinds[code_total] = CODE_INFO;
+      code_addrs[code_total] = 8'(w);
+      code_total++;
+    end
+    chan_total = (1 << fr.n_log) / CHAN_ROW_LLRS;
+    code_sent  = 0;
+    chan_sent  = 0;
+
+    while ((code_sent < code_total) || (chan_sent < chan_total)) begin
+      code.valid <= 1'b0;
+      chan.valid <= 1'b0;
+      if ((code_sent < code_total) && ($urandom_range(99) >= gap_pct)) begin
+        code.valid <= 1'b1;
+        code.core  <= '0;
+        code.kind  <= code_kinds[code_sent];
+        code.addr  <= code_addrs[code_sent];
+        code.data  <= code_words[code_sent];
+        code.last  <= code_sent == code_total - 1;
+        code_sent++;
+      end
+      if ((chan_sent < chan_total) && ($urandom_range(99) >= gap_pct)) begin
+        chan.valid <= 1'b1;
+        chan.core  <= '0;
+        chan.row   <= CHAN_ROW_W'(chan_sent);
+        for (int i = 0; i < CHAN_ROW_LLRS; i++) chan.data[i] <= fr.llr[CHAN_ROW_LLRS*chan_sent+i];
+        chan.last <= chan_sent == chan_total - 1;
+        chan_sent++;
+      end
+      @(posedge clk);
+    end
+    code.valid <= 1'b0;
+    chan.valid <= 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Checking
+  // ==========================================================================
+
+  int errors;
+  int checked;
+  int total_cycles;
+  int started;
+
+  int overhead_max;
+
+  task automatic check_cancelled(input frame_t fr, input int index);
+    checked++;
+    if (cancel_running[index] && (int'(cycle - cancel_at[index]) > cancel_latency_max) && (res_hold_pct == 0)) begin
+      cancel_latency_max = int'(cycle - cancel_at[index]);
+    end
+    if ((dec.res_group != fr.group) || (dec.res_status != DEC_CANCELLED)) begin
+      $error("frame %0d: cancelled, seen group %0d status %0d", index, dec.res_group, dec.res_status);
+      errors++;
+    end
+    for (int r = 0; r < NUM_RNTI; r++) begin
+      if (dec.res_rnti[r].found) begin
+        $error("frame %0d: cancelled, RNTI %0d found", index, r);
+        errors++;
+      end
+    end
+    $display("frame %0d cancelled %0d cycles before the result", index, cycle - cancel_at[index]);
+  endtask
+
+  task automatic check_result(input frame_t fr, input int index);
+    int bad;
+    bad = 0;
+    checked++;
+    total_cycles += int'(dec.res_cycles);
+    if (int'(dec.res_cycles) - fr.exp_cycles > overhead_max) overhead_max = int'(dec.res_cycles) - fr.exp_cycles;
+    if (dec.res_group != fr.group) begin
+      $error("frame %0d: group %0d, expected %0d", index, dec.res_group, fr.group);
+      bad++;
+    end
+    if (int'(dec.res_status) != fr.exp_status) begin
+      $error("frame %0d: status %0d, expected %0d", index, dec.res_status, fr.exp_status);
+      bad++;
+    end
+    for (int r = 0; r < NUM_RNTI; r++) begin
+      rnti_result_t seen;
+      seen = dec.res_rnti[r];
+      if (seen.found != fr.exp_found[r]) begin
+        $error("frame %0d: RNTI %0d found %0d, expected %0d", index, r, seen.found, fr.exp_found[r]);
+        bad++;
+      end else if (seen.found && ((int'(seen.path) != fr.exp_path[r]) || (int'(seen.metric) != fr.exp_metric[r]))) begin
+        $error("frame %0d: RNTI %0d path %0d metric %0d, expected path %0d metric %0d", index, r, seen.path,
+               seen.metric, fr.exp_path[r], fr.exp_metric[r]);
+        bad++;
+      end else if (seen.found && (dec.res_payload[seen.path] != fr.exp_payload[r])) begin
+        $error("frame %0d: RNTI %0d payload %h, expected %h", index, r, dec.res_payload[seen.path], fr.exp_payload[r]);
+        bad++;
+      end
+    end
+    if (bad != 0) errors++;
+    $display("frame %0d N=%0d A=%0d status %0d cycles %0d (walk %0d)%s", index, 1 << fr.n_log, fr.a, dec.res_status,
+             dec.res_cycles, fr.exp_cycles, (bad != 0) ? " MISMATCH" : "");
+  endtask
+
+  initial begin
+    string path;
+    int    seed;
+    if (!$value$plusargs("frames=%s", path)) $fatal(1, "+frames=FILE missing");
+    if (!$value$plusargs("gap=%d", gap_pct)) gap_pct = 0;
+    if (!$value$plusargs("hold=%d", res_hold_pct)) res_hold_pct = 0;
+    if (!$value$plusargs("cancel=%d", cancel_pct)) cancel_pct = 0;
+    cycle              = 0;
+    cancel_latency_max = 0;
+    read_frames(path);
+
+    code.valid    = 1'b0;
+    chan.valid    = 1'b0;
+    dec.cancel    = '0;
+    dec.res_ready = 1'b0;
+    ctx.open      = '0;
+    ctx.valid     = '1;
+    ctx.close     = '0;
+    ctx.cfg       = '0;
+    errors        = 0;
+    checked       = 0;
+    total_cycles  = 0;
+    overhead_max  = 0;
+    started       = 0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    fork
+      begin
+        for (int f = 0; f < frame_count; f++) begin
+          int mode;
+          mode              = ($urandom_range(99) < cancel_pct) ? $urandom_range(1, 2) : 0;
+          cancel_at[f]      = -1;
+          cancel_running[f] = 1'b0;
+          if (mode == 1) begin
+            dec.cancel[frames[f].group] <= 1'b1;
+            cancel_at[f] = cycle + 1;
+          end
+          send_frame(frames[f]);
+          while (!(dec.start)) @(posedge clk);
+          if (mode == 2) begin
+            fork
+              automatic int delay = $urandom_range(0, 400);
+              automatic int index = f;
+              begin
+                repeat (delay) @(posedge clk);
+                if (cancel_at[index] < 0) begin
+                  dec.cancel[frames[index].group] <= 1'b1;
+                  cancel_at[index]      = cycle + 1;
+                  cancel_running[index] = 1'b1;
+                end
+              end
+            join_none
+          end
+          @(posedge clk);
+        end
+      end
+      begin
+        repeat (2000 * (frame_count + 1)) @(posedge clk);
+        $error("time-out after %0d of %0d results", checked, frame_count);
+        errors++;
+        $finish;
+      end
+    join_none
+
+    for (int f = 0; f < frame_count; f++) begin
+      int hold;
+      while (!dec.res_valid) @(posedge clk);
+      if ((cancel_at[f] >= 0) && (cancel_at[f] < cycle)) begin
+        check_cancelled(frames[f], f);
+      end else begin
+        if (cancel_at[f] < 0) cancel_at[f] = cycle;
+        check_result(frames[f], f);
+      end
+      hold = ($urandom_range(99) < res_hold_pct) ? $urandom_range(1, 300) : 0;
+      repeat (hold) @(posedge clk);
+      dec.res_ready <= 1'b1;
+      dec.cancel[frames[f].group] <= 1'b0;
+      @(posedge clk);
+      dec.res_ready <= 1'b0;
+      @(posedge clk);
+    end
+    if (errors != 0 || checked != frame_count) begin
+      $error("FAIL: %0d errors in %0d of %0d frames", errors, checked, frame_count);
+    end else begin
+      $display("PASS: %0d frames, %0d decode cycles on average, at most %0d above the walk", checked,
+               total_cycles / checked, overhead_max);
+      $display("cancel to result: at most %0d cycles", cancel_latency_max);
+      $display("TEST PASSED");
+    end
+    $finish;
+  end
+
+endmodule
