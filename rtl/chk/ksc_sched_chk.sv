@@ -1,0 +1,253 @@
+// ----------------------------------------------------------------------------
+// ksc_sched_chk.sv : scheduler assertions and entry scoreboard
+// ----------------------------------------------------------------------------
+
+// Every property is a clocked assertion of one expression, with reset folded in, so the same
+// text serves simulation and the bounded proofs.
+module ksc_sched_chk
+  import ksc_pkg::*;
+  import ksc_sched_pkg::*;
+#(
+    parameter int NUM_CORES = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // read channels
+    input logic                  arvalid,
+    input logic                  arready,
+    input logic [  AXI_ID_W-1:0] arid,
+    input logic [AXI_ADDR_W-1:0] araddr,
+    input logic [ AXI_LEN_W-1:0] arlen,
+    input logic                  r_fire,
+
+    // rings
+    input logic [NUM_CARRIERS-1:0][RING_IDX_W-1:0] prod,
+    input logic [NUM_CARRIERS-1:0][RING_IDX_W-1:0] cons,
+    input logic [NUM_CARRIERS-1:0][RING_LOG_W-1:0] size_log,
+    input logic [       CAP_W-1:0]                 carrier_cap,
+    input logic [NUM_CARRIERS-1:0][    HELD_W-1:0] held,
+    input logic [NUM_CARRIERS-1:0]                 issue,
+    input logic [NUM_CARRIERS-1:0][   BEATS_W-1:0] beats,
+
+    // table
+    input entry_state_e [TABLE_DEPTH-1:0] state,
+    input cand_t        [TABLE_DEPTH-1:0] cand,
+    input entry_idx_t   [TABLE_DEPTH-1:0] gid,
+    input entry_vec_t                     leader,
+    input entry_vec_t                     cancelled,
+    input logic                           ins_valid,
+    input logic                           alloc_ok,
+    input entry_vec_t                     alloc_vec,
+    input entry_vec_t                     members,
+
+    // hand-off
+    input logic       free_valid,
+    input entry_idx_t free_idx,
+    input logic       rec_valid,
+    input logic       rec_ready,
+    input rec_t       rec,
+
+    // dispatch and cores
+    input logic                 job_valid,
+    input logic                 job_move,
+    input logic [  GROUP_W-1:0] job_group,
+    input logic [ NUM_RNTI-1:0] job_mask,
+    input logic [NUM_CORES-1:0] claimed,
+    input logic [NUM_CORES-1:0] start,
+    input logic [NUM_CORES-1:0] res_valid,
+    input logic [NUM_CORES-1:0] res_ready,
+    input logic [NUM_CORES-1:0] head_valid,
+    input logic                 cancel_unexplained
+);
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+
+  // An entry that may be picked for hand-off waits for at most every older entry, one pick
+  // per cycle in which rec.ready is high, then crosses the three pipeline registers.
+  localparam int RETIRE_BOUND = TABLE_DEPTH + 4;
+  localparam int WAIT_W = 8;
+  localparam int INSERT_LATENCY = 3;
+
+  // ==========================================================================
+  // Entry scoreboard
+  // ==========================================================================
+
+  entry_vec_t                      occ_q;
+  entry_vec_t                      inserted;
+  entry_vec_t                      freed;
+  logic       [INSERT_LATENCY-1:0] beat_pipe_q;
+
+  assign inserted = (ins_valid && alloc_ok) ? alloc_vec : '0;
+  assign freed    = free_valid ? (entry_vec_t'(1) << free_idx) : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      occ_q       <= '0;
+      beat_pipe_q <= '0;
+    end else begin
+      occ_q       <= (occ_q | inserted) & ~freed;
+      beat_pipe_q <= {beat_pipe_q[INSERT_LATENCY-2:0], r_fire};
+    end
+  end
+
+  // Every returned beat takes a table entry a fixed number of cycles later
+  a_beat_inserted :
+  assert property (@(posedge clk) !rst_n || (beat_pipe_q[INSERT_LATENCY-1] == ins_valid));
+
+  a_insert_has_entry :
+  assert property (@(posedge clk) !rst_n || !ins_valid || alloc_ok);
+
+  // No entry is taken twice, and none is freed without its hand-off
+  a_insert_free_entry :
+  assert property (@(posedge clk) !rst_n || ((inserted & occ_q) == '0));
+
+  a_handoff_once :
+  assert property (@(posedge clk) !rst_n || ((freed & ~occ_q) == '0));
+
+  for (genvar e = 0; e < TABLE_DEPTH; e++) begin : g_entry
+    logic [WAIT_W-1:0] wait_q;
+    logic              candidate;
+
+    assign candidate = (state[e] == ENT_DONE) || (state[e] == ENT_RET) ||
+        ((state[e] == ENT_DISP) && members[e]);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || freed[e]) wait_q <= '0;
+      else if (candidate && rec_ready && (wait_q != '1)) wait_q <= wait_q + 1'b1;
+    end
+
+    a_state_matches_scoreboard :
+    assert property (@(posedge clk) !rst_n || (occ_q[e] == (state[e] != ENT_FREE)));
+
+    a_bounded_retire :
+    assert property (@(posedge clk) !rst_n || (wait_q <= WAIT_W'(RETIRE_BOUND)));
+
+    // A group member always has its open leader
+    a_member_has_leader :
+    assert property (@(posedge clk) !rst_n || (state[e] != ENT_WAIT) || leader[e] ||
+                     ((state[gid[e]] == ENT_WAIT) && leader[gid[e]]));
+
+    a_waiting_not_cancelled :
+    assert property (@(posedge clk) !rst_n || (state[e] != ENT_WAIT) || !cancelled[e]);
+  end
+
+  // ==========================================================================
+  // Occupancy
+  // ==========================================================================
+
+  logic [NUM_CARRIERS-1:0][HELD_W+2:0] in_table;
+
+  always_comb begin
+    in_table = '0;
+    for (int e = 0; e < TABLE_DEPTH; e++) begin
+      if (state[e] != ENT_FREE) in_table[cand[e].carrier] += 1'b1;
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
+    a_cap_at_issue :
+    assert property (@(posedge clk) !rst_n || !issue[c] ||
+                     ((held[c] + HELD_W'(beats[c])) <= HELD_W'(carrier_cap)));
+
+    a_held_covers_table :
+    assert property (@(posedge clk) !rst_n || (in_table[c] <= (HELD_W + 3)'(held[c])));
+
+    a_held_max :
+    assert property (@(posedge clk) !rst_n || (held[c] <= HELD_W'(CARRIER_CAP_MAX)));
+
+    a_cons_behind_prod :
+    assert property (@(posedge clk) !rst_n || (size_log[c] == '0) ||
+                     ((prod[c] - cons[c]) <= (RING_IDX_W'(1) << size_log[c])));
+  end
+
+  // ==========================================================================
+  // AXI read address
+  // ==========================================================================
+
+  logic                  ar_wait_q;
+  logic [  AXI_ID_W-1:0] arid_q;
+  logic [AXI_ADDR_W-1:0] araddr_q;
+  logic [ AXI_LEN_W-1:0] arlen_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_wait_q <= 1'b0;
+    end else begin
+      ar_wait_q <= arvalid && !arready;
+    end
+    arid_q   <= arid;
+    araddr_q <= araddr;
+    arlen_q  <= arlen;
+  end
+
+  a_ar_held :
+  assert property (@(posedge clk) !rst_n || !ar_wait_q || arvalid);
+
+  a_ar_stable :
+  assert property (@(posedge clk) !rst_n || !ar_wait_q ||
+                   ((arid == arid_q) && (araddr == araddr_q) && (arlen == arlen_q)));
+
+  a_ar_burst :
+  assert property (@(posedge clk) !rst_n || !arvalid ||
+                   ((arlen < AXI_LEN_W'(DESC_BURST_MAX)) && (arid < AXI_ID_W'(NUM_CARRIERS)) &&
+                    ((araddr[11:0] + ((AXI_ADDR_W'(arlen) + 1'b1) << 4)) <= 4096)));
+
+  // ==========================================================================
+  // Job and record hand-offs
+  // ==========================================================================
+
+  logic                job_wait_q;
+  logic [ GROUP_W-1:0] job_group_q;
+  logic [NUM_RNTI-1:0] job_mask_q;
+  logic                rec_wait_q;
+  rec_t                rec_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_wait_q <= 1'b0;
+      rec_wait_q <= 1'b0;
+    end else begin
+      job_wait_q <= job_valid && !job_move;
+      rec_wait_q <= rec_valid && !rec_ready;
+    end
+    job_group_q <= job_group;
+    job_mask_q  <= job_mask;
+    rec_q       <= rec;
+  end
+
+  a_job_held :
+  assert property (@(posedge clk) !rst_n || !job_wait_q ||
+                   (job_valid && (job_group == job_group_q) && (job_mask == job_mask_q)));
+
+  // A waiting record may only turn into a cancel code
+  a_rec_held :
+  assert property (@(posedge clk) !rst_n || !rec_wait_q ||
+                   (rec_valid && (rec.cand_id == rec_q.cand_id) &&
+                    (rec.ring_idx == rec_q.ring_idx) && (rec.carrier == rec_q.carrier) &&
+                    ((rec.code == rec_q.code) || (rec.code == RES_DEADLINE) ||
+                     (rec.code == RES_ABORTED))));
+
+  a_rec_code :
+  assert property (@(posedge clk) !rst_n || !rec_valid ||
+                   ((rec.code != RES_NONE) && (rec.code != RES_MIB_FOUND) &&
+                    (rec.code != RES_MIB_CRC_FAIL)));
+
+  // A core ends a decode as cancelled only when the group's cancel flag is set
+  a_cancel_explained :
+  assert property (@(posedge clk) !rst_n || !cancel_unexplained);
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
+    a_start_claimed :
+    assert property (@(posedge clk) !rst_n || !start[c] || claimed[c]);
+
+    a_result_has_group :
+    assert property (@(posedge clk) !rst_n || !res_valid[c] || head_valid[c]);
+
+    a_ready_with_result :
+    assert property (@(posedge clk) !rst_n || !res_ready[c] || res_valid[c]);
+  end
+
+endmodule

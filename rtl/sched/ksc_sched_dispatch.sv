@@ -1,0 +1,179 @@
+// ----------------------------------------------------------------------------
+// ksc_sched_dispatch.sv : group dispatch to the front end and cores
+// ----------------------------------------------------------------------------
+
+module ksc_sched_dispatch
+  import ksc_pkg::*;
+  import ksc_sched_pkg::*;
+#(
+    parameter int NUM_CORES = 2
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       enable,
+          ksc_job_if.sched            job,
+          ksc_sched_disp_if.dispatch  disp,
+          ksc_sched_core_if.dispatch  core,
+          ksc_sched_stat_if.dispatch  stat,
+          ksc_sched_event_if.dispatch event_out
+);
+
+  // ==========================================================================
+  // Core choice
+  // ==========================================================================
+
+  logic       [NUM_CORES-1:0]                  claimed_q;
+  logic       [NUM_CORES-1:0][QUEUE_CNT_W-1:0] qcnt_q;
+  entry_idx_t [NUM_CORES-1:0][QUEUE_DEPTH-1:0] qlead_q;
+  entry_vec_t [NUM_CORES-1:0][QUEUE_DEPTH-1:0] qmem_q;
+
+  logic       [NUM_CORES-1:0]                  avail;
+  logic                                        avail_any;
+  logic       [   CORE_W-1:0]                  choice;
+
+  // An idle core is preferred, then the lowest index
+  always_comb begin
+    choice = '0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      avail[c] = !claimed_q[c] && (qcnt_q[c] < QUEUE_CNT_W'(QUEUE_DEPTH));
+    end
+    for (int c = NUM_CORES - 1; c >= 0; c--) begin
+      if (avail[c]) choice = CORE_W'(c);
+    end
+    for (int c = NUM_CORES - 1; c >= 0; c--) begin
+      if (avail[c] && !core.busy[c]) choice = CORE_W'(c);
+    end
+    avail_any = avail != '0;
+  end
+
+  // ==========================================================================
+  // Take, then load the job one cycle later
+  // ==========================================================================
+
+  logic                      busy_q;
+  logic       [  CORE_W-1:0] sel_core_q;
+  logic                      job_valid_q;
+  logic                      job_move;
+  logic                      load;
+  entry_idx_t                job_group_q;
+  logic       [  CORE_W-1:0] job_core_q;
+  group_key_t                job_key_q;
+  logic       [NUM_RNTI-1:0] job_mask_q;
+
+  assign disp.take = enable && disp.pick_valid && !busy_q && !job_valid_q && avail_any;
+  assign job_move  = job_valid_q && job.rr_ready && job.cb_ready;
+  assign load      = busy_q && disp.grp_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_q      <= 1'b0;
+      sel_core_q  <= '0;
+      job_valid_q <= 1'b0;
+    end else begin
+      busy_q <= disp.take;
+      if (disp.take) sel_core_q <= choice;
+      if (load) job_valid_q <= 1'b1;
+      else if (job_move) job_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      job_group_q <= disp.grp_leader;
+      job_core_q  <= sel_core_q;
+      job_key_q   <= cand_key(disp.grp_cand);
+      job_mask_q  <= disp.grp_cand.rnti_mask;
+    end
+  end
+
+  // Only DCI candidates enter the table in this release, so PBCH fields stay zero
+  assign job.valid     = job_valid_q;
+  assign job.group     = job_group_q;
+  assign job.core      = job_core_q;
+  assign job.dtype     = DESC_DCI;
+  assign job.ctx       = job_key_q.ctx;
+  assign job.carrier   = job_key_q.carrier;
+  assign job.cce       = job_key_q.cce;
+  assign job.al_log    = job_key_q.al_log;
+  assign job.a         = job_key_q.a;
+  assign job.rnti_mask = job_mask_q;
+  assign job.cell_id   = '0;
+  assign job.lmax      = '0;
+  assign job.cancel    = disp.cancel;
+
+  // ==========================================================================
+  // Next-buffer claims and dispatched groups per core
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      claimed_q <= '0;
+      qcnt_q    <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        logic push;
+        push = load && (sel_core_q == CORE_W'(c));
+        if (push) claimed_q[c] <= 1'b1;
+        else if (core.start[c]) claimed_q[c] <= 1'b0;
+        qcnt_q[c] <= qcnt_q[c] + QUEUE_CNT_W'(push) - QUEUE_CNT_W'(core.pop[c]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      logic push;
+      logic [QUEUE_CNT_W-1:0] slot;
+      push = load && (sel_core_q == CORE_W'(c));
+      slot = qcnt_q[c] - QUEUE_CNT_W'(core.pop[c]);
+      if (core.pop[c]) begin
+        for (int k = 0; k < QUEUE_DEPTH - 1; k++) begin
+          qlead_q[c][k] <= qlead_q[c][k+1];
+          qmem_q[c][k]  <= qmem_q[c][k+1];
+        end
+      end
+      if (push) begin
+        qlead_q[c][slot] <= disp.grp_leader;
+        qmem_q[c][slot]  <= disp.grp_members;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      core.head_valid[c]   = qcnt_q[c] != '0;
+      core.head_members[c] = qmem_q[c][0];
+    end
+  end
+
+  // ==========================================================================
+  // Decode counter, one pulse per start even when both cores start together
+  // ==========================================================================
+
+  logic [1:0] decode_pend_q;
+  logic       decode_q;
+  logic [1:0] decode_total;
+
+  always_comb begin
+    decode_total = decode_pend_q;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      decode_total = decode_total + 2'(core.start[c]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decode_pend_q <= '0;
+      decode_q      <= 1'b0;
+    end else begin
+      decode_q      <= decode_total != '0;
+      decode_pend_q <= decode_total - 2'(decode_total != '0);
+    end
+  end
+
+  assign event_out.decode = decode_q;
+
+  assign stat.dispatch_busy = busy_q || job_valid_q || (claimed_q != '0) || (core.busy != '0) ||
+      (qcnt_q != '0);
+
+endmodule

@@ -1,0 +1,327 @@
+// ----------------------------------------------------------------------------
+// ksc_sched_fetch.sv : descriptor ring fetch, consumer index and aborts
+// ----------------------------------------------------------------------------
+
+module ksc_sched_fetch
+  import ksc_pkg::*;
+  import ksc_sched_pkg::*;
+(
+    input logic                     clk,
+    input logic                     rst_n,
+          ksc_ring_if.sched         ring,
+          ksc_axi_rd_if.master      axi,
+          ksc_sched_beat_if.fetch   beat,
+          ksc_sched_cancel_if.fetch cancel,
+          ksc_sched_free_if.user    free,
+          ksc_sched_stat_if.user    stat
+);
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+
+  localparam int PAGE_BEATS = 4096 / DESC_BYTES;
+  localparam int PAGE_W = $clog2(PAGE_BEATS);
+  localparam int BYTE_SHIFT = $clog2(DESC_BYTES);
+  localparam int SPAN_W = RING_LOG_MAX + 1;
+
+  function automatic logic [RING_LOG_W-1:0] clamp_log(input logic [RING_LOG_W-1:0] size_log);
+    return (size_log > RING_LOG_W'(RING_LOG_MAX)) ? RING_LOG_W'(RING_LOG_MAX) : size_log;
+  endfunction
+
+  // ==========================================================================
+  // Per-ring state
+  // ==========================================================================
+
+  logic [NUM_CARRIERS-1:0][ RING_IDX_W-1:0] fptr_q;
+  logic [NUM_CARRIERS-1:0][ RING_IDX_W-1:0] cons_q;
+  logic [NUM_CARRIERS-1:0][     HELD_W-1:0] held_q;
+  logic [NUM_CARRIERS-1:0][BURST_CNT_W-1:0] out_ring_q;
+  logic [NUM_CARRIERS-1:0]                  lock_q;
+  logic [NUM_CARRIERS-1:0][ AXI_ADDR_W-1:0] addr_q;
+  logic [NUM_CARRIERS-1:0][    BEATS_W-1:0] beats_q;
+  logic [ BURST_CNT_W-1:0]                  out_total_q;
+
+  logic [NUM_CARRIERS-1:0]                  pend_q;
+  logic [NUM_CARRIERS-1:0][ RING_IDX_W-1:0] snap_q;
+  logic [NUM_CARRIERS-1:0][   SETTLE_W-1:0] settle_q;
+  logic [NUM_CARRIERS-1:0]                  abort_evt_q;
+  logic [NUM_CARRIERS-1:0]                  abort_done_q;
+  logic [NUM_CARRIERS-1:0]                  abort_start;
+  logic [NUM_CARRIERS-1:0]                  abort_finish;
+
+  // ==========================================================================
+  // Burst sizing, one cycle ahead of the pick
+  // ==========================================================================
+
+  logic [      HELD_W-1:0]                  cap;
+
+  // CARRIER_CAP holds 1 to 8, and 8 carriers at 8 fill the table exactly. The clamp keeps that
+  // bound even if a wider value reaches the port.
+  assign cap = (ring.carrier_cap > CAP_W'(CARRIER_CAP_MAX)) ? HELD_W'(CARRIER_CAP_MAX) :
+      HELD_W'(ring.carrier_cap);
+
+  logic [NUM_CARRIERS-1:0][AXI_ADDR_W-1:0] addr_next;
+  logic [NUM_CARRIERS-1:0][   BEATS_W-1:0] beats_next;
+
+  // A burst stops at the producer index, the ring end, a 4 KB page and the carrier's room
+  always_comb begin
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      logic [RING_LOG_W-1:0] size_log;
+      logic [RING_IDX_W-1:0] mask;
+      logic [RING_IDX_W-1:0] slot;
+      logic [RING_IDX_W-1:0] avail;
+      logic [    SPAN_W-1:0] to_end;
+      logic [    PAGE_W-1:0] page_pos;
+      logic [      PAGE_W:0] to_page;
+      logic [    HELD_W-1:0] room;
+
+      size_log = clamp_log(ring.size_log[c]);
+      mask = RING_IDX_W'((1 << size_log) - 1);
+      slot = fptr_q[c] & mask;
+      avail = ring.prod[c] - fptr_q[c];
+      to_end = SPAN_W'(1 << size_log) - SPAN_W'(slot);
+      page_pos = ring.base[c][BYTE_SHIFT+:PAGE_W] + slot[PAGE_W-1:0];
+      to_page = (PAGE_W + 1)'(PAGE_BEATS) - (PAGE_W + 1)'(page_pos);
+      room = (cap > held_q[c]) ? cap - held_q[c] : '0;
+
+      beats_next[c] = BEATS_W'(DESC_BURST_MAX);
+      if (avail < RING_IDX_W'(beats_next[c])) beats_next[c] = BEATS_W'(avail);
+      if (to_end < SPAN_W'(beats_next[c])) beats_next[c] = BEATS_W'(to_end);
+      if (to_page < (PAGE_W + 1)'(beats_next[c])) beats_next[c] = BEATS_W'(to_page);
+      if (room < HELD_W'(beats_next[c])) beats_next[c] = BEATS_W'(room);
+      if (ring.size_log[c] == '0) beats_next[c] = '0;
+
+      addr_next[c] = ring.base[c] + (AXI_ADDR_W'(slot) << BYTE_SHIFT);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    beats_q <= beats_next;
+    addr_q  <= addr_next;
+  end
+
+  // ==========================================================================
+  // Round-robin pick and read address
+  // ==========================================================================
+
+  logic [NUM_CARRIERS-1:0] eligible;
+  logic [NUM_CARRIERS-1:0] issue;
+  logic [   CARRIER_W-1:0] issue_ring;
+  logic                    issue_any;
+  logic [   CARRIER_W-1:0] last_q;
+  logic                    ar_valid_q;
+  logic [   CARRIER_W-1:0] ar_ring_q;
+  logic [  AXI_ADDR_W-1:0] ar_addr_q;
+  logic [     BEATS_W-1:0] ar_beats_q;
+
+  // The cap is checked again here because a lowered CARRIER_CAP reaches beats_q a cycle late
+  always_comb begin
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      eligible[c] = (beats_q[c] != '0) && !lock_q[c] && ((held_q[c] + HELD_W'(beats_q[c])) <= cap);
+    end
+    if (!ring.enable || ar_valid_q || (out_total_q >= BURST_CNT_W'(DESC_BURSTS_OUT))) begin
+      eligible = '0;
+    end
+  end
+
+  always_comb begin
+    issue      = '0;
+    issue_ring = '0;
+    issue_any  = 1'b0;
+    for (int step = 1; step <= NUM_CARRIERS; step++) begin
+      logic [CARRIER_W-1:0] c;
+      c = last_q + CARRIER_W'(step);
+      if (eligible[c] && !issue_any) begin
+        issue[c]   = 1'b1;
+        issue_ring = c;
+        issue_any  = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_valid_q <= 1'b0;
+      last_q     <= '0;
+    end else begin
+      if (issue_any) begin
+        ar_valid_q <= 1'b1;
+        last_q     <= issue_ring;
+      end else if (axi.arready) begin
+        ar_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_any) begin
+      ar_ring_q  <= issue_ring;
+      ar_addr_q  <= addr_q[issue_ring];
+      ar_beats_q <= beats_q[issue_ring];
+    end
+  end
+
+  assign axi.arvalid = ar_valid_q;
+  assign axi.arid    = AXI_ID_W'(ar_ring_q);
+  assign axi.araddr  = ar_addr_q;
+  assign axi.arlen   = AXI_LEN_W'(ar_beats_q - 1'b1);
+  assign axi.arsize  = AXI_SIZE_16B;
+  assign axi.arburst = AXI_BURST_INCR;
+
+  // ==========================================================================
+  // Read data
+  // ==========================================================================
+
+  logic                  rready_q;
+  logic                  r_fire;
+  logic                  r_end;
+  logic [ CARRIER_W-1:0] r_ring;
+  logic                  b0_valid_q;
+  logic [ CARRIER_W-1:0] b0_ring_q;
+  logic [RING_IDX_W-1:0] b0_idx_q;
+  logic                  b0_err_q;
+  logic [AXI_DATA_W-1:0] b0_data_q;
+
+  assign r_fire     = axi.rvalid && rready_q;
+  assign r_end      = r_fire && axi.rlast;
+  assign r_ring     = CARRIER_W'(axi.rid);
+  assign axi.rready = rready_q;
+
+  // Every beat has a reserved table entry, so read data is never back-pressured
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rready_q   <= 1'b0;
+      b0_valid_q <= 1'b0;
+    end else begin
+      rready_q   <= 1'b1;
+      b0_valid_q <= r_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_fire) begin
+      b0_ring_q <= r_ring;
+      b0_idx_q  <= cons_q[r_ring];
+      b0_err_q  <= axi.rresp[1];
+      b0_data_q <= axi.rdata;
+    end
+  end
+
+  assign beat.valid         = b0_valid_q;
+  assign beat.ring          = b0_ring_q;
+  assign beat.idx           = b0_idx_q;
+  assign beat.err           = b0_err_q;
+  assign beat.data          = b0_data_q;
+  assign beat.abort_pending = pend_q;
+  assign beat.abort_snap    = snap_q;
+
+  // ==========================================================================
+  // Indices, reservations and outstanding bursts
+  // ==========================================================================
+
+  logic [NUM_CARRIERS-1:0] freed;
+  logic [NUM_CARRIERS-1:0] arrived;
+  logic [NUM_CARRIERS-1:0] ended;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      freed[c]   = free.valid && (free.carrier == CARRIER_W'(c));
+      arrived[c] = r_fire && (r_ring == CARRIER_W'(c));
+      ended[c]   = r_end && (r_ring == CARRIER_W'(c));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fptr_q      <= '0;
+      cons_q      <= '0;
+      held_q      <= '0;
+      out_ring_q  <= '0;
+      out_total_q <= '0;
+      lock_q      <= '0;
+    end else begin
+      lock_q      <= issue | ring.ring_reset;
+      out_total_q <= out_total_q + BURST_CNT_W'(issue_any) - BURST_CNT_W'(r_end);
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        held_q[c]     <= held_q[c] + (issue[c] ? HELD_W'(beats_q[c]) : '0) - HELD_W'(freed[c]);
+        out_ring_q[c] <= out_ring_q[c] + BURST_CNT_W'(issue[c]) - BURST_CNT_W'(ended[c]);
+        if (ring.ring_reset[c]) begin
+          fptr_q[c] <= '0;
+          cons_q[c] <= '0;
+        end else begin
+          if (issue[c]) fptr_q[c] <= fptr_q[c] + RING_IDX_W'(beats_q[c]);
+          if (arrived[c]) cons_q[c] <= cons_q[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign ring.cons = cons_q;
+
+  // ==========================================================================
+  // Carrier aborts
+  // ==========================================================================
+
+  // The table marks its entries one edge after abort_evt and reports the marks one edge later,
+  // so completion waits ABORT_SETTLE cycles before it trusts carrier_marked.
+  always_comb begin
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      abort_start[c] = ring.abort_req[c] && !pend_q[c];
+      abort_finish[c] = pend_q[c] && (settle_q[c] == SETTLE_W'(ABORT_SETTLE)) &&
+          (cons_q[c] == snap_q[c]) && (out_ring_q[c] == '0) &&
+          !(b0_valid_q && (b0_ring_q == CARRIER_W'(c))) && !stat.check_ring_busy[c] &&
+          !stat.table_ring_busy[c] && !stat.carrier_marked[c];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pend_q       <= '0;
+      settle_q     <= '0;
+      abort_evt_q  <= '0;
+      abort_done_q <= '0;
+    end else begin
+      abort_evt_q  <= abort_start;
+      abort_done_q <= abort_finish;
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        if (abort_start[c]) begin
+          pend_q[c]   <= 1'b1;
+          settle_q[c] <= '0;
+        end else if (abort_finish[c]) begin
+          pend_q[c] <= 1'b0;
+        end else if (pend_q[c] && (settle_q[c] != SETTLE_W'(ABORT_SETTLE))) begin
+          settle_q[c] <= settle_q[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      if (abort_start[c]) snap_q[c] <= ring.prod[c];
+    end
+  end
+
+  assign cancel.abort_evt   = abort_evt_q;
+  assign ring.abort_pending = pend_q;
+  assign ring.abort_done    = abort_done_q;
+
+  // ==========================================================================
+  // Idle
+  // ==========================================================================
+
+  logic idle_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      idle_q <= 1'b1;
+    end else begin
+      idle_q <= !ar_valid_q && (out_total_q == '0) && !b0_valid_q && !stat.check_busy &&
+          !stat.records_pending && !stat.dispatch_busy && !stat.retire_busy;
+    end
+  end
+
+  assign ring.idle = idle_q;
+
+endmodule

@@ -1,0 +1,21 @@
+// ----------------------------------------------------------------------------
+// ksc_sched_ins_if.sv : checked descriptor into the candidate table
+// ----------------------------------------------------------------------------
+
+// code is RES_NONE for a candidate that passed every check.
+interface ksc_sched_ins_if;
+  import ksc_pkg::*;
+  import ksc_sched_pkg::*;
+
+  logic                        valid;
+  cand_t                       cand;
+  result_e                     code;
+  logic                        has_ctx;
+  logic    [REGION_ROWS_W-1:0] need_rows;
+  logic                        covered;
+  logic                        truncated;
+  logic                        mark;
+
+  modport check(output valid, cand, code, has_ctx, need_rows, covered, truncated, mark);
+  modport store(input valid, cand, code, has_ctx, need_rows, covered, truncated, mark);
+endinterface

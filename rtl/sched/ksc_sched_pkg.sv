@@ -1,0 +1,122 @@
+// ----------------------------------------------------------------------------
+// ksc_sched_pkg.sv : scheduler-internal types and constants
+// ----------------------------------------------------------------------------
+
+package ksc_sched_pkg;
+  import ksc_pkg::*;
+
+  // ==========================================================================
+  // Table geometry
+  // ==========================================================================
+
+  localparam int ENTRY_W = GROUP_W;
+  localparam int HELD_W = CAP_W + 1;
+  localparam int BURST_CNT_W = 3;
+  localparam int BEATS_W = 4;
+  localparam int REGION_ROWS_W = ROW_ADDR_W;
+  localparam int END_CCE_W = CCE_CNT_W + 1;
+  localparam int QUEUE_DEPTH = 3;
+  localparam int QUEUE_CNT_W = 2;
+  localparam int ABORT_SETTLE = 3;
+  localparam int SETTLE_W = 2;
+
+  // Span of ring indices below an abort snapshot, the largest ring size
+  localparam logic [RING_IDX_W-1:0] ABORT_SPAN = RING_IDX_W'(1 << RING_LOG_MAX);
+
+  typedef logic [TABLE_DEPTH-1:0] entry_vec_t;
+  typedef logic [ENTRY_W-1:0] entry_idx_t;
+  typedef logic [NUM_CTX-1:0][NUM_CARRIERS-1:0] ctx_carrier_t;
+
+  // ==========================================================================
+  // Entry life cycle
+  // ==========================================================================
+
+  // WAIT holds an accepted candidate, DISP a dispatched one, DONE a record whose code is fixed
+  // and RET an entry picked for hand-off.
+  typedef enum logic [2:0] {
+    ENT_FREE = 3'd0,
+    ENT_WAIT = 3'd1,
+    ENT_DISP = 3'd2,
+    ENT_DONE = 3'd3,
+    ENT_RET  = 3'd4
+  } entry_state_e;
+
+  // ==========================================================================
+  // Candidate fields kept per entry
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [CAND_ID_W-1:0]  cand_id;
+    logic [RING_IDX_W-1:0] ring_idx;
+    logic [SLOT_W-1:0]     slot;
+    logic [CARRIER_W-1:0]  carrier;
+    logic [CTX_W-1:0]      ctx;
+    logic [A_W-1:0]        a;
+    logic [AL_LOG_W-1:0]   al_log;
+    logic [CCE_W-1:0]      cce;
+    logic [NUM_RNTI-1:0]   rnti_mask;
+  } cand_t;
+
+  // Candidate fields that reach the record
+  typedef struct packed {
+    logic [CAND_ID_W-1:0]  cand_id;
+    logic [RING_IDX_W-1:0] ring_idx;
+    logic [SLOT_W-1:0]     slot;
+    logic [CARRIER_W-1:0]  carrier;
+    logic [CTX_W-1:0]      ctx;
+    logic [A_W-1:0]        a;
+  } rec_base_t;
+
+  // Dedup key of a DCI candidate
+  typedef struct packed {
+    logic [CTX_W-1:0]     ctx;
+    logic [CARRIER_W-1:0] carrier;
+    logic [CCE_W-1:0]     cce;
+    logic [AL_LOG_W-1:0]  al_log;
+    logic [A_W-1:0]       a;
+  } group_key_t;
+
+  // Only the key fields of the candidate are read
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic group_key_t cand_key(input cand_t c);
+    group_key_t k;
+    k.ctx     = c.ctx;
+    k.carrier = c.carrier;
+    k.cce     = c.cce;
+    k.al_log  = c.al_log;
+    k.a       = c.a;
+    return k;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // ==========================================================================
+  // Cancel codes
+  // ==========================================================================
+
+  // The abort wins a tie with a deadline. A waiting candidate whose soft bits are incomplete
+  // is an underrun.
+  function automatic result_e cancel_code(input logic abort_hit, input logic dispatched,
+                                          input logic covered);
+    if (abort_hit) return RES_ABORTED;
+    if (dispatched || covered) return RES_DEADLINE;
+    return RES_UNDERRUN;
+  endfunction
+
+  // ==========================================================================
+  // Vector helpers
+  // ==========================================================================
+
+  function automatic entry_idx_t onehot_index(input entry_vec_t v);
+    entry_idx_t idx;
+    idx = '0;
+    for (int i = 0; i < TABLE_DEPTH; i++) begin
+      if (v[i]) idx |= entry_idx_t'(i);
+    end
+    return idx;
+  endfunction
+
+  function automatic entry_vec_t lowest_set(input entry_vec_t v);
+    return v & (~v + 1'b1);
+  endfunction
+
+endpackage

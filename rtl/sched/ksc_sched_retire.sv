@@ -1,0 +1,342 @@
+// ----------------------------------------------------------------------------
+// ksc_sched_retire.sv : member results, record hand-off and entry release
+// ----------------------------------------------------------------------------
+
+module ksc_sched_retire
+  import ksc_pkg::*;
+  import ksc_sched_pkg::*;
+#(
+    parameter int NUM_CORES = 2
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+          ksc_rec_if.sched          rec,
+          ksc_sched_core_if.retire  core,
+          ksc_sched_ret_if.retire   ret,
+          ksc_sched_cancel_if.user  cancel,
+          ksc_sched_free_if.retire  free,
+          ksc_sched_stat_if.retire  stat,
+          ksc_sched_event_if.retire event_out
+);
+
+  // ==========================================================================
+  // Cancel while in flight
+  // ==========================================================================
+
+  // Only a decoded member can still change its code. A code fixed by the descriptor checks or
+  // by an earlier cancel stays.
+  function automatic logic cancel_hit(
+      input logic [NUM_CARRIERS-1:0] abort_evt, input ctx_carrier_t expire_evt,
+      input logic [CTX_W-1:0] ctx_idx, input logic [CARRIER_W-1:0] carrier, input logic decoded,
+      input logic cancelled);
+    return decoded && !cancelled && (abort_evt[carrier] || expire_evt[ctx_idx][carrier]);
+  endfunction
+
+  // ==========================================================================
+  // Active decode result
+  // ==========================================================================
+
+  logic                        act_q;
+  logic        [   CORE_W-1:0] act_core_q;
+  entry_vec_t                  rem_q;
+  dec_status_e                 status_q;
+  logic        [NUM_CORES-1:0] res_ready_q;
+  logic        [NUM_CORES-1:0] offer;
+  logic                        accept;
+  logic        [   CORE_W-1:0] accept_core;
+  logic                        fire;
+  entry_vec_t                  fire_vec;
+  logic                        last_fire;
+
+  // Core 0 goes first when both results arrive together
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      offer[c] = core.res_valid[c] && !res_ready_q[c] && core.head_valid[c];
+    end
+    accept_core = '0;
+    for (int c = NUM_CORES - 1; c >= 0; c--) begin
+      if (offer[c]) accept_core = CORE_W'(c);
+    end
+    accept = !act_q && (offer != '0);
+  end
+
+  assign last_fire = act_q && fire && ((rem_q & ~fire_vec) == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      act_q       <= 1'b0;
+      act_core_q  <= '0;
+      res_ready_q <= '0;
+    end else begin
+      res_ready_q <= '0;
+      if (accept) begin
+        act_q      <= 1'b1;
+        act_core_q <= accept_core;
+      end else if (last_fire) begin
+        act_q                   <= 1'b0;
+        res_ready_q[act_core_q] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      rem_q    <= core.head_members[accept_core];
+      status_q <= core.res_status[accept_core];
+    end else if (fire) begin
+      rem_q <= rem_q & ~fire_vec;
+    end
+  end
+
+  assign core.res_ready = res_ready_q;
+  assign core.pop       = res_ready_q;
+  assign ret.members    = act_q ? rem_q : '0;
+
+  // ==========================================================================
+  // Best RNTI order of the active result
+  // ==========================================================================
+
+  // better_q[r][s] is set when RNTI index s passes with a smaller metric than r, or the same
+  // metric and a lower index. Each member then takes the unbeaten index of its own mask.
+  rnti_result_t [NUM_RNTI-1:0]               res;
+  logic         [NUM_RNTI-1:0]               found_q;
+  logic         [NUM_RNTI-1:0][NUM_RNTI-1:0] better_q;
+
+  assign res = core.res_rnti[act_core_q];
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < NUM_RNTI; r++) begin
+      found_q[r] <= res[r].found;
+      for (int s = 0; s < NUM_RNTI; s++) begin
+        better_q[r][s] <= res[s].found && ((res[s].metric < res[r].metric) ||
+            ((res[s].metric == res[r].metric) && (s < r)));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Pipeline: P1 entry fields, P2 member choice, output register
+  // ==========================================================================
+
+  logic advance;
+  logic out_valid_q;
+
+  assign advance     = !out_valid_q || rec.ready;
+  assign ret.advance = advance;
+
+  logic                      p1_valid_q;
+  entry_idx_t                p1_idx_q;
+  rec_base_t                 p1_cand_q;
+  logic       [NUM_RNTI-1:0] p1_mask_q;
+  result_e                   p1_code_q;
+  logic                      p1_cancel_q;
+  logic                      p1_decoded_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p1_valid_q <= 1'b0;
+    end else if (advance) begin
+      p1_valid_q <= ret.sel_valid;
+    end
+  end
+
+  logic sel_hit;
+  logic p1_hit;
+  logic p2_hit;
+
+  assign sel_hit = cancel_hit(
+      cancel.abort_evt,
+      cancel.expire_evt,
+      ret.sel_base.ctx,
+      ret.sel_base.carrier,
+      ret.sel_decoded,
+      ret.sel_cancel
+  );
+  assign p1_hit = cancel_hit(
+      cancel.abort_evt,
+      cancel.expire_evt,
+      p1_cand_q.ctx,
+      p1_cand_q.carrier,
+      p1_decoded_q,
+      p1_cancel_q
+  );
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      p1_idx_q <= ret.sel_idx;
+      p1_cand_q <= ret.sel_base;
+      p1_mask_q <= ret.sel_mask;
+      p1_decoded_q <= ret.sel_decoded;
+      p1_cancel_q <= ret.sel_cancel || sel_hit;
+      p1_code_q <= sel_hit ? cancel_code(
+          cancel.abort_evt[ret.sel_base.carrier], 1'b1, 1'b1
+      ) : ret.sel_code;
+    end else if (p1_hit) begin
+      p1_cancel_q <= 1'b1;
+      p1_code_q   <= cancel_code(cancel.abort_evt[p1_cand_q.carrier], 1'b1, 1'b1);
+    end
+  end
+
+  logic [  NUM_RNTI-1:0] choice;
+  logic [  NUM_RNTI-1:0] eligible;
+  logic [RNTI_IDX_W-1:0] choice_idx;
+
+  assign eligible = p1_mask_q & found_q;
+
+  always_comb begin
+    choice_idx = '0;
+    for (int r = 0; r < NUM_RNTI; r++) begin
+      choice[r] = eligible[r] && ((eligible & better_q[r]) == '0);
+      if (choice[r]) choice_idx |= RNTI_IDX_W'(r);
+    end
+  end
+
+  logic                          p2_valid_q;
+  entry_idx_t                    p2_idx_q;
+  rec_base_t                     p2_cand_q;
+  result_e                       p2_code_q;
+  logic                          p2_cancel_q;
+  logic                          p2_decoded_q;
+  logic                          p2_found_q;
+  logic       [  RNTI_IDX_W-1:0] p2_rnti_q;
+  logic       [METRIC_ABS_W-1:0] p2_metric_q;
+  logic       [      PATH_W-1:0] p2_path_q;
+
+  assign p2_hit = cancel_hit(
+      cancel.abort_evt,
+      cancel.expire_evt,
+      p2_cand_q.ctx,
+      p2_cand_q.carrier,
+      p2_decoded_q,
+      p2_cancel_q
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p2_valid_q <= 1'b0;
+    end else if (advance) begin
+      p2_valid_q <= p1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      p2_idx_q <= p1_idx_q;
+      p2_cand_q <= p1_cand_q;
+      p2_decoded_q <= p1_decoded_q;
+      p2_cancel_q <= p1_cancel_q || p1_hit;
+      p2_code_q <= p1_hit ? cancel_code(
+          cancel.abort_evt[p1_cand_q.carrier], 1'b1, 1'b1
+      ) : p1_code_q;
+      p2_found_q <= eligible != '0;
+      p2_rnti_q <= choice_idx;
+      p2_metric_q <= res[choice_idx].metric;
+      p2_path_q <= res[choice_idx].path;
+    end else if (p2_hit) begin
+      p2_cancel_q <= 1'b1;
+      p2_code_q   <= cancel_code(cancel.abort_evt[p2_cand_q.carrier], 1'b1, 1'b1);
+    end
+  end
+
+  // ==========================================================================
+  // Record
+  // ==========================================================================
+
+  result_e             p2_result;
+  logic    [A_MAX-1:0] a_mask;
+  logic                p2_payload;
+
+  always_comb begin
+    if (!p2_decoded_q || p2_cancel_q) begin
+      p2_result = p2_code_q;
+    end else begin
+      unique case (status_q)
+        DEC_EARLY: p2_result = RES_CRC_EARLY_STOP;
+        DEC_GATE:  p2_result = RES_GATE_REJECT;
+        default:   p2_result = p2_found_q ? RES_DCI_FOUND : RES_NO_DCI;
+      endcase
+    end
+    p2_payload = p2_result == RES_DCI_FOUND;
+    for (int i = 0; i < A_MAX; i++) begin
+      a_mask[i] = A_W'(i) < p2_cand_q.a;
+    end
+  end
+
+  rec_t                   out_q;
+  entry_idx_t             out_idx_q;
+  logic       [CTX_W-1:0] out_ctx_q;
+  logic                   out_decoded_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else if (advance) begin
+      out_valid_q <= p2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      out_idx_q      <= p2_idx_q;
+      out_ctx_q      <= p2_cand_q.ctx;
+      out_decoded_q  <= p2_decoded_q && !p2_cancel_q;
+      out_q.cand_id  <= p2_cand_q.cand_id;
+      out_q.ring_idx <= p2_cand_q.ring_idx;
+      out_q.carrier  <= p2_cand_q.carrier;
+      out_q.slot     <= p2_cand_q.slot;
+      out_q.a        <= p2_cand_q.a;
+      out_q.code     <= p2_result;
+      out_q.rnti_idx <= p2_payload ? p2_rnti_q : '0;
+      out_q.metric   <= p2_payload ? p2_metric_q : '0;
+      out_q.payload  <= p2_payload ? (core.res_payload[act_core_q][p2_path_q] & a_mask) : '0;
+    end else if (out_decoded_q && (cancel.abort_evt[out_q.carrier] ||
+                                   cancel.expire_evt[out_ctx_q][out_q.carrier])) begin
+      out_decoded_q  <= 1'b0;
+      out_q.code     <= cancel_code(cancel.abort_evt[out_q.carrier], 1'b1, 1'b1);
+      out_q.rnti_idx <= '0;
+      out_q.metric   <= '0;
+      out_q.payload  <= '0;
+    end
+  end
+
+  assign rec.valid    = out_valid_q;
+  assign rec.rec      = out_q;
+
+  // ==========================================================================
+  // Hand-off
+  // ==========================================================================
+
+  assign fire         = out_valid_q && rec.ready;
+  assign fire_vec     = fire ? (entry_vec_t'(1) << out_idx_q) : '0;
+  assign free.valid   = fire;
+  assign free.idx     = out_idx_q;
+  assign free.carrier = out_q.carrier;
+
+  logic early_q;
+  logic gate_q;
+  logic dci_q;
+  logic errcode_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      early_q   <= 1'b0;
+      gate_q    <= 1'b0;
+      dci_q     <= 1'b0;
+      errcode_q <= 1'b0;
+    end else begin
+      early_q   <= accept && (core.res_status[accept_core] == DEC_EARLY);
+      gate_q    <= accept && (core.res_status[accept_core] == DEC_GATE);
+      dci_q     <= fire && (out_q.code == RES_DCI_FOUND);
+      errcode_q <= fire && (out_q.code >= RES_DEADLINE);
+    end
+  end
+
+  assign event_out.early = early_q;
+  assign event_out.gate = gate_q;
+  assign event_out.dci = dci_q;
+  assign event_out.errcode = errcode_q;
+
+  assign stat.retire_busy = act_q || p1_valid_q || p2_valid_q || out_valid_q ||
+      (core.res_valid != '0) || (res_ready_q != '0);
+
+endmodule
