@@ -1,0 +1,6 @@
+-f rtl/sched/sched.f
+rtl/chk/ksc_sched_chk.sv
+rtl/chk/ksc_sched_bind.sv
+dv/unit/sched/tb_sched_pkg.sv
++incdir+dv/unit/sched
+dv/unit/sched/tb_ksc_sched.sv

@@ -1,0 +1,346 @@
+// ----------------------------------------------------------------------------
+// tb_ksc_sched.sv : self-checking unit testbench of the scheduler
+// ----------------------------------------------------------------------------
+
+module tb_ksc_sched;
+  import ksc_pkg::*;
+  import tb_sched_pkg::*;
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+
+  localparam int NUM_CORES = 2;
+  localparam int TIMEOUT = 400_000;
+  localparam longint RING_REGION = 64'h10_0000;
+  localparam int REGION_CCES = 64;
+
+  // ==========================================================================
+  // Clock, reset and design under test
+  // ==========================================================================
+
+  logic   clk;
+  logic   rst_n;
+  longint now;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    if (!rst_n) now <= 0;
+    else now <= now + 1;
+  end
+
+  ksc_ring_if ring ();
+  ksc_ctx_if ctx ();
+  ksc_fill_if fill ();
+  ksc_axi_rd_if axi ();
+  ksc_job_if job ();
+  ksc_dec_if dec[NUM_CORES] ();
+  ksc_rec_if rec ();
+  ksc_evt_if evt ();
+
+  ksc_sched #(
+      .NUM_CORES(NUM_CORES),
+      .PBCH_EN  (1'b1)
+  ) dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ring (ring),
+      .ctx  (ctx),
+      .fill (fill),
+      .axi  (axi),
+      .job  (job),
+      .dec  (dec),
+      .rec  (rec),
+      .evt  (evt)
+  );
+
+  // ==========================================================================
+  // Knobs
+  // ==========================================================================
+
+  int                    lat_min = 2;
+  int                    lat_max = 20;
+  int                    p_arready = 70;
+  int                    p_rgap = 20;
+  int                    p_rec_ready = 80;
+  int                    p_job_ready = 60;
+  int                    prep_min = 4;
+  int                    prep_max = 40;
+  int                    dec_min = 20;
+  int                    dec_max = 120;
+  bit                    rec_block = 1'b0;
+  bit                    dec_block = 1'b0;
+  int                    errors = 0;
+
+  // ==========================================================================
+  // Shared model state
+  // ==========================================================================
+
+  logic [AXI_DATA_W-1:0] mem              [longint];
+  logic [           1:0] errmap           [longint];
+  int                    rows             [NUM_CTX] [NUM_CARRIERS];
+  bit                    comp             [NUM_CTX] [NUM_CARRIERS];
+  bit                    trunc            [NUM_CTX] [NUM_CARRIERS];
+
+  task automatic fail(input string msg);
+    errors++;
+    $error("%0t: %s", $time, msg);
+  endtask
+
+  // ==========================================================================
+  // Host registers
+  // ==========================================================================
+
+  int snap_time     [NUM_CARRIERS];
+  int abort_done_cnt[NUM_CARRIERS];
+  int close_cnt     [     NUM_CTX];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ring.ring_reset <= '0;
+      ring.abort_req  <= '0;
+      ctx.open        <= '0;
+      ctx.valid       <= '0;
+    end else begin
+      for (int x = 0; x < NUM_CTX; x++) begin
+        if (ctx.close[x]) begin
+          ctx.valid[x] <= 1'b0;
+          close_cnt[x]++;
+          if (!ctx.valid[x]) fail($sformatf("close of context %0d that is not open", x));
+        end
+        if (ctx.open[x]) ctx.valid[x] <= 1'b1;
+      end
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        if (ring.abort_done[c]) abort_done_cnt[c]++;
+      end
+    end
+  end
+
+  task automatic ring_setup(input int c, input longint base, input int size_log);
+    ring.base[c]     = AXI_ADDR_W'(base);
+    ring.size_log[c] = RING_LOG_W'(size_log);
+    ring.prod[c]     = '0;
+    @(posedge clk);
+    ring.ring_reset[c] <= 1'b1;
+    @(posedge clk);
+    ring.ring_reset[c] <= 1'b0;
+  endtask
+
+  int deadline_of[NUM_CARRIERS];
+
+  // Commit with DEADLINE[c] from deadline_of
+  task automatic commit(input int x, input int slot);
+    wait (!ctx.valid[x]);
+    @(posedge clk);
+    ctx.cfg[x].slot = SLOT_W'(slot);
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      ctx.cfg[x].deadline[c]    = DEADLINE_W'(deadline_of[c]);
+      ctx.cfg[x].region_size[c] = CCE_CNT_W'(REGION_CCES);
+      ctx.cfg[x].region_base[c] = REGION_BASE_W'(c * REGION_CCES / 4);
+      rows[x][c]                = 0;
+      comp[x][c]                = 1'b0;
+      trunc[x][c]               = 1'b0;
+    end
+    ctx.open[x] <= 1'b1;
+    @(posedge clk);
+    ctx.open[x] <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic abort(input int c);
+    ring.abort_req[c] <= 1'b1;
+    @(posedge clk);
+    ring.abort_req[c] <= 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Soft-bit fill levels
+  // ==========================================================================
+
+  always_comb begin
+    for (int x = 0; x < NUM_CTX; x++) begin
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        fill.rows[x][c]      = ROW_ADDR_W'(rows[x][c]);
+        fill.complete[x][c]  = comp[x][c];
+        fill.truncated[x][c] = trunc[x][c];
+      end
+    end
+  end
+
+  task automatic fill_region(input int x, input int c);
+    rows[x][c] = region_rows(REGION_CCES);
+    comp[x][c] = 1'b1;
+  endtask
+
+  task automatic truncate_region(input int x, input int c, input int r);
+    rows[x][c]  = r;
+    trunc[x][c] = 1'b1;
+  endtask
+
+  // ==========================================================================
+  // Scoreboard
+  // ==========================================================================
+
+  typedef struct {
+    bit                  retired;
+    int                  cand;
+    int                  slot;
+    int                  a;
+    int                  ctx;
+    int                  cce;
+    int                  al;
+    logic [NUM_RNTI-1:0] mask;
+    code_set_t           allowed;
+    longint              retired_at;
+    result_e             code;
+  } exp_t;
+
+  exp_t sb        [int];
+  int   posted;
+  int   retired;
+  int   code_cnt  [          32];
+  int   records_of[NUM_CARRIERS];
+  int   next_cand;
+
+  function automatic int sb_key(input int c, input int idx);
+    return (c << 16) | (idx & 16'hFFFF);
+  endfunction
+
+  // Post one descriptor at the producer index, waiting while the ring is full
+  task automatic post(input int c, input logic [AXI_DATA_W-1:0] beat, input int x,
+                      input code_set_t allowed);
+    exp_t   e;
+    int     idx;
+    longint addr;
+    desc_t  d;
+    while (((ring.prod[c] - ring.cons[c]) & 16'hFFFF) >= (1 << ring.size_log[c])) @(posedge clk);
+    d                  = desc_unpack(beat);
+    idx                = ring.prod[c];
+    addr               = ring.base[c] + 16 * (idx % (1 << ring.size_log[c]));
+    mem[addr>>4]       = beat;
+    e.retired          = 1'b0;
+    e.cand             = d.cand_id;
+    e.slot             = d.slot;
+    e.a                = d.a;
+    e.ctx              = x;
+    e.cce              = d.cce;
+    e.al               = d.al_log;
+    e.mask             = d.rnti_mask;
+    e.allowed          = allowed;
+    e.retired_at       = 0;
+    e.code             = RES_NONE;
+    sb[sb_key(c, idx)] = e;
+    posted++;
+    @(posedge clk);
+    ring.prod[c] = RING_IDX_W'(idx + 1);
+  endtask
+
+  // Random valid DCI candidate in a region of REGION_CCES
+  function automatic logic [AXI_DATA_W-1:0] rand_dci(input int c, input int slot);
+    int al;
+    int a;
+    int cce;
+    al  = $urandom_range(4);
+    cce = $urandom_range(REGION_CCES / (1 << al) - 1) * (1 << al);
+    a   = $urandom_range(12, (108 * (1 << al) - 24 > 140) ? 140 : 108 * (1 << al) - 24);
+    next_cand++;
+    return desc_pack(next_cand, slot, c, 0, a, al, cce, NUM_RNTI'($urandom_range(1, 16'hFFFF)));
+  endfunction
+
+  task automatic check_record(input rec_t r);
+    int       k;
+    exp_t     e;
+    outcome_t o;
+    k = sb_key(r.carrier, r.ring_idx);
+    if (!sb.exists(k)) begin
+      fail($sformatf(
+           "record for a descriptor never posted: ring %0d index %0d", r.carrier, r.ring_idx));
+      return;
+    end
+    e = sb[k];
+    if (e.retired) begin
+      fail($sformatf("second record for ring %0d index %0d", r.carrier, r.ring_idx));
+      return;
+    end
+    e.retired    = 1'b1;
+    e.retired_at = now;
+    e.code       = result_e'(r.code);
+    sb[k]        = e;
+    retired++;
+    records_of[r.carrier]++;
+    code_cnt[r.code]++;
+    if (!e.allowed[r.code]) begin
+      fail($sformatf(
+           "ring %0d index %0d: code %0h not allowed (set %h)",
+           r.carrier,
+           r.ring_idx,
+           r.code,
+           e.allowed
+           ));
+    end
+    if (r.code == RES_BUS_ERROR) begin
+      if ((r.cand_id != 0) || (r.slot != 0) || (r.a != 0)) fail("BUS_ERROR record not zeroed");
+    end else if ((r.cand_id != e.cand) || (r.slot != e.slot) || (r.a != e.a)) begin
+      fail($sformatf(
+           "ring %0d index %0d: fields %0d/%0d/%0d, expected %0d/%0d/%0d",
+           r.carrier,
+           r.ring_idx,
+           r.cand_id,
+           r.slot,
+           r.a,
+           e.cand,
+           e.slot,
+           e.a
+           ));
+    end
+    if (DECODED[r.code]) begin
+      o = rule_outcome(key_of(e.ctx, r.carrier, e.cce, e.al, e.a), e.mask, e.a);
+      if ((o.code != r.code) || (o.rnti_idx != r.rnti_idx) || (o.metric != r.metric) ||
+          (o.payload != r.payload)) begin
+        fail($sformatf(
+             "ring %0d index %0d: decoded %s rnti %0d metric %0d, expected %s %0d %0d%s",
+             r.carrier,
+             r.ring_idx,
+             result_e'(r.code),
+             r.rnti_idx,
+             r.metric,
+             o.code,
+             o.rnti_idx,
+             o.metric,
+             (o.payload != r.payload) ? " (payload differs)" : ""
+             ));
+      end
+    end else if ((r.rnti_idx != 0) || (r.metric != 0) || (r.payload != 0)) begin
+      fail($sformatf(
+           "ring %0d index %0d: code %s carries result fields",
+           r.carrier,
+           r.ring_idx,
+           result_e'(r.code)
+           ));
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rec.ready <= 1'b0;
+    end else begin
+      if (rec.valid && rec.ready) check_record(rec.rec);
+      rec.ready <= !rec_block && ($urandom_range(99) < p_rec_ready);
+    end
+  end
+
+  task automatic wait_retired(input int count, input string what);
+    longint start;
+    start = now;
+    while ((retired < count) && (now - start < TIMEOUT)) @(posedge clk);
+    if (retired < count)
+      fail($sformatf("%s: %0d of %0d records after %0d cycles", what, retired, count, TIMEOUT));
+  endtask
+
+  `include "tb_sched_axi.svh"
+  `include "tb_sched_cores.svh"
+  `include "tb_sched_tests.svh"
+
+endmodule

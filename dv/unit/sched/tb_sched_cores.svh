@@ -1,0 +1,114 @@
+// ----------------------------------------------------------------------------
+// tb_sched_cores.svh : fake rate recovery, code build and decoder cores
+// ----------------------------------------------------------------------------
+
+// ==========================================================================
+// Front end: one prepared next buffer per core
+// ==========================================================================
+
+typedef struct {
+  int                  group;
+  int unsigned         key;
+  logic [NUM_RNTI-1:0] mask;
+  longint              ready_at;
+} buf_t;
+
+buf_t        prep    [NUM_CORES] [$];
+int          jobs;
+int          starts;
+int unsigned job_keys[        $];
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    job.rr_ready <= 1'b0;
+    job.cb_ready <= 1'b0;
+    for (int c = 0; c < NUM_CORES; c++) prep[c].delete();
+  end else begin
+    if (job.valid && job.rr_ready && job.cb_ready) begin
+      buf_t b;
+      b.group    = job.group;
+      b.key      = key_of(job.ctx, job.carrier, job.cce, job.al_log, job.a);
+      b.mask     = job.rnti_mask;
+      b.ready_at = now + $urandom_range(prep_min, prep_max);
+      if (job.dtype != DESC_DCI) fail("job of a type other than DCI");
+      if (prep[job.core].size() != 0)
+        fail($sformatf("core %0d given a second next buffer", job.core));
+      prep[job.core].push_back(b);
+      job_keys.push_back(b.key);
+      jobs++;
+    end
+    job.rr_ready <= ($urandom_range(99) < p_job_ready);
+    job.cb_ready <= ($urandom_range(99) < p_job_ready);
+  end
+end
+
+// ==========================================================================
+// Cores
+// ==========================================================================
+
+// A core may start its next buffer while its previous result still waits for res_ready.
+// A cancel flag on its group ends a running decode within three cycles.
+logic [NUM_CORES-1:0] core_res_valid;
+
+for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
+  assign core_res_valid[c] = dec[c].res_valid;
+
+  bit   running;
+  bit   finished;
+  bit   cancelled;
+  int   left;
+  buf_t cur_buf;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dec[c].start     <= 1'b0;
+      dec[c].busy      <= 1'b0;
+      dec[c].res_valid <= 1'b0;
+      running  = 1'b0;
+      finished = 1'b0;
+    end else begin
+      dec[c].start <= 1'b0;
+      if (dec[c].res_valid && dec[c].res_ready) dec[c].res_valid <= 1'b0;
+      if (dec[c].res_ready && !dec[c].res_valid)
+        fail($sformatf("core %0d: res_ready without result", c));
+
+      if (running) begin
+        if (dec[c].cancel[cur_buf.group] && !cancelled) begin
+          cancelled = 1'b1;
+          if (left > 3) left = 3;
+        end
+        if (!dec_block || cancelled) left--;
+        if (left <= 0) begin
+          running  = 1'b0;
+          finished = 1'b1;
+        end
+      end
+
+      if (finished && !(dec[c].res_valid && !dec[c].res_ready)) begin
+        dec[c].res_valid  <= 1'b1;
+        dec[c].res_group  <= GROUP_W'(cur_buf.group);
+        dec[c].res_status <= cancelled ? DEC_CANCELLED : rule_status(cur_buf.key);
+        dec[c].res_cycles <= 16'd0;
+        for (int r = 0; r < NUM_RNTI; r++) begin
+          rnti_result_t rr;
+          rr = rule_rnti(cur_buf.key, r);
+          rr.found = rr.found && cur_buf.mask[r];
+          dec[c].res_rnti[r] <= rr;
+        end
+        for (int p = 0; p < LIST_SIZE; p++) dec[c].res_payload[p] <= rule_payload(cur_buf.key, p);
+        finished = 1'b0;
+      end
+
+      if (!running && !finished && (prep[c].size() != 0) && (prep[c][0].ready_at <= now)) begin
+        cur_buf   = prep[c].pop_front();
+        running   = 1'b1;
+        cancelled = 1'b0;
+        left      = $urandom_range(dec_min, dec_max);
+        dec[c].start       <= 1'b1;
+        dec[c].start_group <= GROUP_W'(cur_buf.group);
+        starts++;
+      end
+      dec[c].busy <= running || finished;
+    end
+  end
+end

@@ -1,0 +1,147 @@
+// ----------------------------------------------------------------------------
+// tb_sched_pkg.sv : scheduler testbench rules and descriptor helpers
+// ----------------------------------------------------------------------------
+
+package tb_sched_pkg;
+  import ksc_pkg::*;
+
+  // ==========================================================================
+  // Fake decode rule
+  // ==========================================================================
+
+  // The fake cores and the scoreboard both derive a decode outcome from the candidate key
+  // alone, so a member's expected record does not depend on the group it decoded in.
+  function automatic int unsigned mix(input int unsigned x);
+    int unsigned h;
+    h = x * 32'h9E37_79B1;
+    h = h ^ (h >> 15);
+    h = h * 32'h85EB_CA6B;
+    h = h ^ (h >> 13);
+    return h;
+  endfunction
+
+  function automatic int unsigned key_of(input int ctx, input int carrier, input int cce,
+                                         input int al_log, input int a);
+    return (ctx << 28) | (carrier << 24) | (cce << 12) | (al_log << 8) | a;
+  endfunction
+
+  function automatic dec_status_e rule_status(input int unsigned key);
+    int unsigned h;
+    h = mix(key ^ 32'h5A5A_0001) % 16;
+    if (h == 0) return DEC_EARLY;
+    if (h == 1) return DEC_GATE;
+    return DEC_DONE;
+  endfunction
+
+  function automatic rnti_result_t rule_rnti(input int unsigned key, input int r);
+    rnti_result_t res;
+    int unsigned  h;
+    h          = mix(key * 31 + r + 7);
+    res.found  = (h % 3) == 0;
+    res.path   = PATH_W'(h >> 4);
+    res.metric = METRIC_ABS_W'((h >> 8) % 24);
+    return res;
+  endfunction
+
+  function automatic logic [A_MAX-1:0] rule_payload(input int unsigned key, input int path);
+    logic [A_MAX-1:0] p;
+    for (int w = 0; w < (A_MAX + 31) / 32; w++) begin
+      for (int b = 0; b < 32; b++) begin
+        if (w * 32 + b < A_MAX) p[w*32+b] = mix(key + 1000 * path + w) [b];
+      end
+    end
+    return p;
+  endfunction
+
+  // ==========================================================================
+  // Expected record of one member
+  // ==========================================================================
+
+  typedef struct {
+    result_e                 code;
+    logic [RNTI_IDX_W-1:0]   rnti_idx;
+    logic [METRIC_ABS_W-1:0] metric;
+    logic [A_MAX-1:0]        payload;
+  } outcome_t;
+
+  function automatic outcome_t rule_outcome(input int unsigned key, input logic [NUM_RNTI-1:0] mask,
+                                            input int a);
+    outcome_t    o;
+    dec_status_e st;
+    int          best;
+    o.code     = RES_NO_DCI;
+    o.rnti_idx = '0;
+    o.metric   = '0;
+    o.payload  = '0;
+    st         = rule_status(key);
+    if (st == DEC_EARLY) begin
+      o.code = RES_CRC_EARLY_STOP;
+      return o;
+    end
+    if (st == DEC_GATE) begin
+      o.code = RES_GATE_REJECT;
+      return o;
+    end
+    best = -1;
+    for (int r = 0; r < NUM_RNTI; r++) begin
+      rnti_result_t rr;
+      rr = rule_rnti(key, r);
+      if (mask[r] && rr.found) begin
+        if ((best < 0) || (rr.metric < rule_rnti(key, best).metric)) best = r;
+      end
+    end
+    if (best >= 0) begin
+      rnti_result_t rb;
+      rb         = rule_rnti(key, best);
+      o.code     = RES_DCI_FOUND;
+      o.rnti_idx = RNTI_IDX_W'(best);
+      o.metric   = rb.metric;
+      o.payload  = rule_payload(key, int'(rb.path));
+      for (int i = 0; i < A_MAX; i++) begin
+        if (i >= a) o.payload[i] = 1'b0;
+      end
+    end
+    return o;
+  endfunction
+
+  // ==========================================================================
+  // Descriptor beat
+  // ==========================================================================
+
+  function automatic logic [AXI_DATA_W-1:0] desc_pack(
+      input int cand_id, input int slot, input int carrier, input int dtype, input int a,
+      input int al_log, input int cce, input logic [NUM_RNTI-1:0] mask);
+    logic [AXI_DATA_W-1:0] b;
+    b                               = '0;
+    b[DESC_CAND_ID_LSB+:CAND_ID_W]  = CAND_ID_W'(cand_id);
+    b[DESC_SLOT_LSB+:SLOT_W]        = SLOT_W'(slot);
+    b[DESC_CARRIER_LSB+:CARRIER_W]  = CARRIER_W'(carrier);
+    b[DESC_TYPE_LSB+:2]             = 2'(dtype);
+    b[DESC_A_LSB+:A_W]              = A_W'(a);
+    b[DESC_AL_LSB+:AL_LOG_W]        = AL_LOG_W'(al_log);
+    b[DESC_CCE_LSB+:CCE_W]          = CCE_W'(cce);
+    b[DESC_RNTI_MASK_LSB+:NUM_RNTI] = mask;
+    return b;
+  endfunction
+
+  // Rows a region must hold before a candidate is ready
+  function automatic int need_rows(input int cce, input int al_log);
+    return (108 * (cce + (1 << al_log)) - 1) / 16 + 1;
+  endfunction
+
+  function automatic int region_rows(input int cces);
+    return (108 * cces + 15) / 16;
+  endfunction
+
+  // Allowed outcomes as a set of result codes
+  typedef logic [31:0] code_set_t;
+
+  function automatic code_set_t code_bit(input result_e c);
+    return code_set_t'(1) << int'(c);
+  endfunction
+
+  localparam code_set_t DECODED = (code_set_t'(1) << RES_DCI_FOUND) |
+      (code_set_t'(1) << RES_NO_DCI) | (code_set_t'(1) << RES_CRC_EARLY_STOP) |
+      (code_set_t'(1) << RES_GATE_REJECT);
+
+endpackage

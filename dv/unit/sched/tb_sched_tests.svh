@@ -1,0 +1,570 @@
+// ----------------------------------------------------------------------------
+// tb_sched_tests.svh : scheduler unit test sequences
+// ----------------------------------------------------------------------------
+
+// ==========================================================================
+// Events and reset monitors
+// ==========================================================================
+
+int ev_cnt[NUM_CNT];
+int ev_err[ERR_W];
+int reset_edges;
+bit released_q;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    foreach (ev_cnt[i]) ev_cnt[i] = 0;
+    foreach (ev_err[i]) ev_err[i] = 0;
+    reset_edges++;
+    if (reset_edges > 1) begin
+      if (axi.arvalid || axi.rready || rec.valid || job.valid) begin
+        fail("a port is active during reset");
+      end
+    end
+    released_q <= 1'b1;
+  end else begin
+    reset_edges = 0;
+    released_q <= 1'b0;
+    if (released_q && axi.rready) fail("RREADY high in the cycle reset rises");
+    for (int i = 0; i < NUM_CNT; i++) if (evt.cnt[i]) ev_cnt[i]++;
+    for (int i = 0; i < ERR_W; i++) if (evt.err[i]) ev_err[i]++;
+  end
+end
+
+// ==========================================================================
+// Set-up
+// ==========================================================================
+
+task automatic clear_model();
+  sb.delete();
+  arrival_key.delete();
+  job_keys.delete();
+  posted    = 0;
+  retired   = 0;
+  jobs      = 0;
+  starts    = 0;
+  err_beats = 0;
+  next_cand = 0;
+  foreach (code_cnt[i]) code_cnt[i] = 0;
+  for (int c = 0; c < NUM_CARRIERS; c++) begin
+    records_of[c]     = 0;
+    fetched[c]        = 0;
+    returned[c]       = 0;
+    abort_done_cnt[c] = 0;
+    deadline_of[c]    = 24'hFF_FFFF;
+  end
+  for (int x = 0; x < NUM_CTX; x++) close_cnt[x] = 0;
+endtask
+
+task automatic reset_dut();
+  rst_n <= 1'b0;
+  @(posedge clk);
+  ring.enable      = 1'b0;
+  ring.carrier_cap = CAP_W'(8);
+  for (int c = 0; c < NUM_CARRIERS; c++) begin
+    ring.prod[c]     = '0;
+    ring.size_log[c] = '0;
+    ring.base[c]     = '0;
+  end
+  repeat (6) @(posedge clk);
+  clear_model();
+  rst_n <= 1'b1;
+  @(posedge clk);
+endtask
+
+// Rings of 2^size_log entries, each base page_offset bytes into its own megabyte
+task automatic setup_rings(input int size_log, input int page_offset);
+  ring.enable = 1'b0;
+  for (int c = 0; c < NUM_CARRIERS; c++) begin
+    ring_setup(c, RING_REGION * (c + 1) + page_offset, size_log);
+    fetched[c]  = 0;
+    returned[c] = 0;
+  end
+  ring.enable = 1'b1;
+endtask
+
+task automatic fill_all(input int x);
+  for (int c = 0; c < NUM_CARRIERS; c++) fill_region(x, c);
+endtask
+
+task automatic post_random(input int count, input int x, input int slot);
+  for (int i = 0; i < count; i++) begin
+    int c;
+    c = $urandom_range(NUM_CARRIERS - 1);
+    post(c, rand_dci(c, slot), x, DECODED);
+  end
+endtask
+
+task automatic wait_cycles(input int n);
+  repeat (n) @(posedge clk);
+endtask
+
+// ==========================================================================
+// Final checks
+// ==========================================================================
+
+task automatic final_checks();
+  int errcodes;
+  int invalid;
+  int waited;
+  wait_cycles(20);
+  if (retired != posted) fail($sformatf("%0d records for %0d descriptors", retired, posted));
+  foreach (sb[k])
+    if (!sb[k].retired) fail($sformatf("ring %0d index %0d never retired", k >> 16, k & 16'hFFFF));
+  errcodes = 0;
+  for (int i = int'(RES_DEADLINE); i < 32; i++) errcodes += code_cnt[i];
+  invalid = code_cnt[RES_BAD_DESCRIPTOR] + code_cnt[RES_STALE_SLOT] + code_cnt[RES_UNSUPPORTED];
+  if (ev_cnt[CNT_DESC] != posted)
+    fail($sformatf("CNT_DESC %0d, expected %0d", ev_cnt[CNT_DESC], posted));
+  if (ev_cnt[CNT_DECODE] != starts)
+    fail($sformatf("CNT_DECODE %0d, %0d starts", ev_cnt[CNT_DECODE], starts));
+  if (ev_cnt[CNT_DCI] != code_cnt[RES_DCI_FOUND]) fail("CNT_DCI differs from DCI_FOUND records");
+  if (ev_cnt[CNT_ERRCODE] != errcodes)
+    fail($sformatf("CNT_ERRCODE %0d, expected %0d", ev_cnt[CNT_ERRCODE], errcodes));
+  if (ev_err[ERR_DESC_BUS] != err_beats)
+    fail($sformatf("ERR_DESC_BUS %0d pulses, %0d beats", ev_err[ERR_DESC_BUS], err_beats));
+  if (ev_err[ERR_DESC_INVALID] != invalid)
+    fail($sformatf("ERR_DESC_INVALID %0d, expected %0d", ev_err[ERR_DESC_INVALID], invalid));
+  waited = 0;
+  while (!ring.idle && waited < 1000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (!ring.idle) fail("not idle at the end");
+  $display("records %0d, jobs %0d, starts %0d, DCI %0d, error codes %0d", retired, jobs, starts,
+           code_cnt[RES_DCI_FOUND], errcodes);
+endtask
+
+// ==========================================================================
+// Tests
+// ==========================================================================
+
+task automatic t_basic();
+  setup_rings(6, 'hF80);
+  commit(0, 10);
+  fill_all(0);
+  post_random(300, 0, 10);
+  wait_retired(posted, "basic");
+  if (split_page == 0) fail("no burst was split at a 4 KB page");
+endtask
+
+task automatic t_split();
+  setup_rings(3, 'hFC0);
+  commit(0, 11);
+  fill_all(0);
+  post_random(200, 0, 11);
+  wait_retired(posted, "split");
+  $display("page splits %0d, ring-end splits %0d", split_page, split_end);
+  if (split_page == 0 || split_end == 0) fail("page or ring-end split not seen");
+endtask
+
+// Long read latency: RING_CONS must follow the returned data, not the issued reads
+task automatic t_latency();
+  lat_min = 150;
+  lat_max = 300;
+  p_rgap  = 50;
+  setup_rings(5, 0);
+  commit(0, 12);
+  fill_all(0);
+  post_random(200, 0, 12);
+  wait_retired(posted, "latency");
+  if (lag_seen == 0) fail("reads never ran ahead of the consumer index");
+endtask
+
+// Groups form while the regions are empty, then dispatch oldest first
+task automatic t_dedup();
+  int          first[int unsigned];
+  int unsigned order[$];
+  setup_rings(6, 0);
+  commit(0, 13);
+  for (int c = 0; c < NUM_CARRIERS; c++) begin
+    int cce[2];
+    int al [2];
+    int a  [2];
+    for (int k = 0; k < 2; k++) begin
+      al[k]  = $urandom_range(3);
+      cce[k] = k * 16;
+      a[k]   = $urandom_range(12, 60);
+    end
+    for (int i = 0; i < 8; i++) begin
+      int k;
+      k = $urandom_range(1);
+      next_cand++;
+      post(c, desc_pack(next_cand, 13, c, 0, a[k], al[k], cce[k], NUM_RNTI'(1 << $urandom_range(15))
+           ), 0, DECODED);
+    end
+  end
+  while (ev_cnt[CNT_DESC] < posted) @(posedge clk);
+  wait_cycles(20);
+  if (jobs != 0) fail("dispatch before any region was filled");
+  fill_all(0);
+  wait_retired(posted, "dedup");
+  foreach (arrival_key[i]) begin
+    exp_t        e;
+    int unsigned key;
+    e   = sb[arrival_key[i]];
+    key = key_of(0, arrival_key[i] >> 16, e.cce, e.al, e.a);
+    if (!first.exists(key)) begin
+      first[key] = i;
+      order.push_back(key);
+    end
+  end
+  $display("descriptors %0d, groups %0d, jobs %0d", posted, order.size(), jobs);
+  if (jobs != order.size()) fail($sformatf("%0d decodes for %0d groups", jobs, order.size()));
+  for (int i = 0; i < order.size() && i < job_keys.size(); i++) begin
+    if (job_keys[i] != order[i]) fail($sformatf("dispatch %0d out of arrival order", i));
+  end
+  next_cand++;
+  post(0, desc_pack(
+       next_cand, 13, 0, 0, sb[sb_key(0, 0)].a, sb[sb_key(0, 0)].al, sb[sb_key(0, 0)].cce, 16'h0001
+       ), 0, DECODED);
+  wait_retired(posted, "dedup repost");
+  if (jobs != order.size() + 1) fail("a candidate joined a group that was already decoded");
+endtask
+
+// Port-to-port latencies of one candidate with every other path idle
+longint t_rbeat;
+longint t_job;
+longint t_res;
+longint t_rec;
+
+always @(posedge clk) begin
+  if (axi.rvalid && axi.rready) t_rbeat <= now;
+  if (job.valid && t_job < 0) t_job <= now;
+  if (core_res_valid != '0 && t_res < 0) t_res <= now;
+  if (rec.valid && t_rec < 0) t_rec <= now;
+end
+
+task automatic t_probe();
+  longint t_fill;
+  lat_min     = 1;
+  lat_max     = 1;
+  p_arready   = 100;
+  p_rgap      = 0;
+  p_rec_ready = 100;
+  p_job_ready = 100;
+  setup_rings(6, 0);
+  commit(0, 15);
+  fill_region(0, 1);
+  t_job = -1;
+  post(1, rand_dci(1, 15), 0, DECODED);
+  wait (t_job >= 0);
+  $display("latency descriptor beat to job.valid: %0d cycles", t_job - t_rbeat);
+  if (t_job - t_rbeat > 7) fail("descriptor beat to dispatch slower than 7 cycles");
+  wait_retired(posted, "probe 1");
+  wait_cycles(20);
+  t_job = -1;
+  t_res = -1;
+  t_rec = -1;
+  post(0, rand_dci(0, 15), 0, DECODED);
+  wait_cycles(40);
+  @(posedge clk);
+  t_fill = now;
+  fill_region(0, 0);
+  wait (t_rec >= 0);
+  $display("latency fill level to job.valid: %0d cycles", t_job - t_fill);
+  $display("latency core result to rec.valid: %0d cycles", t_rec - t_res);
+  if (t_job - t_fill > 5) fail("fill level to dispatch slower than 5 cycles");
+  if (t_rec - t_res > 5) fail("result to first record slower than 5 cycles");
+  wait_retired(posted, "probe 2");
+endtask
+
+// Identical candidates stream in while their groups dispatch, so joins meet commits
+task automatic t_dedup_stream();
+  lat_min   = 1;
+  lat_max   = 4;
+  p_arready = 100;
+  p_rgap    = 0;
+  dec_min   = 5;
+  dec_max   = 15;
+  prep_min  = 1;
+  prep_max  = 3;
+  p_job_ready = 100;
+  setup_rings(6, 0);
+  commit(0, 14);
+  fill_all(0);
+  for (int i = 0; i < 400; i++) begin
+    int c;
+    int k;
+    c = $urandom_range(1);
+    k = $urandom_range(1);
+    next_cand++;
+    post(c, desc_pack(next_cand, 14, c, 0, 30 + k, 1, 8 * k, NUM_RNTI'(1 << $urandom_range(15))), 0,
+         DECODED);
+  end
+  wait_retired(posted, "dedup stream");
+  $display("descriptors %0d, decodes %0d", posted, jobs);
+  if (jobs >= posted) fail("no candidates shared a decode");
+endtask
+
+// Carriers 0-3 hold undispatchable slot n+1 candidates at their cap; 4-7 must still decode
+task automatic t_cap();
+  setup_rings(6, 0);
+  commit(0, 20);
+  commit(1, 21);
+  for (int c = 4; c < NUM_CARRIERS; c++) fill_region(0, c);
+  for (int c = 0; c < 4; c++) begin
+    for (int i = 0; i < 12; i++) post(c, rand_dci(c, 21), 1, DECODED);
+  end
+  for (int c = 4; c < NUM_CARRIERS; c++) begin
+    for (int i = 0; i < 30; i++) post(c, rand_dci(c, 20), 0, DECODED);
+  end
+  wait_retired(120, "carriers 4-7 beside four late carriers");
+  for (int c = 0; c < 4; c++) begin
+    if (records_of[c] != 0) fail($sformatf("late carrier %0d retired early", c));
+    if (fetched[c] != 8) fail($sformatf("late carrier %0d fetched %0d, cap 8", c, fetched[c]));
+  end
+  for (int c = 0; c < 4; c++) fill_region(1, c);
+  wait_retired(posted, "late carriers");
+endtask
+
+// Carrier 3 expires with descriptors still in its ring, then the context closes
+task automatic t_deadline_ring();
+  setup_rings(6, 0);
+  for (int c = 0; c < NUM_CARRIERS; c++) deadline_of[c] = 6000;
+  deadline_of[3] = 3000;
+  commit(0, 30);
+  for (int c = 0; c < NUM_CARRIERS; c++) if (c != 3) fill_region(0, c);
+  for (int i = 0; i < 40; i++) post(3, rand_dci(3, 30), 0, code_bit(RES_UNDERRUN));
+  for (int i = 0; i < 10; i++) post(1, rand_dci(1, 30), 0, DECODED);
+  for (int i = 0; i < 10; i++) post(2, rand_dci(2, 30), 0, DECODED);
+  wait_retired(posted, "deadline with descriptors in the ring");
+  while (close_cnt[0] == 0 && now < 20000) @(posedge clk);
+  if (close_cnt[0] != 1) fail("context 0 did not close after its deadlines");
+  for (int c = 0; c < NUM_CARRIERS; c++) deadline_of[c] = 24'hFF_FFFF;
+  commit(0, 31);
+  fill_all(0);
+  post_random(30, 0, 31);
+  wait_retired(posted, "slot after the deadline");
+endtask
+
+// Results wait on a blocked record port while carrier 2 expires
+task automatic t_deadline_rec();
+  int waiting;
+  setup_rings(6, 0);
+  deadline_of[2] = 1500;
+  commit(0, 32);
+  fill_all(0);
+  rec_block = 1'b1;
+  next_cand++;
+  for (int i = 0; i < 6; i++) begin
+    post(2, desc_pack(next_cand + i, 32, 2, 0, 40, 2, 8, NUM_RNTI'(1 << i)), 0, code_bit(
+         RES_DEADLINE));
+  end
+  next_cand += 6;
+  for (int i = 0; i < 6; i++) post(2, rand_dci(2, 32), 0, code_bit(RES_DEADLINE));
+  for (int i = 0; i < 5; i++) post(1, rand_dci(1, 32), 0, DECODED);
+  wait_cycles(1400);
+  waiting = 0;
+  for (int c = 0; c < NUM_CORES; c++) waiting += core_res_valid[c];
+  if (waiting == 0) fail("no result was waiting when the deadline passed");
+  wait_cycles(400);
+  rec_block = 1'b0;
+  wait_retired(posted, "deadline with blocked records");
+endtask
+
+// Abort in mid-slot, then an identical candidate posted after the abort decodes
+task automatic t_abort();
+  longint                  t_abort_at;
+  int                      snap;
+  logic   [AXI_DATA_W-1:0] again;
+  dec_min = 150;
+  dec_max = 250;
+  lat_min = 40;
+  lat_max = 90;
+  setup_rings(6, 0);
+  commit(0, 40);
+  fill_all(0);
+  for (int i = 0; i < 30; i++) post(5, rand_dci(5, 40), 0, DECODED | code_bit(RES_ABORTED));
+  for (int i = 0; i < 10; i++) post(6, rand_dci(6, 40), 0, DECODED);
+  while (records_of[5] < 2) @(posedge clk);
+  snap       = ring.prod[5];
+  t_abort_at = now;
+  abort(5);
+  wait_cycles(1);
+  abort(5);
+  while (abort_done_cnt[5] == 0 && now - t_abort_at < TIMEOUT) @(posedge clk);
+  if (abort_done_cnt[5] == 0) fail("abort did not complete");
+  if (ring.cons[5] != RING_IDX_W'(snap))
+    fail("abort completed before RING_CONS reached the snapshot");
+  for (int i = 0; i < snap; i++) begin
+    if (!sb[sb_key(5, i)].retired) fail($sformatf("abort done with index %0d not retired", i));
+    else if (sb[sb_key(
+            5, i
+        )].retired_at > t_abort_at + 4 && sb[sb_key(
+            5, i
+        )].code != RES_ABORTED) begin
+      fail($sformatf("index %0d retired after the abort as %s", i, sb[sb_key(5, i)].code));
+    end
+  end
+  again = desc_pack(
+      sb[sb_key(
+          5, snap-1
+      )].cand,
+      40,
+      5,
+      0,
+      sb[sb_key(
+          5, snap-1
+      )].a,
+      sb[sb_key(
+          5, snap-1
+      )].al,
+      sb[sb_key(
+          5, snap-1
+      )].cce,
+      sb[sb_key(
+          5, snap-1)].mask
+  );
+  post(5, again, 0, DECODED);
+  wait_retired(posted, "abort");
+  wait_cycles(50);
+  if (abort_done_cnt[5] != 1) fail("a repeated ABORT write while pending was not ignored");
+endtask
+
+// SLVERR and DECERR on ring beats
+task automatic t_slverr();
+  setup_rings(6, 0);
+  commit(0, 50);
+  fill_all(0);
+  for (int i = 3; i < 10; i++) errmap[(ring.base[2]>>4)+i] = AXI_RESP_SLVERR;
+  errmap[ring.base[6]>>4] = AXI_RESP_DECERR;
+  for (int c = 0; c < NUM_CARRIERS; c += 2) begin
+    for (int i = 0; i < 20; i++) begin
+      bit bad;
+      bad = errmap.exists((ring.base[c] >> 4) + i);
+      post(c, rand_dci(c, 50), 0, bad ? code_bit(RES_BUS_ERROR) : DECODED);
+    end
+  end
+  wait_retired(posted, "bus errors");
+  errmap.delete();
+  if (code_cnt[RES_BUS_ERROR] != 8) fail("BUS_ERROR records differ from errored beats");
+endtask
+
+// Every immediate retire code
+task automatic t_codes();
+  setup_rings(6, 0);
+  deadline_of[6] = 0;
+  deadline_of[7] = 0;
+  commit(0, 60);
+  for (int c = 0; c < NUM_CARRIERS; c++) if (c != 3 && c != 4 && c != 6) fill_region(0, c);
+  truncate_region(0, 4, 20);
+  wait_cycles(10);
+  next_cand = 1000;
+  post(0, desc_pack(1, 60, 0, 2, 40, 2, 0, 16'h1), 0, code_bit(RES_BAD_DESCRIPTOR));
+  post(0, desc_pack(2, 60, 1, 0, 40, 2, 0, 16'h1), 0, code_bit(RES_BAD_DESCRIPTOR));
+  post(0, desc_pack(3, 60, 0, 0, 11, 2, 0, 16'h1), 0, code_bit(RES_BAD_DESCRIPTOR));
+  post(0, desc_pack(4, 60, 0, 0, 141, 4, 0, 16'h1), 0, code_bit(RES_BAD_DESCRIPTOR));
+  post(0, desc_pack(5, 60, 0, 0, 40, 5, 0, 16'h1), 0, code_bit(RES_BAD_DESCRIPTOR));
+  post(0, desc_pack(6, 60, 0, 0, 40, 2, 0, 16'h0), 0, code_bit(RES_BAD_DESCRIPTOR));
+  post(0, desc_pack(7, 60, 0, 0, 85, 0, 0, 16'h1), 0, code_bit(RES_BAD_DESCRIPTOR));
+  post(0, desc_pack(8, 60, 0, 0, 40, 2, 62, 16'h1), 0, code_bit(RES_BAD_DESCRIPTOR));
+  post(0, desc_pack(9, 60, 0, 1, 32, 0, 8, 16'h0), 0, code_bit(RES_UNSUPPORTED));
+  post(0, desc_pack(10, 99, 0, 0, 40, 2, 0, 16'h1), 0, code_bit(RES_STALE_SLOT));
+  post(0, desc_pack(11, 60, 0, 0, 84, 0, 0, 16'h1), 0, DECODED);
+  for (int i = 0; i < 5; i++) post(7, rand_dci(7, 60), 0, code_bit(RES_DEADLINE));
+  for (int i = 0; i < 5; i++) post(6, rand_dci(6, 60), 0, code_bit(RES_UNDERRUN));
+  post(4, desc_pack(12, 60, 4, 0, 40, 0, 0, 16'h3), 0, DECODED);
+  post(4, desc_pack(13, 60, 4, 0, 40, 2, 32, 16'h3), 0, code_bit(RES_TRUNCATED));
+  post(3, desc_pack(14, 60, 3, 0, 40, 0, 0, 16'h5), 0, DECODED);
+  post(3, desc_pack(15, 60, 3, 0, 40, 3, 40, 16'h5), 0, code_bit(RES_TRUNCATED));
+  post(3, desc_pack(16, 60, 3, 0, 40, 3, 40, 16'h6), 0, code_bit(RES_TRUNCATED));
+  while (ev_cnt[CNT_DESC] < posted) @(posedge clk);
+  wait_cycles(30);
+  if (records_of[3] != 0) fail("waiting carrier 3 retired before its truncation");
+  truncate_region(0, 3, 10);
+  wait_retired(posted, "immediate codes");
+  for (int i = int'(RES_DEADLINE); i <= int'(RES_UNSUPPORTED); i++) begin
+    if (i != int'(RES_ABORTED) && i != int'(RES_BUS_ERROR) && code_cnt[i] == 0) begin
+      fail($sformatf("code %s not produced", result_e'(i)));
+    end
+  end
+endtask
+
+// Random mix with regions filling over time
+task automatic t_random();
+  p_rec_ready = 50;
+  p_arready   = 50;
+  lat_max     = 60;
+  setup_rings(4, 'hF00);
+  commit(0, 70);
+  commit(1, 71);
+  fork
+    begin
+      while (retired < 600) begin
+        int x;
+        int c;
+        x = $urandom_range(1);
+        c = $urandom_range(NUM_CARRIERS - 1);
+        if (rows[x][c] < region_rows(REGION_CCES)) rows[x][c] += $urandom_range(0, 6);
+        if (rows[x][c] >= region_rows(REGION_CCES)) fill_region(x, c);
+        wait_cycles($urandom_range(1, 8));
+      end
+    end
+    begin
+      for (int i = 0; i < 600; i++) begin
+        int c;
+        int x;
+        c = $urandom_range(NUM_CARRIERS - 1);
+        x = $urandom_range(1);
+        if ($urandom_range(19) == 0) begin
+          post(c, desc_pack(5000 + i, 99, c, 0, 40, 1, 0, 16'h1), x, code_bit(RES_STALE_SLOT));
+        end else if ($urandom_range(19) == 0) begin
+          post(c, desc_pack(5000 + i, 70 + x, c, 0, 10, 1, 0, 16'h1), x, code_bit(RES_BAD_DESCRIPTOR
+               ));
+        end else begin
+          post(c, rand_dci(c, 70 + x), x, DECODED);
+        end
+        if ($urandom_range(3) == 0) wait_cycles($urandom_range(1, 30));
+      end
+      wait_retired(posted, "random");
+    end
+  join
+endtask
+
+// Reset in mid-traffic, then a clean run
+task automatic t_reset();
+  setup_rings(6, 0);
+  commit(0, 80);
+  fill_all(0);
+  post_random(100, 0, 80);
+  wait_cycles(300);
+  reset_dut();
+  setup_rings(6, 0);
+  commit(0, 81);
+  fill_all(0);
+  post_random(100, 0, 81);
+  wait_retired(posted, "after reset");
+endtask
+
+// ==========================================================================
+// Main
+// ==========================================================================
+
+initial begin
+  string name;
+  if (!$value$plusargs("test=%s", name)) name = "basic";
+  rst_n = 1'b0;
+  reset_dut();
+  case (name)
+    "basic":         t_basic();
+    "split":         t_split();
+    "latency":       t_latency();
+    "dedup":         t_dedup();
+    "dedup_stream":  t_dedup_stream();
+    "probe":         t_probe();
+    "cap":           t_cap();
+    "deadline_ring": t_deadline_ring();
+    "deadline_rec":  t_deadline_rec();
+    "abort":         t_abort();
+    "slverr":        t_slverr();
+    "codes":         t_codes();
+    "random":        t_random();
+    "reset":         t_reset();
+    default:         fail($sformatf("unknown test %s", name));
+  endcase
+  final_checks();
+  if (errors == 0) $display("TEST PASSED %s", name);
+  else $display("TEST FAILED %s: %0d errors", name, errors);
+  $finish;
+end
