@@ -43,6 +43,7 @@ test: test-python test-header test-sim
 test-python:
 	$(PYTHON) dv/stim/test_tables.py
 	$(PYTHON) dv/stim/test_polar.py
+	$(PYTHON) rtl/pbch/gen_ksc_pbch_tables.py --check
 
 test-header:
 	@mkdir -p $(BUILD)/header

@@ -990,5 +990,48 @@ cancel takes precedence over both (section 8.5).
 =======
 
 A PBCH descriptor decodes the 864 LLRs from the given offset with K = 56 (A = 32), no CRC prefix and
-no RNTI mask. The record carries MIB_FOUND with the 32 payload bits, descrambled and deinterleaved
-per 3GPP TS 38.212 section 7.1 using CELL_ID and LMAX, or MIB_CRC_FAIL.
+no RNTI mask. The decoded payload a'_0 .. a'_31 is the word that entered CRC attachment, that is
+after the payload interleaving of 3GPP TS 38.212 section 7.1.1 and the scrambling of section 7.1.2.
+A decode that passes its CRC retires as MIB_FOUND, and its record carries the payload descrambled
+and deinterleaved. A decode that fails its CRC retires as MIB_CRC_FAIL without payload.
+
+14.1 Descrambling
+-----------------
+
+The scrambling sequence is that of 3GPP TS 38.212 section 7.1.2 with c_init = CELL_ID. The value v
+is taken from a'_G(7) and a'_G(8), the third and second LSBs of the SFN, which are not scrambled.
+LMAX selects M and the unscrambled positions of that section: 0 and 1 select L_max = 4 and 8, and
+2 selects L_max = 64. The reserved value 3 is descrambled as 2. The descrambler is a pipeline
+with a fixed latency of two clock cycles that accepts one payload per cycle.
+
+14.2 Record payload
+-------------------
+
+The record's PAYLOAD field holds the 32 bits in the input order of 3GPP TS 38.212 section 7.1.1,
+bit i in record bit 128 + i, as listed below. PAYLOAD bits 32 and up and PAYLOAD_HI are 0.
+
+.. list-table:: PBCH record payload
+   :header-rows: 1
+
+   * - Record bits
+     - Payload bits
+     - Content
+   * - 128
+     - 0
+     - First bit of the BCH transport block (message type of BCCH-BCH-Message)
+   * - 134:129
+     - 6:1
+     - SFN bits 9 to 4, bit 9 in record bit 129 (systemFrameNumber of the MIB)
+   * - 151:135
+     - 23:7
+     - Remaining MIB fields in MIB order, first bit in record bit 135
+   * - 155:152
+     - 27:24
+     - SFN bits 3 to 0, bit 3 in record bit 152
+   * - 156
+     - 28
+     - Half-frame bit
+   * - 159:157
+     - 31:29
+     - LMAX 2: SSB index bits 5, 4 and 3, bit 5 in record bit 157. LMAX 0 and 1: k_SSB bit 4
+       in record bit 157, then two reserved bits
