@@ -19,16 +19,14 @@ interface ksc_job_if;
   logic [AL_LOG_W-1:0]    al_log;
   logic [A_W-1:0]         a;
   logic [NUM_RNTI-1:0]    rnti_mask;
-  logic [CELL_ID_W-1:0]   cell_id;
-  logic [LMAX_W-1:0]      lmax;
   logic [TABLE_DEPTH-1:0] cancel;
 
-  modport sched(output valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, cell_id, lmax, cancel,
+  modport sched(output valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, cancel,
                 input rr_ready, cb_ready);
-  modport rr(input valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, cell_id, lmax, cancel,
+  modport rr(input valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, cancel,
              input cb_ready, output rr_ready);
-  modport cb(input valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, cell_id, lmax, cancel,
+  modport cb(input valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, cancel,
              input rr_ready, output cb_ready);
-  modport observer(input valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, cell_id, lmax, cancel,
+  modport observer(input valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, cancel,
                    rr_ready, cb_ready);
 endinterface

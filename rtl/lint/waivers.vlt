@@ -1,2 +1,23 @@
 `verilator_config
 // Lint waivers. Each names the rule, the files and the reason.
+
+// Shared constants: every unit imports the packages, none uses all of them.
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"
+
+// desc_unpack reads the documented fields of a descriptor beat; the rest are reserved bits.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/ksc_pkg.sv" -match "*'beat'*"
+
+// TKEEP is ignored by design: every beat writes one whole buffer row.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ksc_axis_if.sv" -match "*'tkeep'*"
+
+// ARID and RID carry the 3-bit ring index in a 4-bit field; RRESP bit 0 only tells EXOKAY from OKAY.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ksc_axi_rd_if.sv" -match "*'rid'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ksc_axi_rd_if.sv" -match "*'rresp'*"
+
+// Result group, start group and cycle count are read by the checkers and the testbenches only.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ksc_dec_if.sv" -match "*'res_group'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ksc_dec_if.sv" -match "*'start_group'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ksc_dec_if.sv" -match "*'res_cycles'*"
+
+// Rate recovery and code construction always finish an accepted job, so neither reads the cancel flags.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ksc_job_if.sv" -match "*'cancel'*"

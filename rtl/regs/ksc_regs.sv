@@ -177,8 +177,6 @@ module ksc_regs
   localparam int ADDR_LO_W = 32;
   localparam int ADDR_HI_W = AXI_ADDR_W - ADDR_LO_W;
   localparam int RING_SPACE_W = RING_IDX_W + 1;
-  localparam int GATE_ICPT_W = 16;
-  localparam int GATE_SLOPE_W = 12;
 
   // BUILD and CTX_STATUS fields
   localparam int BUILD_CORES_LSB = 0;

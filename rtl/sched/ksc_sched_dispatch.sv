@@ -97,8 +97,6 @@ module ksc_sched_dispatch
   assign job.al_log    = job_key_q.al_log;
   assign job.a         = job_key_q.a;
   assign job.rnti_mask = job_mask_q;
-  assign job.cell_id   = '0;
-  assign job.lmax      = '0;
   assign job.cancel    = disp.cancel;
 
   // ==========================================================================

@@ -86,7 +86,7 @@ module ksc_top
   ksc_job_if    job ();
   ksc_chan_if   chan ();
   ksc_code_if   code ();
-  ksc_rec_if    rec ();
+  ksc_rec_if    records ();
   ksc_dec_if    dec[NUM_CORES] ();
 
   // ==========================================================================
@@ -179,7 +179,7 @@ module ksc_top
       .axi  (axi_rd),
       .job  (job),
       .dec  (dec),
-      .rec  (rec),
+      .rec  (records),
       .evt  (evt_sched)
   );
 
@@ -238,7 +238,7 @@ module ksc_top
   ksc_result_writer u_result_writer (
       .clk  (clk),
       .rst_n(rst_n),
-      .rec  (rec),
+      .rec  (records),
       .axi  (axi_wr),
       .res  (res),
       .evt  (evt_writer)

@@ -320,8 +320,6 @@ module tb_ksc_code_build;
     job.rr_ready <= random_rr_ready();
     job.carrier  <= CARRIER_W'($urandom);
     job.cce      <= CCE_W'($urandom);
-    job.cell_id  <= CELL_ID_W'($urandom);
-    job.lmax     <= LMAX_W'($urandom);
     job.cancel   <= {$urandom, $urandom};
     if (record == null) begin
       job.group     <= GROUP_W'($urandom);

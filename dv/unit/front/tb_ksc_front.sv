@@ -240,8 +240,6 @@ module tb_ksc_front;
     job.core       = '0;
     job.group      = '0;
     job.rnti_mask  = '0;
-    job.cell_id    = '0;
-    job.lmax       = '0;
     job.cancel     = '0;
 
     // two contexts, eight regions each, sizes not multiples of 4 CCEs

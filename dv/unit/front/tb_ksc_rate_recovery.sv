@@ -453,8 +453,6 @@ module tb_ksc_rate_recovery;
     job.core       = '0;
     job.group      = '0;
     job.rnti_mask  = '0;
-    job.cell_id    = '0;
-    job.lmax       = '0;
     job.cancel     = '0;
     ctx.open       = '0;
     ctx.valid      = '1;
