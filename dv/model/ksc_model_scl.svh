@@ -1,0 +1,640 @@
+// ----------------------------------------------------------------------------
+// ksc_model_scl.svh : list decoder, bit-exact fixed point or floating point
+// ----------------------------------------------------------------------------
+
+typedef enum int {
+  OP_F,
+  OP_G,
+  OP_COMBINE,
+  OP_LEAF
+} op_e;
+
+typedef struct {
+  op_e   op;
+  node_e node;
+  int    stage;
+  int    offset;
+} sched_op_t;
+
+typedef struct {
+  bit  found;
+  int  path;
+  real metric;
+} model_rnti_t;
+
+class ksc_model_scl;
+
+  // ==========================================================================
+  // Configuration
+  // ==========================================================================
+
+  bit                         fixed_point                              = 1;
+  real                        llr_limit                                = real'(LLR_MAX);
+  real                        metric_limit                             = real'(METRIC_MAX);
+  bit                         et_en                                    = 0;
+  logic        [  RNTI_W-1:0] rnti_table        [ NUM_RNTI];
+  logic        [NUM_RNTI-1:0] group_mask;
+
+  // ==========================================================================
+  // Results of the last decode
+  // ==========================================================================
+
+  dec_status_e                status;
+  model_rnti_t                result            [ NUM_RNTI];
+  bit                         live              [LIST_SIZE];
+  real                        metric            [LIST_SIZE];
+  real                        offset;
+  int                         cycles;
+  int                         spc_full_splits;
+  int                         rate1_full_splits;
+  int                         metric_ties;
+  int                         sat_hits;
+
+  // ==========================================================================
+  // Path state, copied with the path
+  // ==========================================================================
+
+  // Stage t of alpha and of both beta arrays sits at [2^t, 2^(t+1))
+  real                        alpha             [LIST_SIZE] [2*N_MAX];
+  bit                         beta              [LIST_SIZE] [2*N_MAX];
+  bit                         beta_left         [LIST_SIZE] [2*N_MAX];
+  bit                         decided           [LIST_SIZE] [  K_MAX];
+  logic        [   CRC_W-1:0] accumulator       [LIST_SIZE];
+  logic        [NUM_RNTI-1:0] consistent        [LIST_SIZE];
+  bit                         failed            [LIST_SIZE];
+
+  // node scratch per path, sized for rate-0 nodes, which have no size limit
+  localparam int NODE_MAX = N_MAX;
+  real           node_abs   [LIST_SIZE] [NODE_MAX];
+  bit            node_hard  [LIST_SIZE] [NODE_MAX];
+  bit            node_word  [LIST_SIZE] [NODE_MAX];
+  int            node_order [LIST_SIZE] [NODE_MAX];
+
+  // ==========================================================================
+  // Decode state
+  // ==========================================================================
+
+  ksc_model_code code;
+  real           chan       [       ];
+  sched_op_t     schedule   [        $];
+  int            info_count;
+
+  // ==========================================================================
+  // Arithmetic
+  // ==========================================================================
+
+  function real sat_llr(real value);
+    if (!fixed_point) return value;
+    if (value > llr_limit) return llr_limit;
+    if (value < -llr_limit) return -llr_limit;
+    return value;
+  endfunction
+
+  function real sat_metric(real value);
+    if (!fixed_point) return value;
+    if (value > metric_limit) begin
+      sat_hits++;
+      return metric_limit;
+    end
+    return value;
+  endfunction
+
+  function real sat_offset(real value);
+    if (!fixed_point) return value;
+    if (value > 65535.0) return 65535.0;
+    return value;
+  endfunction
+
+  static function real abs_real(real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
+
+  static function real f_op(real left, real right);
+    real magnitude = (abs_real(left) < abs_real(right)) ? abs_real(left) : abs_real(right);
+    return ((left < 0.0) != (right < 0.0)) ? -magnitude : magnitude;
+  endfunction
+
+  function real g_op(real left, real right, bit beta_bit);
+    return sat_llr(beta_bit ? right - left : right + left);
+  endfunction
+
+  static function int fg_cycles(int size);
+    return (size <= 64) ? 2 : 2 + size / 64 - 1;
+  endfunction
+
+  // ==========================================================================
+  // Node types and schedule
+  // ==========================================================================
+
+  function node_e node_type(int stage, int offset);
+    int size = 1 << stage;
+    int frozen_count = 0;
+    for (int i = 0; i < size; i++) frozen_count += code.frozen[offset+i];
+    if (frozen_count == size) return NODE_RATE0;
+    if (frozen_count == 0 && size <= RATE1_MAX) return NODE_RATE1;
+    if (size >= 2 && size <= REP_MAX && frozen_count == size - 1 && !code.frozen[offset+size-1])
+      return NODE_REP;
+    if (size >= 4 && size <= SPC_MAX && frozen_count == 1 && code.frozen[offset]) return NODE_SPC;
+    return NODE_SPLIT;
+  endfunction
+
+  // Depth-first walk with an explicit stack, phase 0 enter, 1 after left, 2 after right
+  function void build_schedule();
+    int stack_stage [$];
+    int stack_offset[$];
+    int stack_phase [$];
+    schedule.delete();
+    stack_stage.push_back(code.n_log);
+    stack_offset.push_back(0);
+    stack_phase.push_back(0);
+    while (stack_stage.size() > 0) begin
+      int    stage  = stack_stage.pop_back();
+      int    offset = stack_offset.pop_back();
+      int    phase  = stack_phase.pop_back();
+      int    half   = 1 << (stage - 1);
+      node_e kind;
+      case (phase)
+        0: begin
+          kind = node_type(stage, offset);
+          if (kind != NODE_SPLIT) begin
+            schedule.push_back('{OP_LEAF, kind, stage, offset});
+          end else begin
+            schedule.push_back('{OP_F, NODE_SPLIT, stage, offset});
+            stack_stage.push_back(stage);
+            stack_offset.push_back(offset);
+            stack_phase.push_back(1);
+            stack_stage.push_back(stage - 1);
+            stack_offset.push_back(offset);
+            stack_phase.push_back(0);
+          end
+        end
+        1: begin
+          schedule.push_back('{OP_G, NODE_SPLIT, stage, offset});
+          stack_stage.push_back(stage);
+          stack_offset.push_back(offset);
+          stack_phase.push_back(2);
+          stack_stage.push_back(stage - 1);
+          stack_offset.push_back(offset + half);
+          stack_phase.push_back(0);
+        end
+        default: schedule.push_back('{OP_COMBINE, NODE_SPLIT, stage, offset});
+      endcase
+    end
+  endfunction
+
+  // Section-8 latency of one scheduled operation
+  static function int op_cycles(sched_op_t op);
+    int size = 1 << op.stage;
+    int splits;
+    case (op.op)
+      OP_F, OP_G: return fg_cycles(size / 2);
+      OP_COMBINE: return 0;
+      default: begin
+        case (op.node)
+          NODE_RATE0: return 1;
+          NODE_REP:   return 3;
+          NODE_RATE1: begin
+            splits = (size < LIST_SIZE - 1) ? size : LIST_SIZE - 1;
+            return 2 * splits + ((size >= 4) ? 1 : 0);
+          end
+          default: begin
+            splits = ((size < LIST_SIZE) ? size : LIST_SIZE) - 1;
+            return 1 + 2 * splits;
+          end
+        endcase
+      end
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // Path handling
+  // ==========================================================================
+
+  function real alpha_in(int path, int stage, int i);
+    if (stage == code.n_log) return chan[i];
+    return alpha[path][(1<<stage)+i];
+  endfunction
+
+  function void copy_path(int target, int source);
+    alpha[target]       = alpha[source];
+    beta[target]        = beta[source];
+    beta_left[target]   = beta_left[source];
+    decided[target]     = decided[source];
+    accumulator[target] = accumulator[source];
+    consistent[target]  = consistent[source];
+    failed[target]      = failed[source];
+    node_abs[target]    = node_abs[source];
+    node_hard[target]   = node_hard[source];
+    node_word[target]   = node_word[source];
+    node_order[target]  = node_order[source];
+  endfunction
+
+  function void rebase();
+    real smallest;
+    bit  first = 1;
+    if (!fixed_point) return;
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      if (live[l] && (first || metric[l] < smallest)) begin
+        smallest = metric[l];
+        first    = 0;
+      end
+    end
+    for (int l = 0; l < LIST_SIZE; l++) if (live[l]) metric[l] -= smallest;
+    offset = sat_offset(offset + smallest);
+  endfunction
+
+  // Selection and slot assignment of one split. parent[q] and flip[q] describe the new
+  // content of slot q. Copies are made here, the caller then applies the flips.
+  function void split(const ref real penalty[LIST_SIZE][2], output int parent[LIST_SIZE],
+                      output bit flip[LIST_SIZE]);
+    real candidate   [2*LIST_SIZE];
+    bit  exists      [2*LIST_SIZE];
+    bit  survives    [2*LIST_SIZE];
+    bit  has_survivor[  LIST_SIZE];
+    bit  assigned    [  LIST_SIZE];
+    bit  new_live    [  LIST_SIZE];
+    real new_metric  [  LIST_SIZE];
+    int  slot;
+
+    for (int c = 0; c < 2 * LIST_SIZE; c++) begin
+      exists[c] = live[c/2];
+      if (exists[c]) candidate[c] = sat_metric(metric[c/2] + sat_metric(penalty[c/2][c%2]));
+    end
+
+    // rank by metric, lower candidate index first on ties
+    for (int c = 0; c < 2 * LIST_SIZE; c++) begin
+      int rank = 0;
+      survives[c] = 0;
+      if (!exists[c]) continue;
+      for (int d = 0; d < 2 * LIST_SIZE; d++) begin
+        if (!exists[d] || d == c) continue;
+        if (candidate[d] < candidate[c] || (candidate[d] == candidate[c] && d < c)) rank++;
+        if (candidate[d] == candidate[c] && d < c) metric_ties++;
+      end
+      survives[c] = (rank < LIST_SIZE);
+    end
+
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      has_survivor[l] = survives[2*l] || survives[2*l+1];
+      assigned[l]     = 0;
+      new_live[l]     = 0;
+      parent[l]       = -1;
+      flip[l]         = 0;
+    end
+
+    // first survivor keeps its parent's slot, others take free slots in ascending order
+    for (int c = 0; c < 2 * LIST_SIZE; c++) begin
+      int l = c / 2;
+      if (!survives[c]) continue;
+      if (c % 2 == 0 || !survives[c-1]) begin
+        slot = l;
+      end else begin
+        slot = -1;
+        for (int q = 0; q < LIST_SIZE && slot < 0; q++) begin
+          if (!assigned[q] && (!live[q] || !has_survivor[q])) slot = q;
+        end
+        if (slot < 0) $fatal(1, "model: no free slot");
+      end
+      assigned[slot]   = 1;
+      new_live[slot]   = 1;
+      new_metric[slot] = candidate[c];
+      parent[slot]     = l;
+      flip[slot]       = (c % 2) == 1;
+    end
+
+    for (int q = 0; q < LIST_SIZE; q++) begin
+      if (new_live[q] && parent[q] != q) copy_path(q, parent[q]);
+    end
+    for (int q = 0; q < LIST_SIZE; q++) begin
+      live[q] = new_live[q];
+      if (new_live[q]) metric[q] = new_metric[q];
+    end
+    rebase();
+  endfunction
+
+  // ==========================================================================
+  // f and g steps
+  // ==========================================================================
+
+  function void step_f(int stage);
+    int half = 1 << (stage - 1);
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      if (!live[l]) continue;
+      for (int i = 0; i < half; i++) begin
+        alpha[l][half+i] = f_op(alpha_in(l, stage, i), alpha_in(l, stage, i + half));
+      end
+    end
+  endfunction
+
+  function void step_g(int stage);
+    int half = 1 << (stage - 1);
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      if (!live[l]) continue;
+      for (int i = 0; i < half; i++) begin
+        beta_left[l][half+i] = beta[l][half+i];
+        alpha[l][half+i] =
+            g_op(alpha_in(l, stage, i), alpha_in(l, stage, i + half), beta_left[l][half+i]);
+      end
+    end
+  endfunction
+
+  function void step_combine(int stage);
+    int half = 1 << (stage - 1);
+    int base = 1 << stage;
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      if (!live[l]) continue;
+      for (int i = 0; i < half; i++) begin
+        beta[l][base+i]      = beta_left[l][half+i] ^ beta[l][half+i];
+        beta[l][base+half+i] = beta[l][half+i];
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Node operations
+  // ==========================================================================
+
+  // |alpha|, hard decisions and the ascending-reliability order of every live path
+  function void node_prepare(int stage);
+    int size = 1 << stage;
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      if (!live[l]) continue;
+      for (int i = 0; i < size; i++) begin
+        real value = alpha_in(l, stage, i);
+        node_abs[l][i]   = abs_real(value);
+        node_hard[l][i]  = (value < 0.0);
+        node_word[l][i]  = node_hard[l][i];
+        node_order[l][i] = i;
+      end
+      // insertion sort keeps lower index first on ties
+      for (int i = 1; i < size; i++) begin
+        int key = node_order[l][i];
+        int j = i - 1;
+        while (j >= 0 && node_abs[l][node_order[l][j]] > node_abs[l][key]) begin
+          node_order[l][j+1] = node_order[l][j];
+          j--;
+        end
+        node_order[l][j+1] = key;
+      end
+    end
+  endfunction
+
+  function void node_rate0(int stage);
+    int size = 1 << stage;
+    node_prepare(stage);
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      real penalty = 0.0;
+      if (!live[l]) continue;
+      for (int i = 0; i < size; i++) begin
+        if (node_hard[l][i]) penalty += node_abs[l][i];
+        node_word[l][i] = 0;
+      end
+      metric[l] = sat_metric(metric[l] + sat_metric(penalty));
+    end
+    rebase();
+  endfunction
+
+  function void node_rep(int stage);
+    int size = 1 << stage;
+    real penalty[LIST_SIZE][2];
+    int parent[LIST_SIZE];
+    bit flip[LIST_SIZE];
+    node_prepare(stage);
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      penalty[l][0] = 0.0;
+      penalty[l][1] = 0.0;
+      if (!live[l]) continue;
+      for (int i = 0; i < size; i++) begin
+        real value = alpha_in(l, stage, i);
+        if (value < 0.0) penalty[l][0] += node_abs[l][i];
+        if (value > 0.0) penalty[l][1] += node_abs[l][i];
+      end
+    end
+    split(penalty, parent, flip);
+    for (int q = 0; q < LIST_SIZE; q++) begin
+      if (!live[q]) continue;
+      for (int i = 0; i < size; i++) node_word[q][i] = flip[q];
+    end
+  endfunction
+
+  function void node_rate1(int stage);
+    int size = 1 << stage;
+    int splits = (size < LIST_SIZE - 1) ? size : LIST_SIZE - 1;
+    real penalty[LIST_SIZE][2];
+    int parent[LIST_SIZE];
+    bit flip[LIST_SIZE];
+    node_prepare(stage);
+    for (int j = 0; j < splits; j++) begin
+      bit full = 1;
+      for (int l = 0; l < LIST_SIZE; l++) full &= live[l];
+      if (full) rate1_full_splits++;
+      for (int l = 0; l < LIST_SIZE; l++) begin
+        penalty[l][0] = 0.0;
+        penalty[l][1] = live[l] ? node_abs[l][node_order[l][j]] : 0.0;
+      end
+      split(penalty, parent, flip);
+      for (int q = 0; q < LIST_SIZE; q++) begin
+        if (live[q] && flip[q]) node_word[q][node_order[q][j]] ^= 1'b1;
+      end
+    end
+  endfunction
+
+  function void node_spc(int stage);
+    int size = 1 << stage;
+    int splits = ((size < LIST_SIZE) ? size : LIST_SIZE) - 1;
+    real penalty[LIST_SIZE][2];
+    int parent[LIST_SIZE];
+    bit flip[LIST_SIZE];
+    node_prepare(stage);
+
+    // parity fix on the least reliable position
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      bit parity = 0;
+      if (!live[l]) continue;
+      for (int i = 0; i < size; i++) parity ^= node_hard[l][i];
+      if (parity) begin
+        int weakest = node_order[l][0];
+        node_word[l][weakest] ^= 1'b1;
+        metric[l] = sat_metric(metric[l] + sat_metric(node_abs[l][weakest]));
+      end
+    end
+    rebase();
+
+    for (int j = 1; j <= splits; j++) begin
+      bit full = 1;
+      for (int l = 0; l < LIST_SIZE; l++) full &= live[l];
+      if (full) spc_full_splits++;
+      for (int l = 0; l < LIST_SIZE; l++) begin
+        penalty[l][0] = 0.0;
+        penalty[l][1] = 0.0;
+        if (!live[l]) continue;
+        begin
+          int weakest = node_order[l][0];
+          int target = node_order[l][j];
+          if (node_word[l][weakest] == node_hard[l][weakest])
+            penalty[l][1] = node_abs[l][target] + node_abs[l][weakest];
+          else penalty[l][1] = node_abs[l][target] - node_abs[l][weakest];
+        end
+      end
+      split(penalty, parent, flip);
+      for (int q = 0; q < LIST_SIZE; q++) begin
+        if (live[q] && flip[q]) begin
+          node_word[q][node_order[q][j]] ^= 1'b1;
+          node_word[q][node_order[q][0]] ^= 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Decided bits and CRC
+  // ==========================================================================
+
+  function void decide_bit(int path, int index, bit value);
+    info_entry_t item = code.entry[index];
+    decided[path][index] = value;
+    if (!item.is_crc) begin
+      if (value) accumulator[path] ^= item.value;
+    end else begin
+      int j = int'(item.value[CRC_IDX_W-1:0]);
+      bit expected = accumulator[path][CRC_W-1-j];
+      if (code.pbch || j < CRC_UNMASKED) begin
+        if (value != expected) failed[path] = 1;
+      end else begin
+        int rnti_bit = RNTI_W - 1 - (j - CRC_UNMASKED);
+        bit implied = value ^ expected;
+        for (int r = 0; r < NUM_RNTI; r++) begin
+          if (rnti_table[r][rnti_bit] != implied) consistent[path][r] = 1'b0;
+        end
+        if (consistent[path] == '0) failed[path] = 1;
+      end
+    end
+  endfunction
+
+  // Node word becomes beta, u = x G_S gives the decided bits in leaf order
+  function void node_finish(int stage, int offset);
+    int size = 1 << stage;
+    int count = 0;
+    for (int i = 0; i < size; i++) count += !code.frozen[offset+i];
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      bit u[];
+      int index = info_count;
+      if (!live[l]) continue;
+      u = new[size];
+      for (int i = 0; i < size; i++) begin
+        beta[l][size+i] = node_word[l][i];
+        u[i] = node_word[l][i];
+      end
+      ksc_model_code::polar_transform(u, size);
+      for (int i = 0; i < size; i++) begin
+        if (!code.frozen[offset+i]) begin
+          decide_bit(l, index, u[i]);
+          index++;
+        end
+      end
+    end
+    info_count += count;
+  endfunction
+
+  // ==========================================================================
+  // Decode
+  // ==========================================================================
+
+  function void decode(ksc_model_code code, const ref real chan[]);
+    this.code = code;
+    this.chan = chan;
+    build_schedule();
+
+    foreach (live[l]) begin
+      live[l]        = (l == 0);
+      metric[l]      = 0.0;
+      failed[l]      = 0;
+      accumulator[l] = code.seed;
+      consistent[l]  = code.pbch ? '1 : group_mask;
+    end
+    offset            = 0.0;
+    cycles            = 0;
+    info_count        = 0;
+    spc_full_splits   = 0;
+    rate1_full_splits = 0;
+    metric_ties       = 0;
+    sat_hits          = 0;
+    status            = DEC_DONE;
+
+    foreach (schedule[i]) begin
+      sched_op_t op = schedule[i];
+      cycles += op_cycles(op);
+      case (op.op)
+        OP_F:       step_f(op.stage);
+        OP_G:       step_g(op.stage);
+        OP_COMBINE: step_combine(op.stage);
+        default: begin
+          case (op.node)
+            NODE_RATE0: node_rate0(op.stage);
+            NODE_REP:   node_rep(op.stage);
+            NODE_RATE1: node_rate1(op.stage);
+            default:    node_spc(op.stage);
+          endcase
+          node_finish(op.stage, op.offset);
+          if (et_en && all_failed()) begin
+            status = DEC_EARLY;
+            break;
+          end
+        end
+      endcase
+    end
+    choose();
+  endfunction
+
+  function bit all_failed();
+    for (int l = 0; l < LIST_SIZE; l++) if (live[l] && !failed[l]) return 0;
+    return 1;
+  endfunction
+
+  // Best live passing path per RNTI index, lowest slot on ties
+  function void choose();
+    for (int r = 0; r < NUM_RNTI; r++) begin
+      result[r].found  = 0;
+      result[r].path   = 0;
+      result[r].metric = 0.0;
+      if (status == DEC_EARLY || !group_mask[r]) continue;
+      for (int l = 0; l < LIST_SIZE; l++) begin
+        if (!live[l] || failed[l] || !consistent[l][r]) continue;
+        if (!result[r].found || metric[l] < metric[result[r].path]) begin
+          result[r].found = 1;
+          result[r].path  = l;
+        end
+      end
+      if (result[r].found) result[r].metric = absolute_metric(result[r].path);
+    end
+  endfunction
+
+  function real absolute_metric(int path);
+    return sat_offset(offset + metric[path]);
+  endfunction
+
+  // A payload bits of a final path, a_i at index i
+  function void payload(int path, ref bit bits[]);
+    bits = new[code.a];
+    for (int j = 0; j < code.k; j++) begin
+      if (code.interleave[j] < code.a) bits[code.interleave[j]] = decided[path][j];
+    end
+  endfunction
+
+  // K decided bits of a final path in c order, payload then CRC
+  function void c_bits(int path, ref bit bits[]);
+    bits = new[code.k];
+    for (int j = 0; j < code.k; j++) bits[code.interleave[j]] = decided[path][j];
+  endfunction
+
+  // Member result by section 7.5: RNTI index with the smallest absolute metric, or -1
+  function int member_choice(logic [NUM_RNTI-1:0] member_mask);
+    int best = -1;
+    for (int r = 0; r < NUM_RNTI; r++) begin
+      if (!member_mask[r] || !result[r].found) continue;
+      if (best < 0 || result[r].metric < result[best].metric) best = r;
+    end
+    return best;
+  endfunction
+
+endclass

@@ -1,0 +1,4 @@
+-Idv/model
+rtl/pkg/ksc_pkg.sv
+rtl/pkg/ksc_tables_pkg.sv
+dv/model/ksc_model_pkg.sv

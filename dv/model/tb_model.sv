@@ -1,0 +1,464 @@
+// ----------------------------------------------------------------------------
+// tb_model.sv : self-tests and frame-file runs of the reference model
+// ----------------------------------------------------------------------------
+
+module tb_model;
+  import ksc_pkg::*;
+  import ksc_tables_pkg::*;
+  import ksc_model_pkg::*;
+
+  int errors = 0;
+  int checks = 0;
+
+  task automatic check(bit condition, string message);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $error("%s", message);
+    end
+  endtask
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  function automatic void random_payload(ksc_model_rng rng, int a, ref bit bits[]);
+    bits = new[a];
+    foreach (bits[i]) bits[i] = rng.coin();
+  endfunction
+
+  function automatic void random_table(ksc_model_rng rng, logic [15:0] first,
+                                       ref logic [15:0] table_out[NUM_RNTI]);
+    table_out[0] = first;
+    for (int r = 1; r < NUM_RNTI; r++) begin
+      bit unique_value;
+      do begin
+        table_out[r] = 16'(rng.range(1, 16'hFFF0));
+        unique_value = 1;
+        for (int q = 0; q < r; q++) if (table_out[q] == table_out[r]) unique_value = 0;
+      end while (!unique_value);
+    end
+  endfunction
+
+  function automatic bit same_bits(const ref bit x[], const ref bit y[]);
+    if (x.size() != y.size()) return 0;
+    foreach (x[i]) if (x[i] != y[i]) return 0;
+    return 1;
+  endfunction
+
+  // Decoded payload for RNTI index 0, or an empty array when not found
+  function automatic bit decode_index0(ksc_model_scl decoder, ksc_model_code code,
+                                       const ref real chan[], ref bit bits[]);
+    decoder.decode(code, chan);
+    if (!decoder.result[0].found) begin
+      bits = new[0];
+      return 0;
+    end
+    decoder.payload(decoder.result[0].path, bits);
+    return 1;
+  endfunction
+
+  // ==========================================================================
+  // Code construction
+  // ==========================================================================
+
+  task automatic test_construction();
+    ksc_model_rng rng = new(11);
+    int codes = 0;
+    for (int al_log = 0; al_log <= AL_LOG_MAX; al_log++) begin
+      for (int a = A_MIN; a <= A_MAX; a++) begin
+        int e = CCE_LLRS << al_log;
+        ksc_model_code code;
+        logic [CRC_W-1:0] crc_columns;
+        logic [CRC_W-1:0] crc_shift;
+        bit payload[];
+        int last_payload_use[CRC_W];
+        if (a + CRC_W > e) continue;
+        code = new(a, e);
+        codes++;
+        check(code.n_log == int'(code_n_log(K_W'(code.k), E_W'(e))), $sformatf(
+              "A=%0d E=%0d: n_log %0d, ksc_pkg gives %0d",
+              a,
+              e,
+              code.n_log,
+              code_n_log(
+                  K_W'(code.k), E_W'(e)
+              )
+              ));
+        if (code.mode != RM_REPEAT)
+          check((code.mode == RM_PUNCTURE) == code_puncture(K_W'(code.k), E_W'(e)), $sformatf(
+                "A=%0d E=%0d: puncture choice differs from ksc_pkg", a, e));
+
+        // every CRC bit comes after the payload bits its accumulator bit depends on
+        foreach (last_payload_use[j]) last_payload_use[j] = -1;
+        for (int index = 0; index < code.k; index++) begin
+          if (!code.entry[index].is_crc) begin
+            for (int j = 0; j < CRC_W; j++)
+            if (code.entry[index].value[CRC_W-1-j]) last_payload_use[j] = index;
+          end else begin
+            int j = int'(code.entry[index].value[4:0]);
+            check(last_payload_use[j] < index, $sformatf(
+                  "A=%0d E=%0d: CRC bit %0d decided before its payload bits", a, e, j));
+          end
+        end
+
+        // accumulator over the columns equals the shift-register CRC
+        random_payload(rng, a, payload);
+        crc_columns = code.seed;
+        for (int i = 0; i < a; i++) if (payload[i]) crc_columns ^= CRC24C_XPOW[a+CRC_W-1-i];
+        crc_shift = ksc_model_code::crc24c(payload, a, 1);
+        check(crc_columns == crc_shift, $sformatf(
+              "A=%0d: column CRC %06h, shift CRC %06h", a, crc_columns, crc_shift));
+      end
+    end
+    $display("construction: %0d codes checked", codes);
+  endtask
+
+  // ==========================================================================
+  // Noiseless frames: every decode finds the payload at metric 0
+  // ==========================================================================
+
+  task automatic test_noiseless(int count);
+    ksc_model_rng rng = new(22);
+    ksc_model_scl fixed_decoder = new;
+    ksc_model_scl float_decoder = new;
+    float_decoder.fixed_point = 0;
+    for (int trial = 0; trial < count; trial++) begin
+      int al_log = rng.range(0, AL_LOG_MAX);
+      int e = CCE_LLRS << al_log;
+      int a_top = (e - CRC_W < A_MAX) ? e - CRC_W : A_MAX;
+      int a = rng.range(A_MIN, a_top);
+      ksc_model_code code = new(a, e);
+      logic [15:0] table_rnti[NUM_RNTI];
+      bit payload[];
+      bit coded[];
+      bit decoded[];
+      int llr[];
+      real chan[];
+      random_table(rng, 16'(rng.range(1, 16'hFFFF)), table_rnti);
+      random_payload(rng, a, payload);
+      code.encode(payload, table_rnti[0], coded);
+      llr = new[e];
+      foreach (coded[m]) llr[m] = coded[m] ? -8 : 8;
+      code.recover_fixed(llr, chan);
+      foreach (fixed_decoder.rnti_table[r]) begin
+        fixed_decoder.rnti_table[r] = table_rnti[r];
+        float_decoder.rnti_table[r] = table_rnti[r];
+      end
+      fixed_decoder.group_mask = 16'h000F;
+      float_decoder.group_mask = 16'h000F;
+      void'(decode_index0(fixed_decoder, code, chan, decoded));
+      check(fixed_decoder.result[0].found && same_bits(decoded, payload
+            ) && fixed_decoder.result[0].metric == 0.0 && fixed_decoder.status == DEC_DONE,
+            $sformatf(
+            "noiseless fixed A=%0d E=%0d N=%0d: found %0d metric %0.0f",
+            a,
+            e,
+            code.n,
+            fixed_decoder.result[0].found,
+            fixed_decoder.result[0].metric
+            ));
+      void'(decode_index0(float_decoder, code, chan, decoded));
+      check(float_decoder.result[0].found && same_bits(decoded, payload
+            ) && float_decoder.result[0].metric == 0.0, $sformatf(
+            "noiseless float A=%0d E=%0d N=%0d", a, e, code.n));
+    end
+    $display("noiseless: %0d frames", count);
+
+    // PBCH: no prefix, zero seed, all 24 CRC bits checked
+    for (int trial = 0; trial < 8; trial++) begin
+      ksc_model_code code = new(PBCH_A, PBCH_E, 1);
+      bit payload[];
+      bit coded[];
+      bit decoded[];
+      int llr[];
+      real chan[];
+      random_payload(rng, PBCH_A, payload);
+      code.encode(payload, 16'h0000, coded);
+      llr = new[PBCH_E];
+      foreach (coded[m]) llr[m] = coded[m] ? -8 : 8;
+      code.recover_fixed(llr, chan);
+      fixed_decoder.group_mask = 16'h0001;
+      void'(decode_index0(fixed_decoder, code, chan, decoded));
+      check(code.k == PBCH_K && code.n == N_MAX && code.seed == '0, "PBCH code parameters");
+      check(fixed_decoder.result[0].found && same_bits(decoded, payload
+            ) && fixed_decoder.result[0].metric == 0.0, "noiseless PBCH frame");
+      payload[trial] ^= 1'b1;
+      code.encode(payload, 16'h0000, coded);
+      payload[trial] ^= 1'b1;
+      for (int m = 0; m < PBCH_E; m++) llr[m] = coded[m] ? -8 : 8;
+      code.recover_fixed(llr, chan);
+      void'(decode_index0(fixed_decoder, code, chan, decoded));
+      check(!same_bits(decoded, payload), "PBCH decode follows the sent word");
+    end
+  endtask
+
+  // ==========================================================================
+  // Fixed and floating point agree on clean frames
+  // ==========================================================================
+
+  task automatic test_clean(int count, real snr_db);
+    ksc_model_rng rng = new(33);
+    ksc_model_scl fixed_decoder = new;
+    ksc_model_scl float_decoder = new;
+    int fixed_errors = 0;
+    int float_errors = 0;
+    int differ = 0;
+    float_decoder.fixed_point = 0;
+    for (int trial = 0; trial < count; trial++) begin
+      int al_log = rng.range(1, AL_LOG_MAX);
+      int e = CCE_LLRS << al_log;
+      int a_top = (e - CRC_W < A_MAX) ? e - CRC_W : A_MAX;
+      int a = rng.range(A_MIN, a_top);
+      ksc_model_code code = new(a, e);
+      logic [15:0] table_rnti[NUM_RNTI];
+      bit payload[];
+      bit coded[];
+      bit fixed_bits[];
+      bit float_bits[];
+      int llr[];
+      real unquantized[];
+      real chan[];
+      real chan_float[];
+      bit fixed_ok;
+      bit float_ok;
+      random_table(rng, 16'(rng.range(1, 16'hFFFF)), table_rnti);
+      random_payload(rng, a, payload);
+      code.encode(payload, table_rnti[0], coded);
+      ksc_model_frame::channel(coded, snr_db, rng, llr, unquantized);
+      code.recover_fixed(llr, chan);
+      code.recover_float(unquantized, chan_float);
+      foreach (table_rnti[r]) begin
+        fixed_decoder.rnti_table[r] = table_rnti[r];
+        float_decoder.rnti_table[r] = table_rnti[r];
+      end
+      fixed_decoder.group_mask = 16'h000F;
+      float_decoder.group_mask = 16'h000F;
+      fixed_ok = decode_index0(fixed_decoder, code, chan, fixed_bits) &&
+          same_bits(fixed_bits, payload);
+      float_ok = decode_index0(float_decoder, code, chan_float, float_bits) &&
+          same_bits(float_bits, payload);
+      fixed_errors += !fixed_ok;
+      float_errors += !float_ok;
+      differ += (fixed_ok != float_ok);
+    end
+    $display(
+        "clean at %0.1f dB: %0d frames, fixed errors %0d, float errors %0d, outcomes differ %0d",
+        snr_db, count, fixed_errors, float_errors, differ);
+    check(fixed_errors == 0 && float_errors == 0, "clean frames must all decode");
+  endtask
+
+  // ==========================================================================
+  // Frame files: encoder against the stimulus, then block errors
+  // ==========================================================================
+
+  task automatic run_frames(string path, bit check_encoder, bit expect_clean);
+    ksc_model_frame frames[$];
+    ksc_model_scl fixed_decoder = new;
+    ksc_model_scl float_decoder = new;
+    ksc_model_rng rng = new(44);
+    int dci = 0;
+    int fixed_errors = 0;
+    int float_errors = 0;
+    int false_fixed = 0;
+    int false_float = 0;
+    int encoder_mismatch = 0;
+    int both_wrong = 0;
+    bit halve = $test$plusargs("halve_llr");
+    float_decoder.fixed_point = 0;
+    if ($value$plusargs("llr_limit=%f", fixed_decoder.llr_limit))
+      $display("internal LLR limit %0.0f", fixed_decoder.llr_limit);
+    if ($value$plusargs("metric_limit=%f", fixed_decoder.metric_limit))
+      $display("metric limit %0.0f", fixed_decoder.metric_limit);
+    ksc_model_frame_file::read(path, frames);
+    foreach (frames[f]) begin
+      ksc_model_frame frame = frames[f];
+      ksc_model_code code = new(frame.a, frame.e);
+      logic [15:0] table_rnti[NUM_RNTI];
+      real chan[];
+      real unquantized[];
+      real chan_float[];
+      bit fixed_bits[];
+      bit float_bits[];
+      bit fixed_ok;
+      bit float_ok;
+
+      check(code.n == frame.n && code.k == frame.k, $sformatf(
+            "%s frame %0d: N %0d K %0d, file says N %0d K %0d",
+            path,
+            frame.index,
+            code.n,
+            code.k,
+            frame.n,
+            frame.k
+            ));
+      if (check_encoder && frame.kind == "dci") begin
+        bit coded[];
+        int mismatch = 0;
+        code.encode(frame.payload, frame.rnti, coded);
+        foreach (coded[m]) if (frame.llr[m] != 0 && coded[m] != (frame.llr[m] < 0)) mismatch++;
+        encoder_mismatch += (mismatch != 0);
+        check(mismatch == 0, $sformatf(
+              "%s frame %0d (A=%0d AL=%0d): %0d coded bits differ from the file",
+              path,
+              frame.index,
+              frame.a,
+              frame.al,
+              mismatch
+              ));
+      end
+
+      random_table(rng, frame.rnti, table_rnti);
+      foreach (table_rnti[r]) begin
+        fixed_decoder.rnti_table[r] = table_rnti[r];
+        float_decoder.rnti_table[r] = table_rnti[r];
+      end
+      fixed_decoder.group_mask = 16'h000F;
+      float_decoder.group_mask = 16'h000F;
+      if (halve)
+        foreach (frame.llr[m])
+        frame.llr[m] = (frame.llr[m] >= 0) ? (frame.llr[m] + 1) / 2 : -((1 - frame.llr[m]) / 2);
+      code.recover_fixed(frame.llr, chan);
+      unquantized = new[frame.e];
+      foreach (unquantized[m]) unquantized[m] = real'(frame.llr[m]);
+      code.recover_float(unquantized, chan_float);
+      fixed_ok = decode_index0(fixed_decoder, code, chan, fixed_bits);
+      float_ok = decode_index0(float_decoder, code, chan_float, float_bits);
+      if (frame.kind == "dci") begin
+        dci++;
+        fixed_ok = fixed_ok && same_bits(fixed_bits, frame.payload);
+        float_ok = float_ok && same_bits(float_bits, frame.payload);
+        fixed_errors += !fixed_ok;
+        float_errors += !float_ok;
+        both_wrong += (!fixed_ok && !float_ok);
+      end else begin
+        false_fixed += fixed_ok;
+        false_float += float_ok;
+      end
+    end
+    $display(
+        "frames %s: %0d frames, %0d DCI, block errors fixed %0d float %0d (both %0d), false DCI fixed %0d float %0d, encoder mismatches %0d",
+        path, frames.size(), dci, fixed_errors, float_errors, both_wrong, false_fixed, false_float,
+        encoder_mismatch);
+    if (expect_clean)
+      check(fixed_errors == 0 && float_errors == 0, $sformatf("%s: clean set has block errors", path
+            ));
+  endtask
+
+  // ==========================================================================
+  // Cycle figures of the section-8 walk at N = 512
+  // ==========================================================================
+
+  task automatic report_cycles();
+    int ks[4] = '{36, 64, 100, 164};
+    foreach (ks[i]) begin
+      ksc_model_code code = new(ks[i] - CRC_W, 864);
+      ksc_model_scl decoder = new;
+      int fg = 0;
+      int leaves = 0;
+      decoder.code = code;
+      decoder.build_schedule();
+      foreach (decoder.schedule[s]) begin
+        if (decoder.schedule[s].op inside {OP_F, OP_G}) fg++;
+        if (decoder.schedule[s].op == OP_LEAF) leaves++;
+      end
+      begin
+        real chan[];
+        chan = new[code.n];
+        foreach (chan[j]) chan[j] = 8.0;
+        decoder.group_mask = 1;
+        decoder.decode(code, chan);
+      end
+      $display("cycles N=%0d K=%0d: f/g steps %0d, leaf nodes %0d, section-8 sum %0d", code.n,
+               code.k, fg, leaves, decoder.cycles);
+    end
+  endtask
+
+  // ==========================================================================
+  // Per-decode results on noisy frames, for comparison across simulators
+  // ==========================================================================
+
+  task automatic dump_noisy(int count);
+    ksc_model_rng rng = new(55);
+    ksc_model_scl decoder = new;
+    for (int trial = 0; trial < count; trial++) begin
+      int al_log = rng.range(0, AL_LOG_MAX);
+      int e = CCE_LLRS << al_log;
+      int a = rng.range(A_MIN, (e - CRC_W < A_MAX) ? e - CRC_W : A_MAX);
+      real snr = -12.0 + 12.0 * rng.uniform();
+      ksc_model_code code = new(a, e);
+      logic [15:0] table_rnti[NUM_RNTI];
+      bit payload[];
+      bit coded[];
+      int llr[];
+      real unquantized[];
+      real chan[];
+      string line;
+      random_table(rng, 16'(rng.range(1, 16'hFFFF)), table_rnti);
+      random_payload(rng, a, payload);
+      code.encode(payload, table_rnti[0], coded);
+      ksc_model_frame::channel(coded, snr, rng, llr, unquantized);
+      code.recover_fixed(llr, chan);
+      decoder.rnti_table = table_rnti;
+      decoder.group_mask = 16'(rng.next()) | 16'h0001;
+      decoder.et_en = rng.coin();
+      decoder.decode(code, chan);
+      line = $sformatf(
+          "dump %0d A=%0d E=%0d status %s cycles %0d offset %0.0f metrics",
+          trial,
+          a,
+          e,
+          decoder.status.name(),
+          decoder.cycles,
+          decoder.offset
+      );
+      foreach (decoder.metric[l])
+      line = {line, $sformatf(" %0d:%0.0f", decoder.live[l], decoder.metric[l])};
+      foreach (decoder.result[r])
+      if (decoder.result[r].found)
+        line = {
+          line, $sformatf(" r%0d=%0d/%0.0f", r, decoder.result[r].path, decoder.result[r].metric)
+        };
+      $display("%s", line);
+      checks++;
+    end
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+
+  initial begin
+    string test;
+    string path;
+    int count;
+    real snr;
+    if (!$value$plusargs("test=%s", test)) test = "self";
+    if (!$value$plusargs("count=%d", count)) count = 200;
+    if (!$value$plusargs("snr=%f", snr)) snr = 4.0;
+    case (test)
+      "self": begin
+        test_construction();
+        report_cycles();
+        test_noiseless(count);
+        test_clean(count / 2, snr);
+      end
+      "frames": begin
+        if (!$value$plusargs("frames=%s", path)) $fatal(1, "+frames=FILE is needed");
+        run_frames(path, $test$plusargs("clean"), $test$plusargs("clean"));
+      end
+      "dump":  dump_noisy(count);
+      "accuracy": begin
+        if (!$value$plusargs("frames=%s", path)) $fatal(1, "+frames=FILE is needed");
+        run_frames(path, 0, 0);
+      end
+      default: $fatal(1, "unknown +test=%s", test);
+    endcase
+    if (errors != 0 || checks == 0)
+      $fatal(1, "tb_model: FAIL, %0d of %0d checks failed", errors, checks);
+    $display("tb_model: PASS, %0d checks", checks);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
