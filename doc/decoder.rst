@@ -241,6 +241,9 @@ is not used for PBCH, and the accumulator starts at zero.
 8 Cycle Budget
 ==============
 
+A cancel of the running group ends the decode with DEC_CANCELLED within 32 cycles, counted from the
+later of the cancel and the release of the core's previous result.
+
 The core's cycle count per decode is given by the latencies below, summed over the walk, plus a
 fixed overhead of at most 40 cycles for start, final CRC, survivor choice and hand-off.
 

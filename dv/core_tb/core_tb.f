@@ -1,0 +1,6 @@
+-Idv/model
+-Idv/core_tb
+-f rtl/core/core.f
+dv/model/ksc_model_pkg.sv
+dv/core_tb/ksc_core_tb_pkg.sv
+dv/core_tb/tb_core.sv

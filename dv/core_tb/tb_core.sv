@@ -1,0 +1,725 @@
+// ----------------------------------------------------------------------------
+// tb_core.sv : decoder core against the reference model
+// ----------------------------------------------------------------------------
+
+module tb_core;
+  import ksc_pkg::*;
+  import ksc_model_pkg::*;
+  import ksc_core_tb_pkg::*;
+
+  parameter bit GATE_EN = 1;
+
+  localparam int CORE_ID = 0;
+  localparam int CYCLE_OVERHEAD = 40;
+  localparam int CANCEL_LATENCY = 32;
+  localparam logic [CRC_W-1:0] CRC24C_GENERATOR = 24'hB2B117;
+
+  // ==========================================================================
+  // Clock, reset and DUT
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  ksc_chan_if chan_if ();
+  ksc_code_if code_if ();
+  ksc_ctx_if ctx_if ();
+  ksc_dec_if dec_if ();
+
+  ksc_core #(
+      .CORE_ID(CORE_ID),
+      .GATE_EN(GATE_EN)
+  ) dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .chan (chan_if),
+      .code (code_if),
+      .ctx  (ctx_if),
+      .dec  (dec_if)
+  );
+
+  // ==========================================================================
+  // Run state
+  // ==========================================================================
+
+  ksc_model_rng              rng;
+  ksc_model_scl              decoder;
+  ksc_core_job               written             [          $];
+  ksc_core_job               running             [          $];
+  longint                    cycle = 0;
+  longint                    last_progress = 0;
+  longint                    release_cycle = 0;
+  int                        watchdog;
+  int                        seed;
+  int                        count;
+  int                        jobs_made = 0;
+  int                        decodes_checked = 0;
+  int                        errors = 0;
+  int                        cycle_misses = 0;
+  int                        spc_full_splits = 0;
+  int                        metric_ties = 0;
+  int                        sat_hits = 0;
+  int                        early_stops = 0;
+  int                        cancels_seen = 0;
+  int                        found_checked = 0;
+  longint                    cancel_cycle        [TABLE_DEPTH];
+  longint                    cancel_at           [TABLE_DEPTH];
+  int                        release_count       [TABLE_DEPTH];
+  int                        release_seen        [TABLE_DEPTH];
+  logic         [RNTI_W-1:0] phase_table         [   NUM_RNTI];
+  bit                        phase_et            [    NUM_CTX];
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void fail(string message);
+    errors++;
+    $display("ERROR [%0d] %s", cycle, message);
+  endfunction
+
+  // ==========================================================================
+  // Watchdog
+  // ==========================================================================
+
+  initial begin
+    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 20000;
+    forever begin
+      @(posedge clk);
+      if ((written.size() != 0 || running.size() != 0) && cycle - last_progress > longint'(watchdog))
+        $fatal(
+            1,
+            "watchdog: no start or result for %0d cycles, %0d written, %0d running (%s)",
+            watchdog,
+            written.size(),
+            running.size(),
+            running.size() != 0 ? running[0].describe() : written[0].describe()
+        );
+    end
+  end
+
+  // ==========================================================================
+  // Independent CRC check of a decided word
+  // ==========================================================================
+
+  // Shift-register CRC24C over 24 ones and the payload, RNTI on the last 16 CRC bits
+  function automatic bit crc_passes(const ref bit c[], input int a, input logic [RNTI_W-1:0] rnti);
+    logic [CRC_W-1:0] state = '0;
+    for (int m = 0; m < a + CRC_W; m++) begin
+      bit data = (m < CRC_W) ? 1'b1 : c[m-CRC_W];
+      bit feedback = data ^ state[CRC_W-1];
+      state = state << 1;
+      if (feedback) state ^= CRC24C_GENERATOR;
+    end
+    for (int j = 0; j < CRC_W; j++) begin
+      bit expected = state[CRC_W-1-j];
+      if (j >= CRC_UNMASKED) expected ^= rnti[RNTI_W-1-(j-CRC_UNMASKED)];
+      if (c[a+j] != expected) return 0;
+    end
+    return 1;
+  endfunction
+
+  // ==========================================================================
+  // Code and channel writes
+  // ==========================================================================
+
+  task automatic idle_writes();
+    chan_if.valid <= 1'b0;
+    chan_if.last  <= 1'b0;
+    code_if.valid <= 1'b0;
+    code_if.last  <= 1'b0;
+  endtask
+
+  // Code and channel writes interleave at random, with gaps and writes for the other core
+  task automatic write_job(ksc_core_job job);
+    logic        [CODE_DATA_W-1:0] code_words                                                [$];
+    code_kind_e                    code_kinds                                                [$];
+    logic        [            7:0] code_addrs                                                [$];
+    int                            rows = job.code.n / CHAN_ROW_LLRS;
+    int                            row = 0;
+    int                            word = 0;
+    code_param_t                   param = job.code.param(job.group, job.ctx, job.rnti_mask);
+
+    code_words.push_back(CODE_DATA_W'(param));
+    code_kinds.push_back(CODE_PARAM);
+    code_addrs.push_back(8'd0);
+    for (int w = 0; w < job.code.frozen_words(); w++) begin
+      logic [CODE_DATA_W-1:0] filler;
+      filler = {rng.next(), rng.next()};
+      code_words.push_back(job.code.frozen_word(w, filler));
+      code_kinds.push_back(CODE_FROZEN);
+      code_addrs.push_back(8'(w));
+    end
+    for (int w = 0; w < job.code.info_words(); w++) begin
+      code_words.push_back(job.code.info_word(w));
+      code_kinds.push_back(CODE_INFO);
+      code_addrs.push_back(8'(w));
+    end
+
+    while (row < rows || word < code_words.size()) begin
+      bit send_row = row < rows && rng.range(0, 3) != 0;
+      bit send_code = word < code_words.size() && rng.range(0, 2) != 0;
+      bit other_core = rng.range(0, 15) == 0;
+      @(posedge clk);
+      idle_writes();
+      if (other_core) begin
+        chan_if.valid <= 1'b1;
+        chan_if.core  <= CORE_W'(CORE_ID + 1);
+        chan_if.row   <= CHAN_ROW_W'(rng.range(0, 63));
+        chan_if.data  <= {rng.next()};
+        chan_if.last  <= rng.coin();
+        code_if.valid <= 1'b1;
+        code_if.core  <= CORE_W'(CORE_ID + 1);
+        code_if.kind  <= code_kind_e'(rng.range(0, 2));
+        code_if.addr  <= 8'(rng.range(0, 40));
+        code_if.data  <= {rng.next(), rng.next()};
+        code_if.last  <= rng.coin();
+        continue;
+      end
+      if (send_row) begin
+        for (int i = 0; i < CHAN_ROW_LLRS; i++) begin
+          chan_if.data[i] <= LLR_W'(job.chan[CHAN_ROW_LLRS*row+i]);
+        end
+        chan_if.valid <= 1'b1;
+        chan_if.core  <= CORE_W'(CORE_ID);
+        chan_if.row   <= CHAN_ROW_W'(row);
+        chan_if.last  <= (row == rows - 1);
+        row++;
+      end
+      if (send_code) begin
+        code_if.valid <= 1'b1;
+        code_if.core  <= CORE_W'(CORE_ID);
+        code_if.kind  <= code_kinds[word];
+        code_if.addr  <= code_addrs[word];
+        code_if.data  <= code_words[word];
+        code_if.last  <= (word == code_words.size() - 1);
+        word++;
+      end
+      if (row == rows && word == code_words.size()) written.push_back(job);
+    end
+    @(posedge clk);
+    idle_writes();
+  endtask
+
+  // Wait until the core has taken the previous next buffer, then write this one
+  task automatic submit(ksc_core_job job);
+    while (written.size() != 0) @(posedge clk);
+    write_job(job);
+  endtask
+
+  task automatic drain();
+    while (written.size() != 0 || running.size() != 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+  endtask
+
+  // ==========================================================================
+  // Start monitor and cancels
+  // ==========================================================================
+
+  // This process alone drives cancel. The checker asks for a release through release_count.
+  always @(posedge clk) begin
+    if (!rst_n) dec_if.cancel <= '0;
+    if (rst_n && dec_if.start) begin
+      if (written.size() == 0) begin
+        fail("start without a complete next buffer");
+      end else begin
+        automatic ksc_core_job job = written.pop_front();
+        if (int'(dec_if.start_group) != job.group)
+          fail($sformatf(
+               "start_group %0d, expected %0d for %s", dec_if.start_group, job.group, job.describe()
+               ));
+        job.start_cycle = cycle;
+        running.push_back(job);
+        last_progress = cycle;
+        if (job.cancel) cancel_at[job.group] = cycle + longint'(job.cancel_delay);
+      end
+    end
+    for (int g = 0; g < TABLE_DEPTH; g++) begin
+      if (cancel_at[g] != 0 && cancel_at[g] == cycle) begin
+        dec_if.cancel[g] <= 1'b1;
+        cancel_cycle[g] = cycle;
+      end
+      if (release_seen[g] != release_count[g]) begin
+        dec_if.cancel[g] <= 1'b0;
+        release_seen[g] = release_count[g];
+        cancel_at[g]    = 0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Result checker
+  // ==========================================================================
+
+  task automatic check_result(ksc_core_job job);
+    string  where = job.describe();
+    longint cancel_from;
+    decodes_checked++;
+    if (int'(dec_if.res_group) != job.group)
+      fail($sformatf("%s: res_group %0d", where, dec_if.res_group));
+
+    if (job.cancel) begin
+      cancels_seen++;
+      if (dec_if.res_status != DEC_CANCELLED)
+        fail($sformatf("%s: status %s, expected DEC_CANCELLED", where, dec_if.res_status.name()));
+      // The core may only present its result once the previous one has been released
+      cancel_from = (release_cycle > cancel_cycle[job.group]) ? release_cycle : cancel_cycle[job.group];
+      if (cycle - cancel_from > longint'(CANCEL_LATENCY))
+        fail($sformatf(
+             "%s: result %0d cycles after cancel, limit %0d",
+             where,
+             cycle - cancel_from,
+             CANCEL_LATENCY
+             ));
+      return;
+    end
+
+    if (dec_if.res_status != job.status)
+      fail($sformatf(
+           "%s: status %s, expected %s", where, dec_if.res_status.name(), job.status.name()));
+    if (job.status == DEC_EARLY) early_stops++;
+
+    for (int r = 0; r < NUM_RNTI; r++) begin
+      rnti_result_t seen = dec_if.res_rnti[r];
+      model_rnti_t  expected = job.result[r];
+      if (seen.found != expected.found) begin
+        fail($sformatf(
+             "%s: rnti %0d found %0d, expected %0d (path %0d metric %0.0f)",
+             where,
+             r,
+             seen.found,
+             expected.found,
+             expected.path,
+             expected.metric
+             ));
+        continue;
+      end
+      if (!expected.found) continue;
+      found_checked++;
+      if (int'(seen.path) != expected.path || real'(seen.metric) != expected.metric)
+        fail($sformatf(
+             "%s: rnti %0d path %0d metric %0d, expected path %0d metric %0.0f",
+             where,
+             r,
+             seen.path,
+             seen.metric,
+             expected.path,
+             expected.metric
+             ));
+      for (int i = 0; i < job.code.a; i++) begin
+        if (dec_if.res_payload[expected.path][i] != job.found_payload[expected.path][i]) begin
+          fail($sformatf(
+               "%s: rnti %0d payload of path %0d differs first at bit %0d",
+               where,
+               r,
+               expected.path,
+               i
+               ));
+          break;
+        end
+      end
+      if (!crc_passes(job.found_c[expected.path], job.code.a, job.rnti_table[r]))
+        fail($sformatf("%s: rnti %0d model path %0d fails its demasked CRC", where, r, expected.path
+             ));
+    end
+
+    if (job.clean && job.rnti_mask[job.tx_index]) begin
+      bit good = job.result[job.tx_index].found;
+      for (int i = 0; good && i < job.code.a; i++)
+      good = job.found_payload[job.result[job.tx_index].path][i] == job.tx_payload[i];
+      if (!good)
+        fail($sformatf("%s: model misses the clean frame of rnti %0d", where, job.tx_index));
+    end
+
+    // A result cannot be presented while the previous one is held, so the overlap of this decode
+    // with that hold is allowed on top of the overhead
+    begin
+      int extra = int'(dec_if.res_cycles) - job.cycles;
+      int held = (release_cycle > job.start_cycle) ? int'(release_cycle - job.start_cycle) : 0;
+      if (job.check_cycles || extra < 0 || extra > CYCLE_OVERHEAD + held) begin
+        $display(
+            "cycles: %s: res_cycles %0d, section-8 sum %0d, overhead %0d, previous result held %0d",
+            where, dec_if.res_cycles, job.cycles, extra, held);
+      end
+      if (extra < 0 || extra > CYCLE_OVERHEAD + held) begin
+        cycle_misses++;
+        fail($sformatf(
+             "%s: %s res_cycles %0d outside section-8 sum %0d plus 0 .. %0d + %0d held (whole walk %0d)",
+             where,
+             job.status.name(),
+             dec_if.res_cycles,
+             job.cycles,
+             CYCLE_OVERHEAD,
+             held,
+             job.full_cycles
+             ));
+      end
+    end
+  endtask
+
+  initial begin
+    dec_if.res_ready = 1'b0;
+    forever begin
+      ksc_core_job job;
+      dec_status_e held_status;
+      rnti_result_t [NUM_RNTI-1:0] held_rnti;
+      logic [LIST_SIZE-1:0][A_MAX-1:0] held_payload;
+      logic [15:0] held_cycles;
+      logic [GROUP_W-1:0] held_group;
+      @(posedge clk);
+      if (!rst_n || dec_if.res_valid !== 1'b1) continue;
+      last_progress = cycle;
+      if (running.size() == 0) begin
+        fail("res_valid with no decode running");
+        job = null;
+      end else begin
+        job = running.pop_front();
+        check_result(job);
+      end
+
+      // result must hold until released
+      held_status  = dec_if.res_status;
+      held_rnti    = dec_if.res_rnti;
+      held_payload = dec_if.res_payload;
+      held_cycles  = dec_if.res_cycles;
+      held_group   = dec_if.res_group;
+      repeat (job == null ? 0 : job.release_delay) begin
+        @(posedge clk);
+        last_progress = cycle;
+        if (dec_if.res_valid !== 1'b1 || dec_if.res_status !== held_status || dec_if.res_rnti !== held_rnti
+            || dec_if.res_payload !== held_payload || dec_if.res_cycles !== held_cycles
+            || dec_if.res_group !== held_group)
+          fail("result changed before res_ready");
+      end
+      dec_if.res_ready <= 1'b1;
+      @(posedge clk);
+      release_cycle = cycle;
+      dec_if.res_ready <= 1'b0;
+      if (job != null && job.cancel) release_count[job.group]++;
+    end
+  end
+
+  // ==========================================================================
+  // Job construction
+  // ==========================================================================
+
+  typedef enum int {
+    CH_AWGN,
+    CH_ZERO,
+    CH_SAT,
+    CH_SAT_CHAN,
+    CH_NOISE
+  } channel_e;
+
+  function automatic int pick_group();
+    int group;
+    bit busy;
+    do begin
+      group = rng.range(0, TABLE_DEPTH - 1);
+      busy  = 0;
+      foreach (written[i]) if (written[i].group == group) busy = 1;
+      foreach (running[i]) if (running[i].group == group) busy = 1;
+    end while (busy);
+    return group;
+  endfunction
+
+  function automatic ksc_core_job make_job(string label, int a, int e, channel_e kind, real snr_db,
+                                           int ctx);
+    ksc_core_job job = new;
+    bit coded[];
+    int llr[];
+    real unquantized[];
+    real chan_real[];
+    job.id         = jobs_made++;
+    job.label      = label;
+    job.group      = pick_group();
+    job.ctx        = ctx;
+    job.et_en      = phase_et[ctx];
+    job.code       = new(a, e);
+    job.rnti_table = phase_table;
+    job.tx_index   = rng.range(0, NUM_RNTI - 1);
+    job.rnti_mask  = 16'(rng.next()) | (16'b1 << job.tx_index);
+    if (rng.range(0, 7) == 0) job.rnti_mask[job.tx_index] = 1'b0;
+    if (job.rnti_mask == '0) job.rnti_mask = 16'h0001;
+    job.release_delay = rng.range(0, 3) == 0 ? rng.range(0, 200) : rng.range(0, 3);
+    job.tx_payload    = new[a];
+    foreach (job.tx_payload[i]) job.tx_payload[i] = rng.coin();
+    job.code.encode(job.tx_payload, job.rnti_table[job.tx_index], coded);
+    job.clean = (kind == CH_AWGN && snr_db >= 10.0);
+
+    llr = new[e];
+    case (kind)
+      CH_AWGN:  ksc_model_frame::channel(coded, snr_db, rng, llr, unquantized);
+      CH_ZERO:  foreach (llr[m]) llr[m] = 0;
+      CH_NOISE: foreach (llr[m]) llr[m] = rng.range(-31, 31);
+      default:  foreach (llr[m]) llr[m] = rng.coin() ? 31 : -31;
+    endcase
+    job.code.recover_fixed(llr, chan_real);
+    job.chan = new[job.code.n];
+    foreach (job.chan[j]) begin
+      job.chan[j] = int'(chan_real[j]);
+      if (kind == CH_SAT_CHAN) job.chan[j] = rng.coin() ? LLR_MAX : -LLR_MAX;
+    end
+    return job;
+  endfunction
+
+  // The frame's RNTI must already be in the loaded table
+  function automatic ksc_core_job job_from_frame(ksc_model_frame frame, int index);
+    ksc_core_job job = new;
+    real chan_real[];
+    job.id            = jobs_made++;
+    job.label         = $sformatf("frame %0d %s", frame.index, frame.kind);
+    job.group         = pick_group();
+    job.ctx           = 0;
+    job.et_en         = phase_et[0];
+    job.code          = new(frame.a, frame.e);
+    job.rnti_table    = phase_table;
+    job.tx_index      = index;
+    job.rnti_mask     = 16'(rng.next()) | (16'b1 << index);
+    job.release_delay = rng.range(0, 3);
+    job.tx_payload    = frame.payload;
+    job.clean         = 0;
+    job.code.recover_fixed(frame.llr, chan_real);
+    job.chan = new[job.code.n];
+    foreach (job.chan[j]) job.chan[j] = int'(chan_real[j]);
+    return job;
+  endfunction
+
+  task automatic run(ksc_core_job job);
+    job.predict(decoder);
+    spc_full_splits += job.spc_full_splits;
+    metric_ties += job.metric_ties;
+    sat_hits += job.sat_hits;
+    submit(job);
+  endtask
+
+  // RNTI table and ET setting per context, loaded while the core is idle
+  task automatic load_table(bit et0, bit et1);
+    drain();
+    phase_et[0] = et0;
+    phase_et[1] = et1;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      for (int r = 0; r < NUM_RNTI; r++) ctx_if.cfg[c].rnti[r] <= phase_table[r];
+      ctx_if.cfg[c].et_en   <= phase_et[c];
+      ctx_if.cfg[c].gate_en <= 1'b0;
+    end
+    @(posedge clk);
+  endtask
+
+  task automatic new_phase(string name, bit et0, bit et1);
+    for (int r = 0; r < NUM_RNTI; r++) begin
+      bit unique_value;
+      do begin
+        phase_table[r] = 16'(rng.range(1, 16'hFFFF));
+        unique_value   = 1;
+        for (int q = 0; q < r; q++) if (phase_table[q] == phase_table[r]) unique_value = 0;
+      end while (!unique_value);
+    end
+    load_table(et0, et1);
+    $display("phase %s at cycle %0d (%0d decodes checked, %0d errors)", name, cycle,
+             decodes_checked, errors);
+  endtask
+
+  function automatic int e_of(int al_log);
+    return CCE_LLRS << al_log;
+  endfunction
+
+  // Largest payload that fits an aggregation level
+  function automatic int a_top(int e);
+    return (e - CRC_W < A_MAX) ? e - CRC_W : A_MAX;
+  endfunction
+
+  // ==========================================================================
+  // Phases
+  // ==========================================================================
+
+  task automatic phase_cycles();
+    int payloads[4] = '{12, 40, 76, 140};
+    new_phase("cycles", 0, 0);
+    foreach (payloads[i]) begin
+      ksc_core_job job = make_job("cycles", payloads[i], 864, CH_AWGN, 20.0, 0);
+      job.check_cycles  = 1;
+      job.release_delay = 0;
+      run(job);
+    end
+  endtask
+
+  task automatic phase_sweep_n();
+    int a_list[] = '{8, 4, 2, 12, 12, 20, 12, 60, 84, 12, 70, 120, 12, 40, 76, 140, 140, 140};
+    int e_list[] = '{
+        32,
+        32,
+        30,
+        48,
+        64,
+        60,
+        108,
+        108,
+        108,
+        216,
+        216,
+        216,
+        432,
+        432,
+        864,
+        864,
+        1728,
+        432
+    };
+    new_phase("sweep_n", 0, 1);
+    foreach (a_list[i])
+      run(make_job("sweep_n", a_list[i], e_list[i], CH_AWGN, 20.0, rng.range(0, 1)));
+  endtask
+
+  task automatic phase_k_range();
+    new_phase("k_range", 0, 1);
+    for (int k = 36; k <= K_MAX; k += (k < 160 ? 8 : 4)) begin
+      int al_log;
+      do al_log = rng.range(0, AL_LOG_MAX); while (k > e_of(al_log));
+      run(make_job("k_range", k - CRC_W, e_of(al_log), CH_AWGN, 20.0, rng.range(0, 1)));
+    end
+  endtask
+
+  // Puncturing, shortening and repetition near their limits
+  task automatic phase_modes();
+    int a_list[] = '{23, 24, 47, 70, 71, 94, 140, 12, 100, 12, 140};
+    int e_list[] = '{108, 108, 216, 216, 216, 216, 432, 864, 864, 1728, 1728};
+    new_phase("modes", 0, 1);
+    foreach (a_list[i]) begin
+      run(make_job("modes", a_list[i], e_list[i], CH_AWGN, 20.0, rng.range(0, 1)));
+      run(make_job(
+          "modes_noisy",
+          a_list[i],
+          e_list[i],
+          CH_AWGN,
+          -2.0 - 2.0 * (e_list[i] / 216),
+          rng.range(
+              0, 1)
+          ));
+    end
+  endtask
+
+  task automatic phase_random(int jobs);
+    new_phase("random", 0, 1);
+    for (int i = 0; i < jobs; i++) begin
+      int  al_log = rng.range(0, AL_LOG_MAX);
+      int  e = e_of(al_log);
+      int  a = rng.range(A_MIN, a_top(e));
+      real snr = -14.0 + 18.0 * rng.uniform();
+      run(make_job("random", a, e, CH_AWGN, snr, rng.range(0, 1)));
+    end
+  endtask
+
+  task automatic phase_hostile(int jobs);
+    channel_e kinds[4] = '{CH_ZERO, CH_SAT, CH_SAT_CHAN, CH_NOISE};
+    new_phase("hostile", 0, 1);
+    for (int i = 0; i < jobs; i++) begin
+      int al_log = rng.range(0, AL_LOG_MAX);
+      int e = e_of(al_log);
+      int a = rng.range(A_MIN, a_top(e));
+      channel_e kind = kinds[i%4];
+      run(make_job($sformatf("hostile_%s", kind.name()), a, e, kind, 0.0, (i / 4) % 2));
+    end
+  endtask
+
+  task automatic phase_cancel();
+    new_phase("cancel", 0, 0);
+    for (int i = 0; i < 3; i++) begin
+      ksc_core_job job = make_job("cancel", 100 + 20 * i, 864, CH_AWGN, 20.0, 0);
+      job.cancel       = 1;
+      job.cancel_delay = rng.range(10, 150);
+      run(job);
+      run(make_job("after_cancel", rng.range(A_MIN, A_MAX), 864, CH_AWGN, 20.0, 0));
+    end
+  endtask
+
+  // Distinct RNTIs of the file fill the table 16 at a time, in order of first use
+  task automatic phase_frames(string path);
+    ksc_model_frame frames[$];
+    logic [RNTI_W-1:0] distinct[$];
+    int loaded = -1;
+    ksc_model_frame_file::read(path, frames);
+    foreach (frames[f]) begin
+      bit seen = 0;
+      foreach (distinct[d]) if (distinct[d] == frames[f].rnti) seen = 1;
+      if (!seen) distinct.push_back(frames[f].rnti);
+    end
+    $display("phase frames at cycle %0d: %0d frames, %0d RNTIs from %s", cycle, frames.size(),
+             distinct.size(), path);
+    foreach (frames[f]) begin
+      int position = 0;
+      while (distinct[position] != frames[f].rnti) position++;
+      if (position / NUM_RNTI != loaded) begin
+        loaded = position / NUM_RNTI;
+        for (int r = 0; r < NUM_RNTI; r++) begin
+          int source = loaded * NUM_RNTI + r;
+          phase_table[r] = (source < distinct.size()) ? distinct[source] : 16'(r + 1);
+        end
+        load_table(0, 0);
+      end
+      run(job_from_frame(frames[f], position % NUM_RNTI));
+    end
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+
+  initial begin
+    string phases;
+    string path;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("count=%d", count)) count = 40;
+    if (!$value$plusargs("phases=%s", phases)) phases = "all";
+    rng     = new(longint'(seed));
+    decoder = new;
+    $display("tb_core: seed %0d count %0d phases %s", seed, count, phases);
+
+    foreach (cancel_at[g]) begin
+      cancel_at[g]     = 0;
+      release_count[g] = 0;
+      release_seen[g]  = 0;
+    end
+    idle_writes();
+    chan_if.core <= '0;
+    code_if.core <= '0;
+    ctx_if.open  <= '0;
+    ctx_if.valid <= '1;
+    ctx_if.cfg   <= '0;
+    repeat (20) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    ctx_if.open <= '1;
+    @(posedge clk);
+    ctx_if.open <= '0;
+
+    if (phases == "all" || phases == "cycles") phase_cycles();
+    if (phases == "all" || phases == "sweep_n") phase_sweep_n();
+    if (phases == "all" || phases == "k_range") phase_k_range();
+    if (phases == "all" || phases == "modes") phase_modes();
+    if (phases == "all" || phases == "cancel") phase_cancel();
+    if (phases == "all" || phases == "hostile") phase_hostile(count);
+    if (phases == "all" || phases == "random") phase_random(count);
+    if ($value$plusargs("frames=%s", path)) phase_frames(path);
+    drain();
+
+    $display(
+        "tb_core: %0d decodes checked, %0d found RNTI results, %0d early stops, %0d cancels, %0d cycle misses",
+        decodes_checked, found_checked, early_stops, cancels_seen, cycle_misses);
+    $display(
+        "tb_core: model saw %0d SPC splits with 8 live paths, %0d metric ties, %0d metric saturations",
+        spc_full_splits, metric_ties, sat_hits);
+    if (phases == "all") begin
+      if (spc_full_splits == 0) fail("no SPC split with 8 live paths was exercised");
+      if (sat_hits == 0) fail("no metric saturation at 2047 was exercised");
+      if (cancels_seen == 0 || early_stops == 0)
+        fail("cancel or early termination was not exercised");
+    end
+    if (decodes_checked != jobs_made)
+      fail($sformatf("%0d jobs but %0d results", jobs_made, decodes_checked));
+    if (errors != 0 || decodes_checked == 0) $fatal(1, "tb_core: FAIL, %0d errors", errors);
+    $display("tb_core: PASS");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
