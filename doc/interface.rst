@@ -250,20 +250,27 @@ The cases below are detected per packet. A dropped beat is counted in CNT_DROPPE
      - Action
    * - Beat before the first first-beat after reset, or after a dropped packet
      - Dropped until a beat with TUSER[11] = 1 arrives
-   * - First beat with a slot number of no open context, or for a region of size 0
+   * - Beat without an open packet after a packet that ended with TLAST
+     - Dropped, ERR_STATUS.STREAM_DROP once
+   * - First beat with a slot number of no open context, or for a region of size 0 or past the
+       end of the bank
      - Packet dropped, ERR_STATUS.STREAM_DROP
-   * - First beat for a region that is complete or truncated
+   * - First beat for a region that already holds data, is complete or is truncated
      - Packet dropped, ERR_STATUS.STREAM_OVERRUN
+   * - Region's last row written
+     - Region complete, with or without TLAST on that beat
    * - Beat past the region's last row
      - Rest of the packet dropped, ERR_STATUS.STREAM_OVERRUN
-   * - TLAST on the region's last row
-     - Region complete
+   * - The context of an open packet closes
+     - Rest of the packet dropped without an error
    * - TLAST before the region's last row, or a first beat while a packet is open
      - Region truncated, fill level frozen, ERR_STATUS.STREAM_TRUNC. The new first beat starts
        its own packet
 
 TREADY is high outside reset. The stream has write priority over the rate-recovery reader, so it
-is never stalled by decoding.
+is never stalled by decoding. Note that the reader of a bank waits while the stream writes that
+bank on every cycle, so candidates of a slot whose stream arrives without gaps are read once the
+stream pauses.
 
 5 Registers
 ===========
@@ -272,9 +279,10 @@ is never stalled by decoding.
 ----------
 
 Registers are 32 bits wide at word-aligned byte addresses. Accesses complete without wait states.
-An access to an unmapped address returns PSLVERR with read data 0 and has no effect. Writes to
+An access to an unmapped or unaligned address returns PSLVERR with read data 0 and has no effect. Writes to
 read-only fields are ignored. Reserved bits read 0. Access types are RW (read and write), RO (read
-only), WO (write only, reads 0) and W1C (write 1 to clear).
+only), WO (write only, reads 0) and W1C (write 1 to clear). An event that sets a W1C bit in the
+cycle of a write that clears it leaves the bit set.
 
 5.2 Global registers
 --------------------
@@ -401,7 +409,9 @@ IRQ_STATUS.ERROR.
 -------------------------
 
 The result ring is described by the registers below. RES_SIZE can be written only while
-CTRL.ENABLE is 0, and a write resets RES_PROD, RES_CONS, the sequence number and the phase.
+CTRL.ENABLE is 0, and a write of 1 to 12 resets RES_PROD, RES_CONS, the sequence number and the
+phase. Other values are ignored. The result writer does not depend on ENABLE, so records of decodes
+that were started are always written.
 
 .. list-table:: Result ring registers
    :header-rows: 1
@@ -451,7 +461,8 @@ CTRL.ENABLE is 0, and a write resets RES_PROD, RES_CONS, the sequence number and
 -----------------------------
 
 Ring c (c = 0 to 7) has the registers below at offset 0x100 + 0x20 x c. RING_SIZE can be written
-only while CTRL.ENABLE is 0, and a write resets both indices of the ring.
+only while CTRL.ENABLE is 0, and a write of 0 to 12 resets both indices of the ring. Other values
+are ignored. A ring of size 0 is not fetched.
 
 .. list-table:: Descriptor ring registers
    :header-rows: 1
@@ -555,7 +566,8 @@ into a free slot context. An open context never changes.
 5.7 Counters
 ------------
 
-The counters below are 32 bits, wrap, and are cleared by any write.
+The counters below are 32 bits, wrap, and are cleared by any write. An event in the cycle of
+the clearing write is not counted.
 
 .. list-table:: Counters
    :header-rows: 1
@@ -565,7 +577,7 @@ The counters below are 32 bits, wrap, and are cleared by any write.
      - Counts
    * - 0x300
      - CNT_DESC
-     - Descriptors fetched
+     - Descriptor beats returned, BUS_ERROR included
    * - 0x304
      - CNT_DECODE
      - Decodes started
@@ -733,7 +745,8 @@ truncated before covering a waiting group retires that group's members as TRUNCA
 
 When carrier c of context x expires, its expired flag stays set until the context closes, and every
 table entry of that context and carrier is cancelled. A member that has not been dispatched retires
-as UNDERRUN if its region does not cover it and as DEADLINE otherwise. A dispatched member retires
+as UNDERRUN if its region did not cover it in the cycle before the expiry and as DEADLINE
+otherwise. A dispatched member retires
 as DEADLINE: its decode is dropped or stopped within a few cycles, and a finished result that has
 not been handed to the result writer is replaced. A descriptor that arrives later for an expired
 context and carrier retires at once by the same rule.
@@ -749,14 +762,17 @@ once RING_CONS has reached the snapshot, no read for ring c is outstanding and e
 entry of carrier c has been handed to the result writer. A cancelled group takes no new members, so
 a descriptor posted after the abort never joins a group that will not be decoded. An ABORT write
 for a carrier whose abort is pending is ignored. An abort does not expire the carrier in any
-context.
+context. Because no descriptor is fetched while ENABLE is 0, an abort of a ring that still holds
+unfetched descriptors below its snapshot completes only after ENABLE is set again.
 
 8.5 Retirement
 --------------
 
 Every accepted descriptor retires exactly once, when its record is handed to the result writer.
 A cancel flag set in or before the hand-off cycle decides the record's code, and the first cancel
-reason (deadline or abort) is the one reported. A table entry is freed only by its hand-off. The
+reason (deadline or abort) is the one reported. Codes decided by the descriptor checks of section
+7.3 are final and are not replaced by a cancel. An entry that can retire (its code is decided or
+its group's result is available) is handed off within 68 cycles in which the writer is ready. A table entry is freed only by its hand-off. The
 members of one group are handed off in arrival order. Records of different groups appear in
 completion order, and the order between the two cores' results is free.
 
@@ -899,8 +915,8 @@ IRQ_STATUS bits are listed below.
      - Set when
    * - 0
      - RESULT
-     - COAL_COUNT records have been written since the last RESULT event, or COAL_TIMER cycles
-       have passed since the first record written after it
+     - COAL_COUNT record writes have completed (with any response) since the last RESULT event,
+       or COAL_TIMER cycles have passed since the first completion after it
    * - 1
      - SLOT_DONE
      - A slot context closes
