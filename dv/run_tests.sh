@@ -4,14 +4,15 @@
 # ----------------------------------------------------------------------------
 # Usage: run_tests.sh LIST [FILTER]
 # LIST lines: NAME FILELIST TOP DUT SEED [PLUSARGS..], '#' comments. A test passes only when
-# the simulator exits 0 and the log holds the line "TEST PASSED". Names listed in
-# dv/known_failing.txt may fail without failing the run; they are reported either way.
+# the simulator exits 0 and the log holds the line "TEST PASSED". A test named in the README's
+# known-issues list as "Failing test ``NAME``" may fail without failing the run; it is reported
+# either way.
 set -u
 list=$1
 filter=${2:-}
 run_sim=${RUN_SIM:-tools/run_sim.sh}
 out=${SIM_BUILD:-build/sim}
-known=dv/known_failing.txt
+known_names=$(grep -oE 'Failing test ``[^`]+``' README.rst 2>/dev/null | sed 's/Failing test ``//; s/``//')
 pass=0 fail=0 kfail=0 kpass=0
 failed=()
 while read -r name filelist top dut seed args; do
@@ -26,7 +27,7 @@ while read -r name filelist top dut seed args; do
   ok=0
   if [[ $status -eq 0 ]] && grep -q "TEST PASSED" "$log"; then ok=1; fi
   is_known=0
-  if [[ -f $known ]] && grep -qE "^$name( |$)" "$known"; then is_known=1; fi
+  if grep -qxF "$name" <<<"$known_names"; then is_known=1; fi
   if (( ok && !is_known )); then pass=$((pass+1)); echo "PASS        $name (${secs}s)"
   elif (( ok && is_known )); then kpass=$((kpass+1)); echo "PASS        $name (${secs}s, listed as known failing)"
   elif (( is_known )); then kfail=$((kfail+1)); echo "KNOWN FAIL  $name (${secs}s) see $log"
