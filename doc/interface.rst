@@ -525,12 +525,12 @@ into a free slot context. An open context never changes.
    * - 0x208
      - GATE_ICPT
      - RW
-     - 17
+     - 600
      - [15:0] gate intercept
    * - 0x20C
      - GATE_SLOPE
      - RW
-     - 42
+     - 22
      - [11:0] gate slope, 1/16 per frozen position
    * - 0x210
      - GATE_START
@@ -701,8 +701,8 @@ decides its outcome, and a descriptor that passes every rule is accepted into th
      - Carrier abort pending and the index is below the abort snapshot
      - ABORTED
    * - 3
-     - TYPE invalid, CARRIER differs from the ring, or for DCI: A outside 12 .. 140, AL above 4,
-       RNTI_MASK zero, or A + 24 > 108 x 2^AL
+     - TYPE invalid or CARRIER differs from the ring. For DCI also A outside 12 .. 140, AL
+       above 4, RNTI_MASK zero or A + 24 > 108 x 2^AL. For PBCH also LMAX = 3
      - BAD_DESCRIPTOR
    * - 4
      - TYPE is PBCH and the build has no PBCH path

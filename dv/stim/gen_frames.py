@@ -20,9 +20,11 @@ import ksc_polar as kp  # noqa: E402
 HIGH_SNR = 20.0
 
 # Es/N0 of 1% BLER for a floating-point CA-SCL decoder at L = 8 on these 6-bit LLRs,
-# found with snr_scan.py --find 0.01 --count 3000 (README.rst)
+# found with snr_scan.py --find 0.01 --count 3000 (README.rst). AL1 cannot carry A = 99 or 140.
 UC_PAYLOADS = (12, 24, 40, 57, 70, 99, 140)
 BLER_1PCT_SNR = {
+    1:  (-3.3, -1.6, 0.2, 1.7, 3.3),
+    2:  (-6.6, -5.3, -3.8, -2.6, -1.8, -0.3, 1.8),
     4:  (-9.7, -8.5, -7.4, -6.3, -5.5, -4.2, -2.7),
     8:  (-12.7, -11.4, -10.3, -9.2, -8.6, -7.4, -5.9),
     16: (-15.3, -14.2, -13.1, -12.1, -11.5, -10.4, -8.9),
@@ -44,7 +46,7 @@ def grid(kind, levels, payloads, snr):
 
 def operating(levels, payloads, offset):
     return [("dci", al, a, round(BLER_1PCT_SNR[al][UC_PAYLOADS.index(a)] + offset, 2))
-            for al in levels for a in payloads]
+            for al in levels for a in payloads if a + kp.CRC_LENGTH <= al * kp.CCE_BITS]
 
 
 # Each set cycles through its combinations (kind, AL, A, Es/N0), frame i taking entry i mod size
@@ -57,6 +59,7 @@ SETS = {
     "zeros":      (5, 19, grid("zero", kp.AGGREGATION_LEVELS, ALL_PAYLOADS, None)),
     "saturated":  (6, 38, grid("sat", kp.AGGREGATION_LEVELS, ALL_PAYLOADS, None)),
     "uc1":        (7, 384, operating((4, 8, 16), UC_PAYLOADS, 0.0)),
+    "gate_all":   (11, 9900, operating(kp.AGGREGATION_LEVELS, UC_PAYLOADS, 0.0)),
 }
 # nrPolarDecode applies to every one of these, AL4 only up to A = 70
 UC3_CODES = operating((4,), UC_PAYLOADS[:5], 0.0) + operating((8, 16), UC_PAYLOADS, 0.0)

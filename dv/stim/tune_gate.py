@@ -30,9 +30,10 @@ ICPT_MAX = (1 << 16) - 1
 SLOPE_MAX = (1 << 12) - 1
 START_MAX = (1 << 9) - 1
 
-# Requirement targets: use case 2 and use case 3 of the requirements
+# Requirement targets: use case 2 and use case 3 of the requirements. The added-error
+# limit of 5 in 2,000 frames applies as a share to each aggregation level on its own.
 NOISE_TARGET = 0.90
-ADDED_ERRORS_TARGET = 5
+ADDED_SHARE_TARGET = 5 / 2000
 
 
 # ----------------------------------------------------------------------------
@@ -343,23 +344,33 @@ def first_reject(group, icpt, slope, start):
     return np.where(fails.any(axis=1), fails.argmax(axis=1), -1)
 
 
-def critical_icpt(group, slope, start, before_last):
-    """Per frame, the smallest GATE_ICPT at which no checked boundary fails."""
-    use = group.frozen >= start
-    if before_last:
-        use &= ~group.last
+def critical_icpt(group, slope, starts, before_last):
+    """Per frame and GATE_START, the smallest GATE_ICPT at which no checked boundary fails.
+
+    F never falls along the walk, so the boundaries checked for a start are a suffix of the walk
+    and the result is a running maximum taken from the last boundary backwards.
+    """
     frozen = group.frozen[None, :]
     mass = group.mass[:, None]
     excess = group.offset * 65536 - slope * frozen * mass
     scale = 16 * mass
     needed = np.where(excess > 0, (excess - 1) // np.maximum(scale, 1) + 1, 0)
     needed = np.where((excess > 0) & (scale == 0), ICPT_MAX + 1, needed)
-    needed = np.where(use[None, :], needed, 0)
-    return needed.max(axis=1)
+    if before_last:
+        needed = np.where(group.last[None, :], 0, needed)
+    suffix = np.maximum.accumulate(needed[:, ::-1], axis=1)[:, ::-1]
+    suffix = np.concatenate([suffix, np.zeros((len(needed), 1), dtype=suffix.dtype)], axis=1)
+    first = np.searchsorted(group.frozen, np.asarray(starts), side="left")
+    return suffix[:, first]
+
+
+def allowed_errors(correct, share):
+    return int(np.floor(share * correct + 1e-9))
 
 
 def evaluate(noise, bler, icpt, slope, start):
-    """Noise share ended before the last leaf, walk share used, added and base block errors."""
+    """Noise share ended before the last leaf, walk share used, and per aggregation level the
+    added errors, base errors, frames and correct frames."""
     ended = walked = total = 0
     for group in noise:
         first = first_reject(group, icpt, slope, start)
@@ -368,33 +379,37 @@ def evaluate(noise, bler, icpt, slope, start):
         ended += int(early.sum())
         walked += float(np.where(first >= 0, first + 1, nodes).sum()) / nodes
         total += len(first)
-    added = errors = frames = 0
+    levels = {}
     for group in bler:
         first = first_reject(group, icpt, slope, start)
-        added += int((group.correct & (first >= 0)).sum())
-        errors += int((~group.correct).sum())
-        frames += len(first)
-    return ended / total, walked / total, added, errors, frames, total
+        row = levels.setdefault(group.al, np.zeros(4, dtype=int))
+        row += [int((group.correct & (first >= 0)).sum()), int((~group.correct).sum()),
+                len(first), int(group.correct.sum())]
+    return ended / total, walked / total, total, levels
 
 
-def sweep(noise, bler, slopes, starts, noise_goal, added_goal):
-    """Per slope and start, the trade-off between the two goals on these sets.
-
-    icpt_low is the smallest GATE_ICPT that adds at most added_goal errors, with the noise share
-    it ends early. icpt_high is the largest that ends noise_goal of the noise early, with the
-    errors it adds.
-    """
+def sweep(noise, bler, slopes, starts, noise_goal, added_share):
+    """Per slope and start, the smallest GATE_ICPT that keeps every aggregation level within
+    added_share, with the noise share it ends early, and the largest GATE_ICPT that ends
+    noise_goal of the noise early, with the worst level's added share there."""
+    levels = sorted({g.al for g in bler})
     rows = []
-    for start in starts:
-        for slope in slopes:
-            noise_need = np.sort(np.concatenate([critical_icpt(g, slope, start, True) for g in noise]))
-            keep = np.sort(np.concatenate(
-                [critical_icpt(g, slope, start, False)[g.correct] for g in bler]))[::-1]
-            icpt_low = int(keep[added_goal]) if len(keep) > added_goal else 0
-            share_low = float((noise_need > icpt_low).mean())
-            icpt_high = int(noise_need[int(np.floor((1.0 - noise_goal) * len(noise_need)))]) - 1
-            added_high = int((keep > icpt_high).sum()) if icpt_high >= 0 else None
-            rows.append((slope, start, icpt_low, share_low, icpt_high, added_high))
+    for slope in slopes:
+        noise_need = np.concatenate([critical_icpt(g, slope, starts, True) for g in noise])
+        keep = {al: np.concatenate([critical_icpt(g, slope, starts, False)[g.correct]
+                                    for g in bler if g.al == al]) for al in levels}
+        for column, start in enumerate(starts):
+            need = np.sort(noise_need[:, column])
+            icpt_low = 0
+            for al in levels:
+                values = np.sort(keep[al][:, column])[::-1]
+                allowed = allowed_errors(len(values), added_share)
+                if len(values) > allowed:
+                    icpt_low = max(icpt_low, int(values[allowed]))
+            share_low = float((need > icpt_low).mean())
+            icpt_high = int(need[int(np.floor((1.0 - noise_goal) * len(need)))]) - 1
+            worst_high = max(float((keep[al][:, column] > icpt_high).mean()) for al in levels)
+            rows.append((slope, start, icpt_low, share_low, icpt_high, worst_high))
     return rows
 
 
@@ -405,14 +420,16 @@ def sweep(noise, bler, slopes, starts, noise_goal, added_goal):
 def main():
     parser = argparse.ArgumentParser(description="Gate settings against noise and 1% BLER frames.")
     parser.add_argument("--noise", required=True, help="frame file of noise candidates")
-    parser.add_argument("--bler", required=True, help="frame file of DCI frames at the 1% point")
-    parser.add_argument("--icpt", type=int, nargs="+", default=[512])
-    parser.add_argument("--slope", type=int, nargs="+", default=[32])
-    parser.add_argument("--start", type=int, nargs="+", default=[64])
+    parser.add_argument("--bler", required=True, nargs="+",
+                        help="frame files of DCI frames at their 1% points")
+    parser.add_argument("--icpt", type=int, nargs="+", default=[600])
+    parser.add_argument("--slope", type=int, nargs="+", default=[22])
+    parser.add_argument("--start", type=int, nargs="+", default=[0])
     parser.add_argument("--sweep", action="store_true",
                         help="list the GATE_ICPT range per slope and start that meets the goals")
     parser.add_argument("--noise-goal", type=float, default=NOISE_TARGET)
-    parser.add_argument("--added-goal", type=int, default=ADDED_ERRORS_TARGET)
+    parser.add_argument("--added-share", type=float, default=ADDED_SHARE_TARGET,
+                        help="largest share of correct frames of one AL that the gate may reject")
     args = parser.parse_args()
     for value in args.icpt:
         if not 0 <= value <= ICPT_MAX:
@@ -425,29 +442,42 @@ def main():
             parser.error(f"GATE_START {value} outside 0 .. {START_MAX}")
 
     noise = decode_set(args.noise, ("noise",))
-    bler = decode_set(args.bler, ("dci",))
+    bler = [group for path in args.bler for group in decode_set(path, ("dci",))]
     if not noise or not bler:
         print("tune_gate: a frame file holds no frames of the needed kind")
         return 2
 
     if args.sweep:
-        print(f"# GATE_SLOPE GATE_START | smallest GATE_ICPT adding <= {args.added_goal} errors, "
-              f"noise share ended early there | largest GATE_ICPT ending >= {args.noise_goal:.2f} "
-              "of the noise early, errors added there")
-        for slope, start, low, share, high, added in sweep(noise, bler, args.slope, args.start,
-                                                           args.noise_goal, args.added_goal):
-            high_text = f"{high} {added}" if added is not None else "none -"
+        print(f"# GATE_SLOPE GATE_START | smallest GATE_ICPT adding <= {args.added_share:.4f} "
+              "errors per correct frame at every AL, noise share ended early there | largest "
+              f"GATE_ICPT ending >= {args.noise_goal:.2f} of the noise early, worst AL's added "
+              "share there")
+        rows = sweep(noise, bler, args.slope, sorted(args.start), args.noise_goal, args.added_share)
+        for slope, start, low, share, high, worst in rows:
+            high_text = f"{high} {worst:.4f}" if high >= 0 else "none -"
             meets = "meets both" if low <= high else "conflict"
             print(f"{slope} {start} | {low} {share:.4f} | {high_text} | {meets}")
+        usable = [row for row in rows if row[2] <= ICPT_MAX]
+        best = max(usable, key=lambda row: row[3], default=None)
+        if best is None:
+            print("# best: no setting keeps GATE_ICPT in range")
+            return 1
+        print(f"# best: GATE_ICPT {best[2]} GATE_SLOPE {best[0]} GATE_START {best[1]} "
+              f"noise ended early {best[3]:.4f}")
         return 0
 
-    print("# GATE_ICPT GATE_SLOPE GATE_START noise_ended_early walk_used added_errors "
-          "errors_without_gate frames noise_frames")
+    print("# GATE_ICPT GATE_SLOPE GATE_START noise_ended_early walk_used noise_frames | "
+          "per AL: added_errors errors_without_gate frames correct_frames, over the limit")
     for icpt in args.icpt:
         for slope in args.slope:
             for start in args.start:
-                share, walk, added, errors, frames, total = evaluate(noise, bler, icpt, slope, start)
-                print(f"{icpt} {slope} {start} {share:.4f} {walk:.3f} {added} {errors} {frames} {total}")
+                share, walk, total, levels = evaluate(noise, bler, icpt, slope, start)
+                parts = []
+                for al, (added, errors, frames, correct) in sorted(levels.items()):
+                    over = " over" if added > allowed_errors(correct, args.added_share) else ""
+                    parts.append(f"AL{al} {added} {errors} {frames} {correct}{over}")
+                setting = f"{icpt} {slope} {start} {share:.4f} {walk:.3f} {total}"
+                print(setting + " | " + " | ".join(parts))
     return 0
 
 

@@ -357,8 +357,8 @@ package ksc_pkg;
   localparam logic [CAP_W-1:0] CARRIER_CAP_RESET = 4'd8;
   localparam int GATE_ICPT_W = 16;
   localparam int GATE_SLOPE_W = 12;
-  localparam logic [GATE_ICPT_W-1:0] GATE_ICPT_RESET = 16'd17;
-  localparam logic [GATE_SLOPE_W-1:0] GATE_SLOPE_RESET = 12'd42;
+  localparam logic [GATE_ICPT_W-1:0] GATE_ICPT_RESET = 16'd600;
+  localparam logic [GATE_SLOPE_W-1:0] GATE_SLOPE_RESET = 12'd22;
   localparam logic [POS_W-1:0] GATE_START_RESET = 9'd0;
 
   // ==========================================================================

@@ -26,8 +26,8 @@ module tb_regs #(
   localparam logic [31:0] CARRIER_CAP_RST = 32'd8;
   localparam logic [31:0] COAL_COUNT_RST = 32'd1;
   localparam logic [31:0] SLOT_CTRL_RST = 32'd3;
-  localparam logic [31:0] GATE_ICPT_RST = 32'd17;
-  localparam logic [31:0] GATE_SLOPE_RST = 32'd42;
+  localparam logic [31:0] GATE_ICPT_RST = 32'd600;
+  localparam logic [31:0] GATE_SLOPE_RST = 32'd22;
   localparam logic [31:0] GATE_START_RST = 32'd0;
   localparam logic [31:0] BUILD_VALUE = 32'(NUM_CORES) | (32'(PBCH_EN) << 4) | (32'(GATE_EN) << 5);
 
