@@ -1,6 +1,6 @@
-=================================
+===================================
 Kouvola-SCL Interface Specification
-=================================
+===================================
 
 1 Design
 ========
@@ -816,10 +816,10 @@ A record is 32 bytes, written as one burst of two beats. Beat 0 holds bytes 0 to
      - From the descriptor
    * - 95:88
      - A
-     - From the descriptor
+     - From the descriptor, 32 for MIB_FOUND
    * - 111:96
      - METRIC
-     - Absolute path metric of a DCI_FOUND, else 0
+     - Absolute path metric of a DCI_FOUND or MIB_FOUND, else 0
    * - 123:112
      - PAYLOAD_HI
      - Payload bits a_128 .. a_139

@@ -41,6 +41,9 @@ rtl/front/ksc_rate_recovery.sv
 rtl/front/ksc_code_build_frozen.sv
 rtl/front/ksc_code_build_info.sv
 rtl/front/ksc_code_build.sv
+rtl/pbch/ksc_pbch_pkg.sv
+rtl/pbch/ksc_pbch_tables_pkg.sv
+rtl/pbch/ksc_pbch_mib.sv
 rtl/sched/ksc_sched_pkg.sv
 rtl/sched/ksc_sched_beat_if.sv
 rtl/sched/ksc_sched_cancel_if.sv

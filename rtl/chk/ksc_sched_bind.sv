@@ -3,7 +3,8 @@
 // ----------------------------------------------------------------------------
 
 bind ksc_sched ksc_sched_chk #(
-    .NUM_CORES(NUM_CORES)
+    .NUM_CORES(NUM_CORES),
+    .PBCH_EN  (PBCH_EN)
 ) u_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -25,6 +26,7 @@ bind ksc_sched ksc_sched_chk #(
     .gid(u_table.gid_q),
     .leader(u_table.leader_q),
     .cancelled(u_table.cancel_q),
+    .decoded(u_table.decoded_q),
     .ins_valid(u_table.i_valid_q),
     .alloc_ok(u_table.alloc_ok_q),
     .alloc_vec(u_table.alloc_vec_q),
@@ -37,6 +39,7 @@ bind ksc_sched ksc_sched_chk #(
     .job_valid(job.valid),
     .job_move(job.valid && job.rr_ready && job.cb_ready),
     .job_group(job.group),
+    .job_dtype(job.dtype),
     .job_mask(job.rnti_mask),
     .claimed(u_dispatch.claimed_q),
     .start(core.start),
@@ -44,5 +47,10 @@ bind ksc_sched ksc_sched_chk #(
     .res_ready(core.res_ready),
     .head_valid(core.head_valid),
     .cancel_unexplained(u_retire.p2_valid_q && u_retire.p2_decoded_q && !u_retire.p2_cancel_q &&
-                        (u_retire.status_q == ksc_pkg::DEC_CANCELLED))
+                        (u_retire.status_q == ksc_pkg::DEC_CANCELLED)),
+    .mib_in(ret.advance && ret.sel_valid && ret.sel_decoded && ret.sel_pbch &&
+            core.res_rnti[u_retire.act_core_q][0].found),
+    .mib_out(u_retire.mib_out_valid),
+    .mib_load(ret.advance && u_retire.p2_valid_q && u_retire.p2_decoded_q && u_retire.p2_pbch_q),
+    .mib_used(ret.advance && u_retire.p2_valid_q && u_retire.p2_mib)
 );

@@ -8,7 +8,8 @@ module ksc_sched_chk
   import ksc_pkg::*;
   import ksc_sched_pkg::*;
 #(
-    parameter int NUM_CORES = 2
+    parameter int NUM_CORES = 2,
+    parameter bit PBCH_EN   = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -36,6 +37,7 @@ module ksc_sched_chk
     input entry_idx_t   [TABLE_DEPTH-1:0] gid,
     input entry_vec_t                     leader,
     input entry_vec_t                     cancelled,
+    input entry_vec_t                     decoded,
     input logic                           ins_valid,
     input logic                           alloc_ok,
     input entry_vec_t                     alloc_vec,
@@ -52,13 +54,20 @@ module ksc_sched_chk
     input logic                 job_valid,
     input logic                 job_move,
     input logic [  GROUP_W-1:0] job_group,
+    input logic [          1:0] job_dtype,
     input logic [ NUM_RNTI-1:0] job_mask,
     input logic [NUM_CORES-1:0] claimed,
     input logic [NUM_CORES-1:0] start,
     input logic [NUM_CORES-1:0] res_valid,
     input logic [NUM_CORES-1:0] res_ready,
     input logic [NUM_CORES-1:0] head_valid,
-    input logic                 cancel_unexplained
+    input logic                 cancel_unexplained,
+
+    // MIB unit of the retire stage
+    input logic mib_in,
+    input logic mib_out,
+    input logic mib_load,
+    input logic mib_used
 );
 
   // ==========================================================================
@@ -132,6 +141,11 @@ module ksc_sched_chk
 
     a_waiting_not_cancelled :
     assert property (@(posedge clk) !rst_n || (state[e] != ENT_WAIT) || !cancelled[e]);
+
+    // PBCH candidates are never merged
+    a_pbch_alone :
+    assert property (@(posedge clk) !rst_n || (state[e] != ENT_WAIT) || leader[e] ||
+                     (!cand[e].pbch && !cand[gid[e]].pbch));
   end
 
   // ==========================================================================
@@ -230,14 +244,67 @@ module ksc_sched_chk
                     ((rec.code == rec_q.code) || (rec.code == RES_DEADLINE) ||
                      (rec.code == RES_ABORTED))));
 
+  logic rec_mib_code;
+  logic rec_dci_code;
+
+  assign rec_mib_code = (rec.code == RES_MIB_FOUND) || (rec.code == RES_MIB_CRC_FAIL);
+  assign rec_dci_code = (rec.code == RES_DCI_FOUND) || (rec.code == RES_NO_DCI) ||
+      (rec.code == RES_CRC_EARLY_STOP) || (rec.code == RES_GATE_REJECT);
+
   a_rec_code :
   assert property (@(posedge clk) !rst_n || !rec_valid ||
-                   ((rec.code != RES_NONE) && (rec.code != RES_MIB_FOUND) &&
-                    (rec.code != RES_MIB_CRC_FAIL)));
+                   ((rec.code != RES_NONE) && (PBCH_EN || !rec_mib_code)));
+
+  // The record's entry is still in the table at the hand-off. A decoded entry whose cancel flag
+  // is set carries the cancel code.
+  a_rec_cancel :
+  assert property (@(posedge clk) !rst_n || !rec_valid || !decoded[free_idx] ||
+                   !cancelled[free_idx] || (rec.code == RES_DEADLINE) ||
+                   (rec.code == RES_ABORTED));
+
+  a_rec_type :
+  assert property (@(posedge clk) !rst_n || !rec_valid ||
+                   (cand[free_idx].pbch ? !rec_dci_code : !rec_mib_code));
+
+  a_rec_mib_fields :
+  assert property (@(posedge clk) !rst_n || !rec_valid || (rec.code != RES_MIB_FOUND) ||
+                   ((rec.rnti_idx == '0) && (rec.a == A_W'(PBCH_A)) &&
+                    (rec.payload[A_MAX-1:PBCH_A] == '0)));
+
+  a_job_pbch :
+  assert property (@(posedge clk) !rst_n || !job_valid || (job_dtype != 2'(DESC_PBCH)) ||
+                   (PBCH_EN && (job_mask == PBCH_RNTI_MASK)));
 
   // A core ends a decode as cancelled only when the group's cancel flag is set
   a_cancel_explained :
   assert property (@(posedge clk) !rst_n || !cancel_unexplained);
+
+  // ==========================================================================
+  // MIB timing
+  // ==========================================================================
+
+  // One MIB is in flight at a time, and the record register loads a MIB_FOUND only once the
+  // unit's output for that member has arrived, in the same cycle or earlier.
+  logic mib_pend_q;
+  logic mib_have_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mib_pend_q <= 1'b0;
+      mib_have_q <= 1'b0;
+    end else begin
+      if (mib_in) mib_pend_q <= 1'b1;
+      else if (mib_out) mib_pend_q <= 1'b0;
+      if (mib_load) mib_have_q <= 1'b0;
+      else if (mib_out) mib_have_q <= 1'b1;
+    end
+  end
+
+  a_mib_one :
+  assert property (@(posedge clk) !rst_n || !mib_in || (!mib_pend_q && !mib_have_q));
+
+  a_mib_ready :
+  assert property (@(posedge clk) !rst_n || !mib_used || mib_have_q || mib_out);
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
     a_start_claimed :
@@ -249,5 +316,46 @@ module ksc_sched_chk
     a_ready_with_result :
     assert property (@(posedge clk) !rst_n || !res_ready[c] || res_valid[c]);
   end
+
+
+  // ==========================================================================
+  // Proof mirrors
+  // ==========================================================================
+
+  // Record properties of the scheduler proof, repeated for simulation. A record names a
+  // descriptor whose data has returned and that is among the latest of its ring, and no
+  // descriptor is handed off twice before its ring index comes round again.
+  localparam int RETIRED_SLOTS = 2 * TABLE_DEPTH;
+  localparam int RETIRED_W = $clog2(RETIRED_SLOTS);
+  localparam int RECENT = TABLE_DEPTH + INSERT_LATENCY;
+
+  logic                                       rec_handoff;
+  logic       [  RETIRED_W-1:0]               rec_slot;
+  logic       [NUM_CARRIERS-1:0][RING_IDX_W-1:0] cons_q;
+  logic       [NUM_CARRIERS-1:0][RETIRED_SLOTS-1:0] retired_q;
+
+  assign rec_handoff = rec_valid && rec_ready;
+  assign rec_slot    = rec.ring_idx[RETIRED_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cons_q    <= '0;
+      retired_q <= '0;
+    end else begin
+      cons_q <= cons;
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        if (cons[c] == (cons_q[c] + 1'b1)) retired_q[c][cons_q[c][RETIRED_W-1:0]] <= 1'b0;
+        else if (cons[c] != cons_q[c]) retired_q[c] <= '0;
+      end
+      if (rec_handoff) retired_q[rec.carrier][rec_slot] <= 1'b1;
+    end
+  end
+
+  a_rec_recent :
+  assert property (@(posedge clk) !rst_n || !rec_handoff ||
+                   ((cons[rec.carrier] - rec.ring_idx - 1'b1) < RING_IDX_W'(RECENT)));
+
+  a_rec_once :
+  assert property (@(posedge clk) !rst_n || !rec_handoff || !retired_q[rec.carrier][rec_slot]);
 
 endmodule

@@ -105,7 +105,8 @@ module ksc_sched
   );
 
   ksc_sched_retire #(
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES(NUM_CORES),
+      .PBCH_EN  (PBCH_EN)
   ) u_retire (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -5,6 +5,7 @@
 module ksc_sched_check
   import ksc_pkg::*;
   import ksc_sched_pkg::*;
+  import ksc_pbch_pkg::LMAX_64;
 #(
     parameter bit PBCH_EN = 1
 ) (
@@ -26,22 +27,17 @@ module ksc_sched_check
   localparam int ROWS27_W = END_CCE_W + 5;
   localparam int DCI_E_W = E_W + 1;
 
-  // PBCH_EN has no effect yet: this release has no PBCH decode path in any build, so every
-  // PBCH descriptor retires as UNSUPPORTED.
-  localparam bit PBCH_PATH = 1'b0;
-
   // ==========================================================================
   // Checks 1 to 5, on the returned beat
   // ==========================================================================
 
-  // The PBCH cell ID and L_max are not read while no build has the PBCH path
-  // verilator lint_off UNUSEDSIGNAL
   desc_t                    d;
-  // verilator lint_on UNUSEDSIGNAL
   logic                     below_snap;
   logic    [RING_IDX_W-1:0] snap_dist;
   logic                     bad_fields;
   logic                     is_pbch;
+  logic                     pbch_accept;
+  logic    [  AL_LOG_W-1:0] al_log;
   logic    [   NUM_CTX-1:0] slot_match;
   logic    [     CTX_W-1:0] match_ctx;
   logic    [   DCI_E_W-1:0] dci_e;
@@ -50,6 +46,8 @@ module ksc_sched_check
 
   assign d = desc_unpack(beat.data);
   assign is_pbch = d.dtype == DESC_PBCH;
+  assign pbch_accept = PBCH_EN && is_pbch;
+  assign al_log = is_pbch ? PBCH_AL_LOG : d.al_log;
   assign snap_dist = beat.abort_snap[beat.ring] - beat.idx;
   assign below_snap = beat.abort_pending[beat.ring] && (snap_dist != '0) &&
       (snap_dist <= ABORT_SPAN);
@@ -63,6 +61,8 @@ module ksc_sched_check
       if (d.al_log > AL_LOG_W'(AL_LOG_MAX)) bad_fields = 1'b1;
       if (d.rnti_mask == '0) bad_fields = 1'b1;
       if ((DCI_E_W'(d.a) + DCI_E_W'(CRC_W)) > dci_e) bad_fields = 1'b1;
+    end else begin
+      if (d.lmax > LMAX_64) bad_fields = 1'b1;
     end
   end
 
@@ -81,14 +81,12 @@ module ksc_sched_check
     if (beat.err) code1 = RES_BUS_ERROR;
     else if (below_snap) code1 = RES_ABORTED;
     else if (bad_fields) code1 = RES_BAD_DESCRIPTOR;
-    else if (is_pbch && !(PBCH_EN && PBCH_PATH)) code1 = RES_UNSUPPORTED;
+    else if (is_pbch && !PBCH_EN) code1 = RES_UNSUPPORTED;
     else if (slot_match == '0) code1 = RES_STALE_SLOT;
     else code1 = RES_NONE;
   end
 
-  // PBCH covers 8 CCE-sized units of 108 LLRs from its offset
-  assign end_cce = is_pbch ? END_CCE_W'(d.cce) + END_CCE_W'(8) :
-      END_CCE_W'(d.cce) + (END_CCE_W'(1) << d.al_log);
+  assign end_cce = END_CCE_W'(d.cce) + (END_CCE_W'(1) << al_log);
 
   // ==========================================================================
   // Stage register
@@ -118,10 +116,13 @@ module ksc_sched_check
       b1_cand_q.slot <= beat.err ? '0 : d.slot;
       b1_cand_q.carrier <= beat.ring;
       b1_cand_q.ctx <= match_ctx;
+      b1_cand_q.pbch <= pbch_accept;
       b1_cand_q.a <= beat.err ? '0 : d.a;
-      b1_cand_q.al_log <= d.al_log;
+      b1_cand_q.al_log <= al_log;
       b1_cand_q.cce <= d.cce;
-      b1_cand_q.rnti_mask <= d.rnti_mask;
+      b1_cand_q.rnti_mask <= pbch_accept ? PBCH_RNTI_MASK : d.rnti_mask;
+      b1_cand_q.cell_id <= d.cell_id;
+      b1_cand_q.lmax <= d.lmax;
       b1_code_q <= code1;
       b1_has_ctx_q <= code1 == RES_NONE;
       b1_mark_q <= below_snap;

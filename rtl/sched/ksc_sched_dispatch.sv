@@ -86,11 +86,10 @@ module ksc_sched_dispatch
     end
   end
 
-  // Only DCI candidates enter the table in this release, so PBCH fields stay zero
   assign job.valid     = job_valid_q;
   assign job.group     = job_group_q;
   assign job.core      = job_core_q;
-  assign job.dtype     = DESC_DCI;
+  assign job.dtype     = job_key_q.pbch ? DESC_PBCH : DESC_DCI;
   assign job.ctx       = job_key_q.ctx;
   assign job.carrier   = job_key_q.carrier;
   assign job.cce       = job_key_q.cce;

@@ -20,6 +20,10 @@ package ksc_sched_pkg;
   localparam int ABORT_SETTLE = 3;
   localparam int SETTLE_W = 2;
 
+  // PBCH spans 8 units of 108 LLRs and checks the one implied RNTI at index 0
+  localparam logic [AL_LOG_W-1:0] PBCH_AL_LOG = AL_LOG_W'(3);
+  localparam logic [NUM_RNTI-1:0] PBCH_RNTI_MASK = NUM_RNTI'(1);
+
   // Span of ring indices below an abort snapshot, the largest ring size
   localparam logic [RING_IDX_W-1:0] ABORT_SPAN = RING_IDX_W'(1 << RING_LOG_MAX);
 
@@ -51,10 +55,13 @@ package ksc_sched_pkg;
     logic [SLOT_W-1:0]     slot;
     logic [CARRIER_W-1:0]  carrier;
     logic [CTX_W-1:0]      ctx;
+    logic                  pbch;
     logic [A_W-1:0]        a;
     logic [AL_LOG_W-1:0]   al_log;
     logic [CCE_W-1:0]      cce;
     logic [NUM_RNTI-1:0]   rnti_mask;
+    logic [CELL_ID_W-1:0]  cell_id;
+    logic [LMAX_W-1:0]     lmax;
   } cand_t;
 
   // Candidate fields that reach the record
@@ -67,10 +74,11 @@ package ksc_sched_pkg;
     logic [A_W-1:0]        a;
   } rec_base_t;
 
-  // Dedup key of a DCI candidate
+  // Dedup key of a candidate
   typedef struct packed {
     logic [CTX_W-1:0]     ctx;
     logic [CARRIER_W-1:0] carrier;
+    logic                 pbch;
     logic [CCE_W-1:0]     cce;
     logic [AL_LOG_W-1:0]  al_log;
     logic [A_W-1:0]       a;
@@ -82,6 +90,7 @@ package ksc_sched_pkg;
     group_key_t k;
     k.ctx     = c.ctx;
     k.carrier = c.carrier;
+    k.pbch    = c.pbch;
     k.cce     = c.cce;
     k.al_log  = c.al_log;
     k.a       = c.a;

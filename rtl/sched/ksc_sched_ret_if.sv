@@ -8,22 +8,31 @@ interface ksc_sched_ret_if;
   import ksc_pkg::*;
   import ksc_sched_pkg::*;
 
-  logic                      advance;
-  entry_vec_t                members;
-  logic                      sel_valid;
-  entry_idx_t                sel_idx;
-  rec_base_t                 sel_base;
-  logic       [NUM_RNTI-1:0] sel_mask;
-  result_e                   sel_code;
-  logic                      sel_cancel;
-  logic                      sel_decoded;
+  logic                       advance;
+  entry_vec_t                 members;
+  logic                       sel_valid;
+  entry_idx_t                 sel_idx;
+  rec_base_t                  sel_base;
+  logic       [ NUM_RNTI-1:0] sel_mask;
+  result_e                    sel_code;
+  logic                       sel_cancel;
+  logic                       sel_decoded;
+  logic                       sel_pbch;
+
+  // Read by the MIB unit only, which a build without the PBCH path leaves out
+  // verilator lint_off UNUSEDSIGNAL
+  logic       [CELL_ID_W-1:0] sel_cell_id;
+  logic       [   LMAX_W-1:0] sel_lmax;
+  // verilator lint_on UNUSEDSIGNAL
 
   modport store(
       input advance, members,
-      output sel_valid, sel_idx, sel_base, sel_mask, sel_code, sel_cancel, sel_decoded
+      output sel_valid, sel_idx, sel_base, sel_mask, sel_code, sel_cancel, sel_decoded, sel_pbch,
+      sel_cell_id, sel_lmax
   );
   modport retire(
       output advance, members,
-      input sel_valid, sel_idx, sel_base, sel_mask, sel_code, sel_cancel, sel_decoded
+      input sel_valid, sel_idx, sel_base, sel_mask, sel_code, sel_cancel, sel_decoded, sel_pbch,
+      sel_cell_id, sel_lmax
   );
 endinterface

@@ -5,8 +5,10 @@
 module ksc_sched_retire
   import ksc_pkg::*;
   import ksc_sched_pkg::*;
+  import ksc_pbch_pkg::PBCH_MIB_LATENCY;
 #(
-    parameter int NUM_CORES = 2
+    parameter int NUM_CORES = 2,
+    parameter bit PBCH_EN   = 1
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -131,6 +133,7 @@ module ksc_sched_retire
   result_e                   p1_code_q;
   logic                      p1_cancel_q;
   logic                      p1_decoded_q;
+  logic                      p1_pbch_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -167,6 +170,7 @@ module ksc_sched_retire
       p1_cand_q <= ret.sel_base;
       p1_mask_q <= ret.sel_mask;
       p1_decoded_q <= ret.sel_decoded;
+      p1_pbch_q <= ret.sel_pbch;
       p1_cancel_q <= ret.sel_cancel || sel_hit;
       p1_code_q <= sel_hit ? cancel_code(
           cancel.abort_evt[ret.sel_base.carrier], 1'b1, 1'b1
@@ -201,6 +205,7 @@ module ksc_sched_retire
   logic       [  RNTI_IDX_W-1:0] p2_rnti_q;
   logic       [METRIC_ABS_W-1:0] p2_metric_q;
   logic       [      PATH_W-1:0] p2_path_q;
+  logic                          p2_pbch_q;
 
   assign p2_hit = cancel_hit(
       cancel.abort_evt,
@@ -224,6 +229,7 @@ module ksc_sched_retire
       p2_idx_q <= p1_idx_q;
       p2_cand_q <= p1_cand_q;
       p2_decoded_q <= p1_decoded_q;
+      p2_pbch_q <= p1_pbch_q;
       p2_cancel_q <= p1_cancel_q || p1_hit;
       p2_code_q <= p1_hit ? cancel_code(
           cancel.abort_evt[p1_cand_q.carrier], 1'b1, 1'b1
@@ -239,16 +245,71 @@ module ksc_sched_retire
   end
 
   // ==========================================================================
+  // MIB of a PBCH member
+  // ==========================================================================
+
+  // The unit takes the survivor's payload as the member leaves the table, so its fixed
+  // two-cycle latency ends no later than the cycle in which the member could load the record
+  // register. The output is bypassed in that cycle and held for a later load after a stall.
+  // A PBCH group has one member and the next result is taken only after its hand-off, so the
+  // held value cannot be replaced before it is used.
+  logic              mib_out_valid;
+  logic [PBCH_A-1:0] mib_out;
+  logic [PBCH_A-1:0] mib_q;
+  logic [PBCH_A-1:0] mib_now;
+
+  if (PBCH_EN && (PBCH_MIB_LATENCY > 2)) begin : g_mib_slow
+    $error("ksc_pbch_mib latency %0d exceeds the two retire stages", PBCH_MIB_LATENCY);
+  end
+
+  if (PBCH_EN) begin : g_pbch
+    logic                            mib_in_valid;
+    logic [LIST_SIZE-1:0][A_MAX-1:0] payload;
+
+    assign mib_in_valid = advance && ret.sel_valid && ret.sel_decoded && ret.sel_pbch &&
+        res[0].found;
+    assign payload = core.res_payload[act_core_q];
+
+    ksc_pbch_mib u_mib (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .in_valid  (mib_in_valid),
+        .in_payload(payload[res[0].path][PBCH_A-1:0]),
+        .cell_id   (ret.sel_cell_id),
+        .lmax      (ret.sel_lmax),
+        .out_valid (mib_out_valid),
+        .mib       (mib_out)
+    );
+
+    always_ff @(posedge clk) begin
+      if (mib_out_valid) mib_q <= mib_out;
+    end
+  end else begin : g_no_pbch
+    assign mib_out_valid = 1'b0;
+    assign mib_out       = '0;
+    assign mib_q         = '0;
+  end
+
+  assign mib_now = mib_out_valid ? mib_out : mib_q;
+
+  // ==========================================================================
   // Record
   // ==========================================================================
 
   result_e             p2_result;
   logic    [A_MAX-1:0] a_mask;
   logic                p2_payload;
+  logic                p2_mib;
 
+  // A cancel in the cycle that loads the record register applies to the loaded record. Early-stop
+  // and gate outcomes do not apply to PBCH, whose result is its CRC check alone.
   always_comb begin
     if (!p2_decoded_q || p2_cancel_q) begin
       p2_result = p2_code_q;
+    end else if (p2_hit) begin
+      p2_result = cancel_code(cancel.abort_evt[p2_cand_q.carrier], 1'b1, 1'b1);
+    end else if (p2_pbch_q) begin
+      p2_result = p2_found_q ? RES_MIB_FOUND : RES_MIB_CRC_FAIL;
     end else begin
       unique case (status_q)
         DEC_EARLY: p2_result = RES_CRC_EARLY_STOP;
@@ -257,6 +318,7 @@ module ksc_sched_retire
       endcase
     end
     p2_payload = p2_result == RES_DCI_FOUND;
+    p2_mib     = p2_result == RES_MIB_FOUND;
     for (int i = 0; i < A_MAX; i++) begin
       a_mask[i] = A_W'(i) < p2_cand_q.a;
     end
@@ -279,7 +341,7 @@ module ksc_sched_retire
     if (advance) begin
       out_idx_q      <= p2_idx_q;
       out_ctx_q      <= p2_cand_q.ctx;
-      out_decoded_q  <= p2_decoded_q && !p2_cancel_q;
+      out_decoded_q  <= p2_decoded_q && !p2_cancel_q && !p2_hit;
       out_q.cand_id  <= p2_cand_q.cand_id;
       out_q.ring_idx <= p2_cand_q.ring_idx;
       out_q.carrier  <= p2_cand_q.carrier;
@@ -287,8 +349,10 @@ module ksc_sched_retire
       out_q.a        <= p2_cand_q.a;
       out_q.code     <= p2_result;
       out_q.rnti_idx <= p2_payload ? p2_rnti_q : '0;
-      out_q.metric   <= p2_payload ? p2_metric_q : '0;
-      out_q.payload  <= p2_payload ? (core.res_payload[act_core_q][p2_path_q] & a_mask) : '0;
+      out_q.metric   <= (p2_payload || p2_mib) ? p2_metric_q : '0;
+      if (p2_payload) out_q.payload <= core.res_payload[act_core_q][p2_path_q] & a_mask;
+      else if (p2_mib) out_q.payload <= A_MAX'(mib_now);
+      else out_q.payload <= '0;
     end else if (out_decoded_q && (cancel.abort_evt[out_q.carrier] ||
                                    cancel.expire_evt[out_ctx_q][out_q.carrier])) begin
       out_decoded_q  <= 1'b0;
@@ -299,8 +363,14 @@ module ksc_sched_retire
     end
   end
 
+  // A MIB record reports the PBCH payload size. Any other record keeps the descriptor's A,
+  // also when a cancel replaces a MIB_FOUND in the record register.
+  always_comb begin
+    rec.rec = out_q;
+    if (out_q.code == RES_MIB_FOUND) rec.rec.a = A_W'(PBCH_A);
+  end
+
   assign rec.valid    = out_valid_q;
-  assign rec.rec      = out_q;
 
   // ==========================================================================
   // Hand-off

@@ -100,12 +100,13 @@ module ksc_sched_table
   entry_vec_t                     key_match;
   logic                           fwd_match;
 
-  // A candidate one stage ahead is not in the table yet, so its group is forwarded
+  // A candidate one stage ahead is not in the table yet, so its group is forwarded. The key
+  // holds the type, and a PBCH candidate never joins, so PBCH groups have one member.
   always_comb begin
     for (int e = 0; e < TABLE_DEPTH; e++) begin
-      key_match[e] = open_vec[e] && (cand_key(cand_q[e]) == cand_key(ins.cand));
+      key_match[e] = open_vec[e] && !ins.cand.pbch && (cand_key(cand_q[e]) == cand_key(ins.cand));
     end
-    fwd_match = i_valid_q && i_wait && (cand_key(i_cand_q) == cand_key(ins.cand));
+    fwd_match = i_valid_q && i_wait && !ins.cand.pbch && (cand_key(i_cand_q) == cand_key(ins.cand));
   end
 
   always_ff @(posedge clk) begin
@@ -250,6 +251,9 @@ module ksc_sched_table
     ret.sel_code    = RES_NONE;
     ret.sel_cancel  = 1'b0;
     ret.sel_decoded = 1'b0;
+    ret.sel_pbch    = 1'b0;
+    ret.sel_cell_id = '0;
+    ret.sel_lmax    = '0;
     for (int e = 0; e < TABLE_DEPTH; e++) begin
       if (rpick_q[e]) begin
         ret.sel_base = '{
@@ -264,6 +268,9 @@ module ksc_sched_table
         ret.sel_code = code_q[e];
         ret.sel_cancel = cancel_q[e];
         ret.sel_decoded = decoded_q[e];
+        ret.sel_pbch = cand_q[e].pbch;
+        ret.sel_cell_id = cand_q[e].cell_id;
+        ret.sel_lmax = cand_q[e].lmax;
       end
     end
   end

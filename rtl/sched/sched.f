@@ -1,4 +1,7 @@
 rtl/pkg/ksc_pkg.sv
+rtl/pbch/ksc_pbch_pkg.sv
+rtl/pbch/ksc_pbch_tables_pkg.sv
+rtl/pbch/ksc_pbch_mib.sv
 rtl/sched/ksc_sched_pkg.sv
 rtl/if/ksc_ring_if.sv
 rtl/if/ksc_ctx_if.sv

@@ -2,7 +2,9 @@
 // tb_ksc_sched.sv : self-checking unit testbench of the scheduler
 // ----------------------------------------------------------------------------
 
-module tb_ksc_sched;
+module tb_ksc_sched #(
+    parameter bit PBCH_EN = 1'b1
+);
   import ksc_pkg::*;
   import tb_sched_pkg::*;
 
@@ -42,7 +44,7 @@ module tb_ksc_sched;
 
   ksc_sched #(
       .NUM_CORES(NUM_CORES),
-      .PBCH_EN  (1'b1)
+      .PBCH_EN  (PBCH_EN)
   ) dut (
       .clk  (clk),
       .rst_n(rst_n),
@@ -88,6 +90,73 @@ module tb_ksc_sched;
     errors++;
     $error("%0t: %s", $time, msg);
   endtask
+
+  // ==========================================================================
+  // PBCH vectors
+  // ==========================================================================
+
+  // Lines "vec CELL_ID LMAX PAYLOAD MIB" from the PBCH vector generator, which takes them from
+  // py3gpp. LMAX 3 is a bad descriptor here, so those lines are not used.
+  pbch_vec_t pbch_vec[$];
+
+  task automatic load_pbch_vectors();
+    string     path;
+    string     tag;
+    int        fd;
+    pbch_vec_t v;
+    pbch_vec.delete();
+    if (!$value$plusargs("pbch_vectors=%s", path)) begin
+      fail("PBCH test without +pbch_vectors");
+      return;
+    end
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("PBCH vector file %s not readable", path));
+      return;
+    end
+    forever begin
+      if ($fscanf(fd, "%s", tag) != 1) begin
+        fail("PBCH vector file ends without end line");
+        break;
+      end
+      if (tag == "end") break;
+      if (tag != "vec" || $fscanf(
+              fd, "%d %d %h %h", v.cell_id, v.lmax, v.payload, v.mib
+          ) != 4) begin
+        fail("PBCH vector file: bad line");
+        break;
+      end
+      if (v.lmax <= 2) pbch_vec.push_back(v);
+    end
+    $fclose(fd);
+    $display("%0d PBCH vectors from %s", pbch_vec.size(), path);
+    if (pbch_vec.size() < 100) fail("fewer than 100 usable PBCH vectors");
+  endtask
+
+  // The key of a PBCH candidate selects its vector, for the fake core and the scoreboard alike
+  function automatic int pbch_vec_index(input int unsigned key);
+    if (pbch_vec.size() == 0) return 0;
+    return int'(mix(key ^ 32'h0BAD_CE11) % pbch_vec.size());
+  endfunction
+
+  // PBCH descriptor with the cell ID and L_max of its vector. The DCI fields are random because
+  // PBCH does not use them.
+  function automatic logic [AXI_DATA_W-1:0] pbch_desc(
+      input int cand_id, input int slot, input int carrier, input int x, input int cce);
+    pbch_vec_t                  v;
+    logic      [AXI_DATA_W-1:0] b;
+    int                         a;
+    int                         al;
+    logic      [  NUM_RNTI-1:0] mask;
+    v    = pbch_vec[pbch_vec_index(pbch_key_of(x, carrier, cce))];
+    a    = $urandom_range(255);
+    al   = $urandom_range(7);
+    mask = NUM_RNTI'($urandom());
+    b    = desc_pack(cand_id, slot, carrier, DESC_PBCH, a, al, cce, mask);
+    b[DESC_CELL_ID_LSB+:CELL_ID_W] = CELL_ID_W'(v.cell_id);
+    b[DESC_LMAX_LSB+:LMAX_W] = LMAX_W'(v.lmax);
+    return b;
+  endfunction
 
   // ==========================================================================
   // Host registers
@@ -185,6 +254,7 @@ module tb_ksc_sched;
 
   typedef struct {
     bit                  retired;
+    bit                  pbch;
     int                  cand;
     int                  slot;
     int                  a;
@@ -192,6 +262,8 @@ module tb_ksc_sched;
     int                  cce;
     int                  al;
     logic [NUM_RNTI-1:0] mask;
+    int                  cell_id;
+    int                  lmax;
     code_set_t           allowed;
     longint              retired_at;
     result_e             code;
@@ -203,6 +275,7 @@ module tb_ksc_sched;
   int   code_cnt  [          32];
   int   records_of[NUM_CARRIERS];
   int   next_cand;
+  int   rec_order [           $];
 
   function automatic int sb_key(input int c, input int idx);
     return (c << 16) | (idx & 16'hFFFF);
@@ -221,6 +294,9 @@ module tb_ksc_sched;
     addr               = ring.base[c] + 16 * (idx % (1 << ring.size_log[c]));
     mem[addr>>4]       = beat;
     e.retired          = 1'b0;
+    e.pbch             = d.dtype == DESC_PBCH;
+    e.cell_id          = d.cell_id;
+    e.lmax             = d.lmax;
     e.cand             = d.cand_id;
     e.slot             = d.slot;
     e.a                = d.a;
@@ -249,10 +325,26 @@ module tb_ksc_sched;
     return desc_pack(next_cand, slot, c, 0, a, al, cce, NUM_RNTI'($urandom_range(1, 16'hFFFF)));
   endfunction
 
+  // Expected outcome of a PBCH member from the fake rule and the py3gpp vector
+  function automatic outcome_t pbch_outcome(input int unsigned key);
+    outcome_t     o;
+    rnti_result_t rr;
+    rr         = rule_pbch(key);
+    o.code     = rr.found ? RES_MIB_FOUND : RES_MIB_CRC_FAIL;
+    o.rnti_idx = '0;
+    o.metric   = rr.found ? rr.metric : '0;
+    o.payload  = rr.found ? A_MAX'(pbch_vec[pbch_vec_index(key)].mib) : '0;
+    return o;
+  endfunction
+
   task automatic check_record(input rec_t r);
     int       k;
+    int       exp_a;
+    string    code_text;
+    string    payload_note;
     exp_t     e;
     outcome_t o;
+    code_text = code_name(r.code);
     k = sb_key(r.carrier, r.ring_idx);
     if (!sb.exists(k)) begin
       fail($sformatf(
@@ -268,6 +360,7 @@ module tb_ksc_sched;
     e.retired_at = now;
     e.code       = result_e'(r.code);
     sb[k]        = e;
+    rec_order.push_back(k);
     retired++;
     records_of[r.carrier]++;
     code_cnt[r.code]++;
@@ -280,9 +373,10 @@ module tb_ksc_sched;
            e.allowed
            ));
     end
+    exp_a = (r.code == RES_MIB_FOUND) ? PBCH_A : e.a;
     if (r.code == RES_BUS_ERROR) begin
       if ((r.cand_id != 0) || (r.slot != 0) || (r.a != 0)) fail("BUS_ERROR record not zeroed");
-    end else if ((r.cand_id != e.cand) || (r.slot != e.slot) || (r.a != e.a)) begin
+    end else if ((r.cand_id != e.cand) || (r.slot != e.slot) || (r.a != exp_a)) begin
       fail($sformatf(
            "ring %0d index %0d: fields %0d/%0d/%0d, expected %0d/%0d/%0d",
            r.carrier,
@@ -292,33 +386,50 @@ module tb_ksc_sched;
            r.a,
            e.cand,
            e.slot,
-           e.a
+           exp_a
            ));
     end
-    if (DECODED[r.code]) begin
-      o = rule_outcome(key_of(e.ctx, r.carrier, e.cce, e.al, e.a), e.mask, e.a);
+    if ((e.pbch && DECODED[r.code]) || (!e.pbch && PBCH_DECODED[r.code])) begin
+      fail($sformatf(
+           "ring %0d index %0d: code %s for a %s candidate",
+           r.carrier,
+           r.ring_idx,
+           code_text,
+           e.pbch ? "PBCH" : "DCI"
+           ));
+    end else if (DECODED[r.code] || PBCH_DECODED[r.code]) begin
+      if (e.pbch) begin
+        int unsigned key;
+        pbch_vec_t   v;
+        key = pbch_key_of(e.ctx, r.carrier, e.cce);
+        o   = pbch_outcome(key);
+        v   = pbch_vec[pbch_vec_index(key)];
+        if ((v.cell_id != e.cell_id) || (v.lmax != e.lmax)) begin
+          fail($sformatf("ring %0d index %0d: PBCH posted without its vector", r.carrier, r.ring_idx
+               ));
+        end
+      end else begin
+        o = rule_outcome(key_of(e.ctx, r.carrier, e.cce, e.al, e.a), e.mask, e.a);
+      end
+      payload_note = $sformatf(" (payload %h, expected %h)", r.payload, o.payload);
       if ((o.code != r.code) || (o.rnti_idx != r.rnti_idx) || (o.metric != r.metric) ||
           (o.payload != r.payload)) begin
         fail($sformatf(
              "ring %0d index %0d: decoded %s rnti %0d metric %0d, expected %s %0d %0d%s",
              r.carrier,
              r.ring_idx,
-             result_e'(r.code),
+             code_text,
              r.rnti_idx,
              r.metric,
-             o.code,
+             o.code.name(),
              o.rnti_idx,
              o.metric,
-             (o.payload != r.payload) ? " (payload differs)" : ""
+             (o.payload != r.payload) ? payload_note : ""
              ));
       end
     end else if ((r.rnti_idx != 0) || (r.metric != 0) || (r.payload != 0)) begin
       fail($sformatf(
-           "ring %0d index %0d: code %s carries result fields",
-           r.carrier,
-           r.ring_idx,
-           result_e'(r.code)
-           ));
+           "ring %0d index %0d: code %s carries result fields", r.carrier, r.ring_idx, code_text));
     end
   endtask
 

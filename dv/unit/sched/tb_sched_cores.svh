@@ -8,15 +8,17 @@
 
 typedef struct {
   int                  group;
+  bit                  pbch;
   int unsigned         key;
   logic [NUM_RNTI-1:0] mask;
   longint              ready_at;
 } buf_t;
 
-buf_t        prep    [NUM_CORES] [$];
+buf_t        prep      [NUM_CORES] [$];
 int          jobs;
+int          pbch_jobs;
 int          starts;
-int unsigned job_keys[        $];
+int unsigned job_keys  [        $];
 
 always @(posedge clk) begin
   if (!rst_n) begin
@@ -26,11 +28,19 @@ always @(posedge clk) begin
   end else begin
     if (job.valid && job.rr_ready && job.cb_ready) begin
       buf_t b;
-      b.group    = job.group;
-      b.key      = key_of(job.ctx, job.carrier, job.cce, job.al_log, job.a);
-      b.mask     = job.rnti_mask;
+      b.group = job.group;
+      b.pbch = job.dtype == DESC_PBCH;
+      b.key = b.pbch ? pbch_key_of(job.ctx, job.carrier, job.cce) :
+          key_of(job.ctx, job.carrier, job.cce, job.al_log, job.a);
+      b.mask = job.rnti_mask;
       b.ready_at = now + $urandom_range(prep_min, prep_max);
-      if (job.dtype != DESC_DCI) fail("job of a type other than DCI");
+      if (b.pbch) begin
+        pbch_jobs++;
+        if (!PBCH_EN) fail("PBCH job in a build without the PBCH path");
+        if (job.rnti_mask != 16'h0001) fail($sformatf("PBCH job with RNTI mask %h", job.rnti_mask));
+      end else if (job.dtype != DESC_DCI) begin
+        fail($sformatf("job of type %0d", job.dtype));
+      end
       if (prep[job.core].size() != 0)
         fail($sformatf("core %0d given a second next buffer", job.core));
       prep[job.core].push_back(b);
@@ -87,15 +97,24 @@ for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
       if (finished && !(dec[c].res_valid && !dec[c].res_ready)) begin
         dec[c].res_valid  <= 1'b1;
         dec[c].res_group  <= GROUP_W'(cur_buf.group);
+        // A PBCH decode may also end early or at the gate here, which the scheduler ignores
         dec[c].res_status <= cancelled ? DEC_CANCELLED : rule_status(cur_buf.key);
         dec[c].res_cycles <= 16'd0;
         for (int r = 0; r < NUM_RNTI; r++) begin
           rnti_result_t rr;
           rr = rule_rnti(cur_buf.key, r);
-          rr.found = rr.found && cur_buf.mask[r];
+          if (!cur_buf.pbch) rr.found = rr.found && cur_buf.mask[r];
+          else if (r == 0) rr = rule_pbch(cur_buf.key);
           dec[c].res_rnti[r] <= rr;
         end
-        for (int p = 0; p < LIST_SIZE; p++) dec[c].res_payload[p] <= rule_payload(cur_buf.key, p);
+        for (int p = 0; p < LIST_SIZE; p++) begin
+          logic [A_MAX-1:0] payload;
+          payload = rule_payload(cur_buf.key, p);
+          if (cur_buf.pbch && (p == int'(rule_pbch(cur_buf.key).path))) begin
+            payload[PBCH_A-1:0] = pbch_vec[pbch_vec_index(cur_buf.key)].payload;
+          end
+          dec[c].res_payload[p] <= payload;
+        end
         finished = 1'b0;
       end
 

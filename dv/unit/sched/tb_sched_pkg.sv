@@ -54,6 +54,36 @@ package tb_sched_pkg;
   endfunction
 
   // ==========================================================================
+  // Fake PBCH rule
+  // ==========================================================================
+
+  // A PBCH key never equals a DCI key. The core reports PBCH at RNTI index 0 and fills the
+  // other indices with DCI-like results that the scheduler must ignore.
+  localparam int unsigned PBCH_KEY_BIT = 32'h0080_0000;
+
+  function automatic int unsigned pbch_key_of(input int ctx, input int carrier, input int cce);
+    return key_of(ctx, carrier, cce, 0, 0) | PBCH_KEY_BIT;
+  endfunction
+
+  function automatic rnti_result_t rule_pbch(input int unsigned key);
+    rnti_result_t res;
+    int unsigned  h;
+    h          = mix(key ^ 32'h3C3C_0005);
+    res.found  = (h % 4) != 0;
+    res.path   = PATH_W'(h >> 4);
+    res.metric = METRIC_ABS_W'((h >> 8) % 3000);
+    return res;
+  endfunction
+
+  // PBCH payload vectors: a' as the core decodes it and the MIB that the record must carry
+  typedef struct {
+    int                cell_id;
+    int                lmax;
+    logic [PBCH_A-1:0] payload;
+    logic [PBCH_A-1:0] mib;
+  } pbch_vec_t;
+
+  // ==========================================================================
   // Expected record of one member
   // ==========================================================================
 
@@ -133,6 +163,12 @@ package tb_sched_pkg;
     return (108 * cces + 15) / 16;
   endfunction
 
+  function automatic string code_name(input int code);
+    result_e named;
+    named = result_e'(code);
+    return named.name();
+  endfunction
+
   // Allowed outcomes as a set of result codes
   typedef logic [31:0] code_set_t;
 
@@ -143,5 +179,8 @@ package tb_sched_pkg;
   localparam code_set_t DECODED = (code_set_t'(1) << RES_DCI_FOUND) |
       (code_set_t'(1) << RES_NO_DCI) | (code_set_t'(1) << RES_CRC_EARLY_STOP) |
       (code_set_t'(1) << RES_GATE_REJECT);
+
+  localparam code_set_t PBCH_DECODED = (code_set_t'(1) << RES_MIB_FOUND) |
+      (code_set_t'(1) << RES_MIB_CRC_FAIL);
 
 endpackage

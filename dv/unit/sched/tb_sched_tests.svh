@@ -39,9 +39,11 @@ task automatic clear_model();
   sb.delete();
   arrival_key.delete();
   job_keys.delete();
+  rec_order.delete();
   posted    = 0;
   retired   = 0;
   jobs      = 0;
+  pbch_jobs = 0;
   starts    = 0;
   err_beats = 0;
   next_cand = 0;
@@ -394,7 +396,7 @@ task automatic t_abort();
         )].retired_at > t_abort_at + 4 && sb[sb_key(
             5, i
         )].code != RES_ABORTED) begin
-      fail($sformatf("index %0d retired after the abort as %s", i, sb[sb_key(5, i)].code));
+      fail($sformatf("index %0d retired after the abort as %s", i, sb[sb_key(5, i)].code.name()));
     end
   end
   again = desc_pack(
@@ -459,7 +461,14 @@ task automatic t_codes();
   post(0, desc_pack(6, 60, 0, 0, 40, 2, 0, 16'h0), 0, code_bit(RES_BAD_DESCRIPTOR));
   post(0, desc_pack(7, 60, 0, 0, 85, 0, 0, 16'h1), 0, code_bit(RES_BAD_DESCRIPTOR));
   post(0, desc_pack(8, 60, 0, 0, 40, 2, 62, 16'h1), 0, code_bit(RES_BAD_DESCRIPTOR));
-  post(0, desc_pack(9, 60, 0, 1, 32, 0, 8, 16'h0), 0, code_bit(RES_UNSUPPORTED));
+  if (PBCH_EN) begin
+    logic [AXI_DATA_W-1:0] beat;
+    beat                        = desc_pack(9, 60, 0, 1, 32, 0, 8, 16'h0);
+    beat[DESC_LMAX_LSB+:LMAX_W] = 2'd3;
+    post(0, beat, 0, code_bit(RES_BAD_DESCRIPTOR));
+  end else begin
+    post(0, desc_pack(9, 60, 0, 1, 32, 0, 8, 16'h0), 0, code_bit(RES_UNSUPPORTED));
+  end
   post(0, desc_pack(10, 99, 0, 0, 40, 2, 0, 16'h1), 0, code_bit(RES_STALE_SLOT));
   post(0, desc_pack(11, 60, 0, 0, 84, 0, 0, 16'h1), 0, DECODED);
   for (int i = 0; i < 5; i++) post(7, rand_dci(7, 60), 0, code_bit(RES_DEADLINE));
@@ -475,8 +484,9 @@ task automatic t_codes();
   truncate_region(0, 3, 10);
   wait_retired(posted, "immediate codes");
   for (int i = int'(RES_DEADLINE); i <= int'(RES_UNSUPPORTED); i++) begin
+    if (PBCH_EN && (i == int'(RES_UNSUPPORTED))) continue;
     if (i != int'(RES_ABORTED) && i != int'(RES_BUS_ERROR) && code_cnt[i] == 0) begin
-      fail($sformatf("code %s not produced", result_e'(i)));
+      fail($sformatf("code %s not produced", code_name(i)));
     end
   end
 endtask
@@ -538,6 +548,367 @@ task automatic t_reset();
 endtask
 
 // ==========================================================================
+// PBCH
+// ==========================================================================
+
+// PBCH beside DCI in two contexts: MIB_FOUND and MIB_CRC_FAIL with py3gpp MIB values
+task automatic t_pbch();
+  int pbch_posted;
+  load_pbch_vectors();
+  setup_rings(6, 'hF80);
+  commit(0, 90);
+  commit(1, 91);
+  fill_all(0);
+  fill_all(1);
+  pbch_posted = 0;
+  for (int i = 0; i < 300; i++) begin
+    int c;
+    int x;
+    c = $urandom_range(NUM_CARRIERS - 1);
+    x = $urandom_range(1);
+    if ($urandom_range(2) == 0) begin
+      post(c, rand_dci(c, 90 + x), x, DECODED);
+    end else begin
+      next_cand++;
+      post(c, pbch_desc(next_cand, 90 + x, c, x, $urandom_range(REGION_CCES - 8)), x, PBCH_DECODED);
+      pbch_posted++;
+    end
+  end
+  wait_retired(posted, "pbch");
+  $display("PBCH %0d, MIB_FOUND %0d, MIB_CRC_FAIL %0d, PBCH decodes %0d", pbch_posted,
+           code_cnt[RES_MIB_FOUND], code_cnt[RES_MIB_CRC_FAIL], pbch_jobs);
+  if (pbch_jobs != pbch_posted) fail("PBCH decodes differ from PBCH descriptors");
+  if (code_cnt[RES_MIB_FOUND] < 50 || code_cnt[RES_MIB_CRC_FAIL] < 10)
+    fail("too few PBCH outcomes");
+endtask
+
+// PBCH descriptor checks, readiness on the last of its 864 LLRs and truncation
+task automatic t_pbch_checks();
+  logic   [AXI_DATA_W-1:0] beat;
+  int                      need;
+  longint                  t_fill;
+  load_pbch_vectors();
+  setup_rings(6, 0);
+  commit(0, 92);
+  fill_region(0, 0);
+  truncate_region(0, 2, 30);
+
+  // Region end, L_max, slot and carrier
+  post(0, pbch_desc(1, 92, 0, 0, REGION_CCES - 8), 0, PBCH_DECODED);
+  post(0, pbch_desc(2, 92, 0, 0, REGION_CCES - 7), 0, code_bit(RES_BAD_DESCRIPTOR));
+  beat                        = pbch_desc(3, 92, 0, 0, 0);
+  beat[DESC_LMAX_LSB+:LMAX_W] = 2'd3;
+  post(0, beat, 0, code_bit(RES_BAD_DESCRIPTOR));
+  beat                        = pbch_desc(4, 99, 0, 0, 0);
+  beat[DESC_LMAX_LSB+:LMAX_W] = 2'd3;
+  post(0, beat, 0, code_bit(RES_BAD_DESCRIPTOR));
+  post(0, pbch_desc(5, 99, 0, 0, 0), 0, code_bit(RES_STALE_SLOT));
+  post(0, pbch_desc(6, 92, 1, 0, 0), 0, code_bit(RES_BAD_DESCRIPTOR));
+  beat = pbch_desc(7, 92, 0, 0, 16);
+  beat[DESC_A_LSB+:A_W] = '0;
+  beat[DESC_AL_LSB+:AL_LOG_W] = 3'd7;
+  beat[DESC_RNTI_MASK_LSB+:NUM_RNTI] = '0;
+  post(0, beat, 0, PBCH_DECODED);
+
+  // Truncated before the candidate's rows
+  post(2, pbch_desc(8, 92, 2, 0, 0), 0, code_bit(RES_TRUNCATED));
+  post(2, pbch_desc(9, 92, 2, 0, 1), 0, code_bit(RES_TRUNCATED));
+
+  // Carrier 1 stops one row short of the PBCH candidate at CCE 5
+  need       = need_rows(5, 3);
+  rows[0][1] = need - 1;
+  post(1, pbch_desc(10, 92, 1, 0, 5), 0, PBCH_DECODED);
+  post(1, desc_pack(11, 92, 1, 0, 40, 0, 5, 16'h3), 0, DECODED);
+  while (ev_cnt[CNT_DESC] < posted) @(posedge clk);
+  wait_retired(posted - 1, "PBCH checks");
+  wait_cycles(40);
+  if (records_of[1] != 1) fail("PBCH retired before its last LLR arrived");
+  if (pbch_jobs != 2) fail($sformatf("%0d PBCH decodes before the fill, expected 2", pbch_jobs));
+  @(posedge clk);
+  t_fill     = now;
+  rows[0][1] = need;
+  while (pbch_jobs < 3 && now - t_fill < 100) @(posedge clk);
+  if (pbch_jobs != 3) fail("PBCH not dispatched once its last LLR arrived");
+  wait_retired(posted, "PBCH ready");
+endtask
+
+// PBCH and DCI candidates with the same key fields while the regions are empty
+task automatic t_pbch_mixed();
+  int                    dci_idx[NUM_CARRIERS][$];
+  logic [AXI_DATA_W-1:0] beat;
+  load_pbch_vectors();
+  setup_rings(6, 0);
+  commit(0, 93);
+  for (int c = 0; c < NUM_CARRIERS; c++) begin
+    int cce;
+    cce = 8 * $urandom_range(REGION_CCES / 8 - 1);
+    for (int i = 0; i < 6; i++) begin
+      next_cand++;
+      if (i == 0 || i == 3) begin
+        beat                        = pbch_desc(next_cand, 93, c, 0, cce);
+        beat[DESC_A_LSB+:A_W]       = A_W'(PBCH_A);
+        beat[DESC_AL_LSB+:AL_LOG_W] = 3'd3;
+        post(c, beat, 0, PBCH_DECODED);
+      end else begin
+        dci_idx[c].push_back(int'(ring.prod[c]));
+        post(c, desc_pack(
+             next_cand, 93, c, 0, PBCH_A, 3, cce, NUM_RNTI'($urandom_range(1, 16'hFFFF))), 0,
+             DECODED);
+      end
+    end
+  end
+  while (ev_cnt[CNT_DESC] < posted) @(posedge clk);
+  wait_cycles(20);
+  if (jobs != 0) fail("dispatch before any region was filled");
+  fill_all(0);
+  wait_retired(posted, "PBCH beside DCI");
+  $display("descriptors %0d, decodes %0d, PBCH decodes %0d", posted, jobs, pbch_jobs);
+  if (pbch_jobs != 2 * NUM_CARRIERS) fail("a PBCH candidate shared a decode");
+  if (jobs != 3 * NUM_CARRIERS)
+    fail($sformatf("%0d decodes, expected %0d", jobs, 3 * NUM_CARRIERS));
+
+  // The DCI members of one group are handed off in arrival order
+  for (int c = 0; c < NUM_CARRIERS; c++) begin
+    int seen[$];
+    foreach (rec_order[i]) begin
+      if ((rec_order[i] >> 16) == c && !sb[rec_order[i]].pbch)
+        seen.push_back(rec_order[i] & 16'hFFFF);
+    end
+    if (seen.size() != dci_idx[c].size()) fail($sformatf("carrier %0d: DCI records missing", c));
+    foreach (seen[i]) begin
+      if (seen[i] != dci_idx[c][i]) fail($sformatf("carrier %0d: records out of arrival order", c));
+    end
+  end
+endtask
+
+// A MIB_FOUND record waits on a blocked port while its carrier expires
+task automatic t_pbch_cancel();
+  int                        cce;
+  logic     [AXI_DATA_W-1:0] beat;
+  outcome_t                  o;
+  longint                    t_commit;
+  load_pbch_vectors();
+  setup_rings(6, 0);
+  deadline_of[2] = 1500;
+  commit(0, 94);
+  t_commit = now;
+  fill_all(0);
+  rec_block = 1'b1;
+  cce       = 40;
+  while (!rule_pbch(pbch_key_of(0, 2, cce)).found && cce < REGION_CCES - 8) cce++;
+  next_cand++;
+  beat                  = pbch_desc(next_cand, 94, 2, 0, cce);
+  beat[DESC_A_LSB+:A_W] = 8'd7;
+  post(2, beat, 0, code_bit(RES_DEADLINE));
+  while (!rec.valid && now - t_commit < 1000) @(posedge clk);
+  o = pbch_outcome(pbch_key_of(0, 2, cce));
+  if (!rec.valid) begin
+    fail("no record waiting");
+  end else if ((rec.rec.code != RES_MIB_FOUND) || (rec.rec.a != PBCH_A) ||
+               (rec.rec.metric != o.metric) || (rec.rec.payload != o.payload)) begin
+    fail($sformatf(
+         "waiting record %s A %0d metric %0d payload %h, expected MIB_FOUND 32 %0d %h",
+         code_name(
+             rec.rec.code
+         ),
+         rec.rec.a,
+         rec.rec.metric,
+         rec.rec.payload,
+         o.metric,
+         o.payload
+         ));
+  end
+  for (int i = 0; i < 3; i++) begin
+    next_cand++;
+    post(2, pbch_desc(next_cand, 94, 2, 0, 8 * (i + 1) + 1), 0, code_bit(RES_DEADLINE));
+  end
+  for (int i = 0; i < 3; i++) post(2, rand_dci(2, 94), 0, code_bit(RES_DEADLINE));
+  for (int i = 0; i < 4; i++) begin
+    next_cand++;
+    post(1, pbch_desc(next_cand, 94, 1, 0, 8 * i), 0, PBCH_DECODED);
+  end
+  while (now - t_commit < 1600) @(posedge clk);
+  if (rec.rec.code != RES_DEADLINE || rec.rec.a != 7)
+    fail("waiting MIB_FOUND not replaced by DEADLINE");
+  wait_cycles(100);
+  rec_block = 1'b0;
+  wait_retired(posted, "PBCH cancel");
+endtask
+
+// PBCH and DCI under record back-pressure, an abort and a deadline
+task automatic t_pbch_random();
+  load_pbch_vectors();
+  p_rec_ready = 30;
+  dec_min     = 10;
+  dec_max     = 60;
+  setup_rings(5, 'hF00);
+  deadline_of[5] = 6000;
+  commit(0, 95);
+  commit(1, 96);
+  fork
+    begin
+      while (retired < 500) begin
+        int x;
+        int c;
+        x = $urandom_range(1);
+        c = $urandom_range(NUM_CARRIERS - 1);
+        if (rows[x][c] < region_rows(REGION_CCES)) rows[x][c] += $urandom_range(0, 6);
+        if (rows[x][c] >= region_rows(REGION_CCES)) fill_region(x, c);
+        wait_cycles($urandom_range(1, 8));
+      end
+    end
+    begin
+      for (int i = 0; i < 500; i++) begin
+        int        c;
+        int        x;
+        code_set_t allowed;
+        c       = $urandom_range(NUM_CARRIERS - 1);
+        x       = $urandom_range(1);
+        allowed = DECODED | PBCH_DECODED;
+        if (c == 3) allowed |= code_bit(RES_ABORTED);
+        if (c == 5) allowed |= code_bit(RES_DEADLINE) | code_bit(RES_UNDERRUN);
+        next_cand++;
+        if ($urandom_range(4) < 2) begin
+          post(c, pbch_desc(next_cand, 95 + x, c, x, $urandom_range(REGION_CCES - 8)), x,
+               allowed & ~DECODED);
+        end else begin
+          post(c, rand_dci(c, 95 + x), x, allowed & ~PBCH_DECODED);
+        end
+        if (i == 250) abort(3);
+        if ($urandom_range(3) == 0) wait_cycles($urandom_range(1, 30));
+      end
+      wait_retired(posted, "PBCH random");
+    end
+  join
+  $display("MIB_FOUND %0d, MIB_CRC_FAIL %0d, ABORTED %0d, DEADLINE %0d, UNDERRUN %0d",
+           code_cnt[RES_MIB_FOUND], code_cnt[RES_MIB_CRC_FAIL], code_cnt[RES_ABORTED],
+           code_cnt[RES_DEADLINE], code_cnt[RES_UNDERRUN]);
+  if (code_cnt[RES_MIB_FOUND] < 50) fail("too few MIB_FOUND records");
+endtask
+
+// Repeated aborts while records stream out, so cancels meet every retire stage
+task automatic t_cancel_race();
+  load_pbch_vectors();
+  p_rec_ready = 70;
+  p_job_ready = 100;
+  dec_min     = 4;
+  dec_max     = 12;
+  prep_min    = 1;
+  prep_max    = 4;
+  setup_rings(6, 0);
+  commit(0, 98);
+  fill_all(0);
+  fork
+    begin
+      for (int i = 0; i < 900; i++) begin
+        int c;
+        c = $urandom_range(NUM_CARRIERS - 1);
+        next_cand++;
+        if ($urandom_range(3) == 0) begin
+          post(c, pbch_desc(next_cand, 98, c, 0, $urandom_range(REGION_CCES - 8)), 0,
+               PBCH_DECODED | code_bit(RES_ABORTED));
+        end else begin
+          post(c, rand_dci(c, 98), 0, DECODED | code_bit(RES_ABORTED));
+        end
+      end
+    end
+    begin
+      while (posted < 880) begin
+        wait_cycles($urandom_range(5, 40));
+        abort($urandom_range(NUM_CARRIERS - 1));
+      end
+    end
+  join
+  wait_retired(posted, "cancel race");
+  $display("ABORTED %0d of %0d", code_cnt[RES_ABORTED], posted);
+  if (code_cnt[RES_ABORTED] < 20) fail("too few aborted records");
+endtask
+
+// An abort lands at each retire stage while the members of one group stream out
+task automatic t_cancel_group();
+  p_rec_ready = 100;
+  p_job_ready = 100;
+  setup_rings(6, 0);
+  commit(0, 99);
+  for (int delay = 0; delay < 8; delay++) begin
+    int     first;
+    longint t_abort;
+    first = posted;
+    for (int i = 0; i < 8; i++) begin
+      next_cand++;
+      post(2, desc_pack(next_cand, 99, 2, 0, 40, 1, 2 * delay, NUM_RNTI'(1 << i)), 0,
+           DECODED | code_bit(RES_ABORTED));
+    end
+    while (ev_cnt[CNT_DESC] < posted) @(posedge clk);
+    wait_cycles(10);
+    rows[0][2] = region_rows(REGION_CCES);
+    while (!(rec.valid && rec.ready)) @(posedge clk);
+    wait_cycles(delay);
+    t_abort = now;
+    abort(2);
+    wait_retired(posted, "group under abort");
+    while (abort_done_cnt[2] <= delay) @(posedge clk);
+    for (int i = first; i < posted; i++) begin
+      exp_t e;
+      e = sb[sb_key(2, i)];
+      if (e.retired_at > t_abort + 2 && e.code != RES_ABORTED) begin
+        fail($sformatf(
+             "delay %0d: index %0d handed off %0d cycles after the abort as %s",
+             delay,
+             i,
+             e.retired_at - t_abort,
+             e.code.name()
+             ));
+      end
+    end
+    rows[0][2] = 0;
+  end
+endtask
+
+// A build without the PBCH path retires PBCH descriptors as UNSUPPORTED, after the field checks
+task automatic t_pbch_off();
+  int unsupported;
+  if (PBCH_EN) begin
+    fail("test pbch_off needs a build with PBCH_EN = 0");
+    return;
+  end
+  setup_rings(6, 0);
+  commit(0, 97);
+  fill_all(0);
+  unsupported = 0;
+  for (int i = 0; i < 120; i++) begin
+    int                    c;
+    int                    kind;
+    logic [AXI_DATA_W-1:0] beat;
+    c    = $urandom_range(NUM_CARRIERS - 1);
+    kind = $urandom_range(4);
+    next_cand++;
+    beat = desc_pack(next_cand, (kind == 3) ? 99 : 97, c, DESC_PBCH, 0, 0, 0, '0);
+    beat[DESC_A_LSB+:A_W] = A_W'($urandom());
+    beat[DESC_AL_LSB+:AL_LOG_W] = AL_LOG_W'($urandom());
+    beat[DESC_CCE_LSB+:CCE_W] = CCE_W'($urandom_range(REGION_CCES - 8));
+    beat[DESC_RNTI_MASK_LSB+:NUM_RNTI] = NUM_RNTI'($urandom());
+    beat[DESC_CELL_ID_LSB+:CELL_ID_W] = CELL_ID_W'($urandom());
+    beat[DESC_LMAX_LSB+:LMAX_W] = LMAX_W'($urandom_range(2));
+    case (kind)
+      0: begin
+        post(c, rand_dci(c, 97), 0, DECODED);
+      end
+      1: begin
+        beat[DESC_LMAX_LSB+:LMAX_W] = 2'd3;
+        post(c, beat, 0, code_bit(RES_BAD_DESCRIPTOR));
+      end
+      default: begin
+        post(c, beat, 0, code_bit(RES_UNSUPPORTED));
+        unsupported++;
+      end
+    endcase
+  end
+  wait_retired(posted, "pbch off");
+  if (code_cnt[RES_UNSUPPORTED] != unsupported) fail("UNSUPPORTED records differ from posts");
+endtask
+
+// ==========================================================================
 // Main
 // ==========================================================================
 
@@ -561,6 +932,14 @@ initial begin
     "codes":         t_codes();
     "random":        t_random();
     "reset":         t_reset();
+    "pbch":          t_pbch();
+    "pbch_checks":   t_pbch_checks();
+    "pbch_mixed":    t_pbch_mixed();
+    "pbch_cancel":   t_pbch_cancel();
+    "pbch_random":   t_pbch_random();
+    "pbch_off":      t_pbch_off();
+    "cancel_race":   t_cancel_race();
+    "cancel_group":  t_cancel_group();
     default:         fail($sformatf("unknown test %s", name));
   endcase
   final_checks();
