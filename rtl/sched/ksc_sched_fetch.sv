@@ -49,6 +49,7 @@ module ksc_sched_fetch
   logic [NUM_CARRIERS-1:0]                  abort_done_q;
   logic [NUM_CARRIERS-1:0]                  abort_start;
   logic [NUM_CARRIERS-1:0]                  abort_finish;
+  ring_idx_t [NUM_CARRIERS-1:0]             snap_distance;
 
   // ==========================================================================
   // Burst sizing, one cycle ahead of the pick
@@ -265,11 +266,15 @@ module ksc_sched_fetch
 
   // The table marks its entries one edge after abort_evt and reports the marks one edge later,
   // so completion waits ABORT_SETTLE cycles before it trusts carrier_marked.
+  // Descriptors posted above the snapshot may already have been fetched, so the consumer index
+  // can be past the snapshot. Ring sizes are at most 2^12, so the sign of the 16-bit distance
+  // tells whether the snapshot has been reached.
   always_comb begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
+      snap_distance[c] = cons_q[c] - snap_q[c];
       abort_start[c] = ring.abort_req[c] && !pend_q[c];
       abort_finish[c] = pend_q[c] && (settle_q[c] == SETTLE_W'(ABORT_SETTLE)) &&
-          (cons_q[c] == snap_q[c]) && (out_ring_q[c] == '0) &&
+          !snap_distance[c][RING_IDX_W-1] && (out_ring_q[c] == '0) &&
           !(b0_valid_q && (b0_ring_q == CARRIER_W'(c))) && !stat.check_ring_busy[c] &&
           !stat.table_ring_busy[c] && !stat.carrier_marked[c];
     end
