@@ -91,8 +91,10 @@ module ksc_softbuf_chk
   assert property (@(posedge clk) !rst_n |-> !tready);
   a_req_ready_reset :
   assert property (@(posedge clk) !rst_n |-> !req_ready);
+  a_tready_rising :
+  assert property (@(posedge clk) !$past(rst_n) |-> !tready);
   a_tready_high :
-  assert property (@(posedge clk) rst_n |-> tready);
+  assert property (@(posedge clk) rst_n && $past(rst_n) |-> tready);
 
   // ==========================================================================
   // Read port

@@ -46,8 +46,20 @@ module ksc_softbuf
   // Port ready
   // ==========================================================================
 
-  // Every beat is taken from the first edge out of reset, because no stage ever stalls.
-  assign axis.tready = rst_n;
+  // Ready rises one cycle after reset is released and then stays high, because no stage ever
+  // stalls. Holding it low in the cycle reset rises keeps the stream and the reader quiet
+  // until every stage has left reset.
+  logic out_of_reset_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  assign axis.tready = out_of_reset_q && rst_n;
 
   // ==========================================================================
   // Stage 1: accepted beat
@@ -369,7 +381,7 @@ module ksc_softbuf
   logic             rsp_valid_q;
   logic [ROW_W-1:0] rsp_data_q;
 
-  assign rd.req_ready = rst_n && !(s3_we && (s3_bank == rd.req_bank));
+  assign rd.req_ready = out_of_reset_q && rst_n && !(s3_we && (s3_bank == rd.req_bank));
   assign rd_fire      = rd.req_valid && rd.req_ready;
 
   always_ff @(posedge clk) begin

@@ -626,8 +626,9 @@ module tb_ksc_softbuf;
     accepted_at = cycle;
     tick();
     axis.tvalid = 1'b0;
-    if (accepted_at != reset_end)
-      fail($sformatf("beat after reset taken %0d cycles late", accepted_at - reset_end));
+    // No transfer in the cycle reset rises, the first beat goes in the cycle after
+    if (accepted_at != reset_end + 1)
+      fail($sformatf("beat after reset taken %0d cycles after reset rose", accepted_at - reset_end));
     send_packet(5, 40, 6, 5, 1);
     check_all("first cycle after reset");
     if (!exp_complete[1][5]) fail("packet started in the first cycle after reset not complete");
