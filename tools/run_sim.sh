@@ -13,6 +13,6 @@ mkdir -p "$out"
 log="$out/$name.log"
 poppy sim -f "$filelist" --top "$top" --seed "$seed" \
   --two-state=random:"$seed" --two-state-module "$dut" \
-  --cache "$out/cache" "$@" >"$log" 2>&1
+  --cache "$out/cache/$name" "$@" >"$log" 2>&1
 status=$?
 exit $status
