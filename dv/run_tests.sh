@@ -6,24 +6,45 @@
 # LIST lines: NAME FILELIST TOP DUT SEED [PLUSARGS..], '#' comments. A test passes only when
 # the simulator exits 0 and the log holds the line "TEST PASSED". A test named in the README's
 # known-issues list as "Failing test ``NAME``" may fail without failing the run; it is reported
-# either way.
+# either way. Tests run JOBS at a time (default: the number of processors).
 set -u
 list=$1
 filter=${2:-}
 run_sim=${RUN_SIM:-tools/run_sim.sh}
 out=${SIM_BUILD:-build/sim}
+jobs=${JOBS:-$(nproc)}
 known_names=$(grep -oE 'Failing test ``[^`]+``' README.rst 2>/dev/null | sed 's/Failing test ``//; s/``//')
-pass=0 fail=0 kfail=0 kpass=0
-failed=()
-while read -r name filelist top dut seed args; do
+mkdir -p "$out"
+
+# Selected tests
+selected=()
+while read -r name rest; do
   [[ -z "$name" || "$name" == \#* ]] && continue
   [[ -n "$filter" && ! "$name" =~ $filter ]] && continue
+  selected+=("$name $rest")
+done <"$list"
+(( ${#selected[@]} > 0 )) || { echo "no test selected"; exit 1; }
+
+# One run, status and seconds into NAME.status
+run_one() {
+  local name filelist top dut seed args start status
+  read -r name filelist top dut seed args <<<"$1"
   start=$(date +%s)
   # shellcheck disable=SC2086
   "$run_sim" "$name" "$filelist" "$top" "$dut" "$seed" $args
   status=$?
-  secs=$(( $(date +%s) - start ))
+  echo "$status $(( $(date +%s) - start ))" >"$out/$name.status"
+}
+export -f run_one
+export run_sim out
+printf '%s\n' "${selected[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {}
+
+# Tally
+pass=0 fail=0 kfail=0 kpass=0
+for line in "${selected[@]}"; do
+  name=${line%% *}
   log="$out/$name.log"
+  read -r status secs <"$out/$name.status" 2>/dev/null || { status=1; secs=0; }
   ok=0
   if [[ $status -eq 0 ]] && grep -q "TEST PASSED" "$log"; then ok=1; fi
   is_known=0
@@ -31,9 +52,8 @@ while read -r name filelist top dut seed args; do
   if (( ok && !is_known )); then pass=$((pass+1)); echo "PASS        $name (${secs}s)"
   elif (( ok && is_known )); then kpass=$((kpass+1)); echo "PASS        $name (${secs}s, listed as known failing)"
   elif (( is_known )); then kfail=$((kfail+1)); echo "KNOWN FAIL  $name (${secs}s) see $log"
-  else fail=$((fail+1)); failed+=("$name"); echo "FAIL        $name (${secs}s) see $log"; tail -n 20 "$log"
+  else fail=$((fail+1)); echo "FAIL        $name (${secs}s) see $log"; tail -n 20 "$log"
   fi
-done <"$list"
+done
 echo "passed $pass, failed $fail, known failing $kfail, known failing that passed $kpass"
-(( pass + kfail + kpass + fail > 0 )) || { echo "no test ran"; exit 1; }
 (( fail == 0 ))
