@@ -24,6 +24,7 @@ rtl/core/ksc_core_path_if.sv
 rtl/core/ksc_core_bits_if.sv
 rtl/core/ksc_core_info_if.sv
 rtl/core/ksc_core_final_if.sv
+rtl/core/ksc_gate.sv
 rtl/core/ksc_core_node_stat.sv
 rtl/core/ksc_core_select.sv
 rtl/core/ksc_core_psum.sv

@@ -1,0 +1,20 @@
+// ----------------------------------------------------------------------------
+// ksc_tb_pkg.sv : top-level testbench classes
+// ----------------------------------------------------------------------------
+
+package ksc_tb_pkg;
+  import ksc_model_pkg::*;
+
+  `include "ksc_tb_util.svh"
+  `include "ksc_tb_types.svh"
+  `include "ksc_tb_cov.svh"
+  `include "ksc_tb_gate.svh"
+  `include "ksc_tb_mem.svh"
+  `include "ksc_tb_apb.svh"
+  `include "ksc_tb_demap.svh"
+  `include "ksc_tb_sb.svh"
+  `include "ksc_tb_host.svh"
+  `include "ksc_tb_env.svh"
+  `include "ksc_tb_tests.svh"
+
+endpackage

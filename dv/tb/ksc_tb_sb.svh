@@ -1,0 +1,810 @@
+// ----------------------------------------------------------------------------
+// ksc_tb_sb.svh : scoreboard and transaction-level model of the block
+// ----------------------------------------------------------------------------
+
+typedef class ksc_tb_sb;
+
+class ksc_tb_sb_beats extends ksc_tb_beat_listener;
+  ksc_tb_sb sb;
+  function new(ksc_tb_sb sb);
+    this.sb = sb;
+  endfunction
+  virtual function void on_beat(ksc_tb_packet packet, int beat, longint unsigned cycle);
+    sb.on_beat(packet, beat, cycle);
+  endfunction
+endclass
+
+typedef struct {
+  int              carrier;
+  longint unsigned cycle;
+  int              snapshot;
+  longint unsigned done_cycle;
+} abort_t;
+
+typedef struct {
+  int code;
+  int rnti_idx;
+  int metric;
+  bit payload[140];
+} outcome_t;
+
+class ksc_tb_sb extends ksc_tb_mem_listener;
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  virtual ksc_tb_sys_if sys;
+  int                   num_cores;
+  bit                   pbch_en;
+  bit                   gate_en;
+  int                   margin = 24;
+
+  int                   epoch;
+  ksc_tb_cand           cands[int];
+  ksc_tb_ctx            ctxs[$];
+  abort_t               aborts[$];
+
+  // rings as programmed
+  bit [39:0]            ring_base[8];
+  int                   ring_log[8];
+  int                   posted[8];
+  int                   published[8];
+  int                   issued[8];
+  int                   returned[8];
+
+  // result ring
+  bit [39:0]            res_base;
+  int                   res_log;
+  int                   next_seq;
+  int                   res_cons_value;
+  int                   res_cons_history[$];
+  longint unsigned      res_cons_cycle[$];
+  bit [1:0]             write_resp[int];
+  int                   host_accepted;
+  int                   host_lost;
+
+  // open stream packet
+  ksc_tb_ctx            open_ctx;
+  int                   open_carrier;
+  bit                   packet_drop;
+  bit                   after_tlast;
+
+  // expected ERR_STATUS bits and counters
+  bit [7:0]             err_expected;
+  bit [7:0]             err_optional;
+  int                   cnt_desc;
+  int                   cnt_record_ok;
+  int                   cnt_dci;
+  int                   cnt_errcode;
+  int                   cnt_dropped;
+
+  // results
+  int                   code_count[16];
+  int                   records;
+  int                   dci_expected;
+  int                   dci_true;
+  int                   dci_false;
+  string                false_list[$];
+  int                   block_error_frames[$];
+  int                   decoded_frames[$];
+  longint unsigned      last_record_cycle;
+
+  // model
+  ksc_tb_scl            scl;
+  outcome_t             cache[string];
+
+  ksc_tb_cg_record      cg_record;
+  ksc_tb_cg_event       cg_event;
+
+  function new(virtual ksc_tb_sys_if sys, int num_cores, bit pbch_en, bit gate_en);
+    this.sys       = sys;
+    this.num_cores = num_cores;
+    this.pbch_en   = pbch_en;
+    this.gate_en   = gate_en;
+    scl            = new;
+    scl.fixed_point = 1;
+    cg_record      = new;
+    cg_event       = new;
+    margin         = arg_int("MARGIN", 24);
+  endfunction
+
+  // A block reset starts a new epoch: rings, records and contexts start over
+  function void reset();
+    epoch++;
+    cands.delete();
+    ctxs.delete();
+    aborts.delete();
+    foreach (posted[c]) begin
+      posted[c]   = 0;
+      published[c] = 0;
+      issued[c]   = 0;
+      returned[c] = 0;
+    end
+    next_seq       = 0;
+    res_cons_value = 0;
+    res_cons_history.delete();
+    res_cons_cycle.delete();
+    write_resp.delete();
+    open_ctx       = null;
+    packet_drop    = 1;
+    after_tlast    = 0;
+    err_expected   = 0;
+    err_optional   = 0;
+    cnt_desc       = 0;
+    cnt_record_ok  = 0;
+    cnt_dci        = 0;
+    cnt_errcode    = 0;
+    cnt_dropped    = 0;
+  endfunction
+
+  static function int key(int carrier, int ring_idx);
+    return carrier * 65536 + (ring_idx & 16'hFFFF);
+  endfunction
+
+  function void add_cand(ksc_tb_cand cand);
+    cand.epoch = epoch;
+    cands[key(cand.carrier, cand.ring_idx)] = cand;
+    posted[cand.carrier] = cand.ring_idx + 1;
+  endfunction
+
+  // ==========================================================================
+  // Contexts
+  // ==========================================================================
+
+  function ksc_tb_ctx ctx_by_hw(int index);
+    foreach (ctxs[i]) if (!ctxs[i].closed && ctxs[i].hw_index == index) return ctxs[i];
+    return null;
+  endfunction
+
+  function int free_hw_index();
+    for (int x = 0; x < 2; x++) if (ctx_by_hw(x) == null) return x;
+    return -1;
+  endfunction
+
+  function void ctx_closed(int index);
+    ksc_tb_ctx ctx = ctx_by_hw(index);
+    if (ctx == null) begin
+      ksc_tb_log::error($sformatf("SLOT_DONE for context %0d, which the testbench has not seen open", index));
+      return;
+    end
+    for (int c = 0; c < 8; c++) begin
+      if (ctx.expiry(c) > sys.cycle) begin
+        ksc_tb_log::error($sformatf("context %0d (slot %0d) closed before carrier %0d expired at %0d", index,
+                                    ctx.slot, c, ctx.expiry(c)));
+      end
+    end
+    ctx.closed      = 1;
+    ctx.close_cycle = sys.cycle;
+    cg_event.sample(10);
+  endfunction
+
+  // Open context for a slot at a cycle: 0 open, 1 not open, 2 either
+  function int find_ctx(int slot, longint unsigned cycle, output ksc_tb_ctx found);
+    int state = 1;
+    found = null;
+    foreach (ctxs[i]) begin
+      ksc_tb_ctx ctx = ctxs[i];
+      longint unsigned all_expired = 0;
+      if (ctx.slot != slot) continue;
+      for (int c = 0; c < 8; c++) if (ctx.expiry(c) > all_expired) all_expired = ctx.expiry(c);
+      if (cycle + margin < ctx.commit_cycle) continue;
+      if (ctx.closed && cycle > ctx.close_cycle) continue;
+      found = ctx;
+      if (cycle < ctx.commit_cycle + margin) return 2;
+      if (cycle + margin > all_expired) return 2;
+      return 0;
+    end
+    return state;
+  endfunction
+
+  function void abort(int carrier, int snapshot);
+    abort_t event_;
+    event_.carrier    = carrier;
+    event_.cycle      = sys.cycle;
+    event_.snapshot   = snapshot;
+    event_.done_cycle = NEVER;
+    aborts.push_back(event_);
+  endfunction
+
+  function void abort_done(int carrier);
+    foreach (aborts[i]) begin
+      if (aborts[i].carrier == carrier && aborts[i].done_cycle == NEVER) begin
+        aborts[i].done_cycle = sys.cycle;
+        cg_event.sample(9);
+        return;
+      end
+    end
+    ksc_tb_log::error($sformatf("ABORT_DONE for carrier %0d without an abort", carrier));
+  endfunction
+
+  // ==========================================================================
+  // Stream rules of section 4.3
+  // ==========================================================================
+
+  function void on_beat(ksc_tb_packet packet, int beat, longint unsigned cycle);
+    int  c    = packet.carrier;
+    bit  last = (beat == packet.send_beats - 1) && !packet.no_last;
+    if (beat == 0 && packet.first_flag) begin
+      ksc_tb_ctx ctx;
+      int        state;
+      if (open_ctx != null) truncate(open_ctx, open_carrier, cycle);
+      open_ctx    = null;
+      packet_drop = 0;
+      after_tlast = 0;
+      state = find_ctx(packet.slot, cycle, ctx);
+      if (state == 1 || ctx == null || ctx.region_size[c] == 0) begin
+        packet_drop = 1;
+        err_expected[ERRB_STREAM_DROP] = 1;
+        cg_event.sample(11);
+      end else if (ctx.started[c]) begin
+        packet_drop = 1;
+        err_expected[ERRB_STREAM_OVERRUN] = 1;
+        cg_event.sample(12);
+      end else begin
+        ctx.started[c] = 1;
+        open_ctx       = ctx;
+        open_carrier   = c;
+      end
+    end
+    if (packet_drop || open_ctx == null) begin
+      if (after_tlast && !(beat == 0 && packet.first_flag)) begin
+        err_expected[ERRB_STREAM_DROP] = 1;
+        cg_event.sample(11);
+      end
+      after_tlast = 0;
+      cnt_dropped++;
+      return;
+    end
+    if (open_ctx.fill_rows[c] >= open_ctx.rows(c)) begin
+      err_expected[ERRB_STREAM_OVERRUN] = 1;
+      cg_event.sample(12);
+      packet_drop = 1;
+      open_ctx    = null;
+      cnt_dropped++;
+      return;
+    end
+    open_ctx.row_cycle[c][open_ctx.fill_rows[c]] = cycle;
+    open_ctx.fill_rows[c]++;
+    if (open_ctx.fill_rows[c] == open_ctx.rows(c)) open_ctx.complete[c] = 1;
+    if (last) begin
+      if (!open_ctx.complete[c]) truncate(open_ctx, c, cycle);
+      open_ctx    = null;
+      after_tlast = 1;
+    end
+  endfunction
+
+  function void truncate(ksc_tb_ctx ctx, int c, longint unsigned cycle);
+    if (ctx.complete[c]) return;
+    ctx.truncated[c]   = 1;
+    ctx.trunc_cycle[c] = cycle;
+    err_expected[ERRB_STREAM_TRUNC] = 1;
+    cg_event.sample(13);
+  endfunction
+
+  // ==========================================================================
+  // Descriptor reads
+  // ==========================================================================
+
+  virtual function void on_ar(longint unsigned cycle, int id, bit [39:0] addr, int len);
+    int        size;
+    bit [39:0] expect_addr;
+    if (id >= 8) return;
+    size        = 1 << ring_log[id];
+    expect_addr = ring_base[id] + 40'(16 * (issued[id] % size));
+    ksc_tb_log::check(ring_log[id] != 0, $sformatf("AR on ring %0d, which is disabled", id));
+    ksc_tb_log::check(addr == expect_addr, $sformatf("AR ring %0d at %h, expected entry %0d at %h", id, addr,
+                                                     issued[id], expect_addr));
+    ksc_tb_log::check((issued[id] % size) + len + 1 <= size,
+                      $sformatf("AR ring %0d burst of %0d from entry %0d crosses the ring end", id, len + 1,
+                                issued[id] % size));
+    ksc_tb_log::check(issued[id] + len + 1 <= published[id],
+                      $sformatf("AR ring %0d reads entries %0d..%0d beyond RING_PROD %0d", id, issued[id],
+                                issued[id] + len, published[id]));
+    issued[id] += len + 1;
+  endfunction
+
+  virtual function void on_read_beat(longint unsigned cycle, int id, bit [39:0] addr, bit [127:0] data,
+                                     bit [1:0] resp);
+    int         index;
+    ksc_tb_cand cand;
+    if (id >= 8) return;
+    index = returned[id];
+    returned[id]++;
+    cnt_desc++;
+    if (!cands.exists(key(id, index))) begin
+      ksc_tb_log::error($sformatf("descriptor read of ring %0d entry %0d, which was never posted", id, index));
+      return;
+    end
+    cand             = cands[key(id, index)];
+    cand.fetched     = 1;
+    cand.fetch_cycle = cycle;
+    cand.fetch_resp  = resp;
+    cand.fetch_data  = data;
+    if (resp != 0) begin
+      err_expected[ERRB_DESC_BUS] = 1;
+      cg_event.sample(6);
+    end
+    if (data != cand.bits) begin
+      ksc_tb_log::error($sformatf("ring %0d entry %0d read back %h, posted %h: the host reused the entry before its read returned",
+                                  id, index, data, cand.bits));
+    end
+  endfunction
+
+  // ==========================================================================
+  // Record writes
+  // ==========================================================================
+
+  virtual function void on_write(longint unsigned aw_cycle, longint unsigned b_cycle, bit [39:0] addr,
+                                 bit [255:0] data, bit [1:0] resp);
+    ksc_tb_record rec = new(data);
+    int           p   = next_seq;
+    int           size = 1 << res_log;
+    next_seq++;
+    records++;
+    last_record_cycle = b_cycle;
+    write_resp[p]     = resp;
+    if (resp != 0) begin
+      err_expected[ERRB_REC_WRITE] = 1;
+      cg_event.sample(4);
+    end else begin
+      cnt_record_ok++;
+    end
+    ksc_tb_log::check(res_log != 0, "record written while the result ring is disabled");
+    ksc_tb_log::check(rec.seq == (p & 16'hFFFF), $sformatf("record SEQ %0d, expected %0d", rec.seq, p & 16'hFFFF));
+    ksc_tb_log::check(rec.phase == !((p >> res_log) & 1), $sformatf("record %0d PHASE %0d", p, rec.phase));
+    ksc_tb_log::check(addr == res_base + 40'(32 * (p % size)),
+                      $sformatf("record %0d written at %h, expected %h", p, addr, res_base + 40'(32 * (p % size))));
+    ksc_tb_log::check(((p - res_cons_at(aw_cycle)) & 16'hFFFF) < size,
+                      $sformatf("record %0d written with RES_CONS %0d: the result ring was full", p,
+                                res_cons_at(aw_cycle)));
+    ksc_tb_log::debug($sformatf("record %s", rec.describe()));
+    if (rec.code < 16) code_count[rec.code]++;
+    if (rec.code == CODE_DCI_FOUND) cnt_dci++;
+    if (rec.code >= 8) cnt_errcode++;
+    if (rec.code == CODE_BAD_DESCRIPTOR || rec.code == CODE_STALE_SLOT || rec.code == CODE_UNSUPPORTED)
+      err_expected[ERRB_DESC_INVALID] = 1;
+    check_record(rec, aw_cycle);
+  endfunction
+
+  // RES_CONS as the block saw it at a cycle; a write counts from the next cycle
+  function void set_res_cons(int value, longint unsigned cycle);
+    res_cons_value = value;
+    res_cons_history.push_back(value);
+    res_cons_cycle.push_back(cycle);
+  endfunction
+
+  function int res_cons_at(longint unsigned cycle);
+    int value = 0;
+    foreach (res_cons_cycle[i]) if (res_cons_cycle[i] < cycle) value = res_cons_history[i];
+    return value;
+  endfunction
+
+  function void host_record(int p, bit accepted);
+    if (!write_resp.exists(p)) begin
+      ksc_tb_log::error($sformatf("host read result entry %0d before its write response", p));
+      return;
+    end
+    if (accepted) host_accepted++;
+    else host_lost++;
+    if (accepted != (write_resp[p] == 0)) begin
+      ksc_tb_log::error($sformatf("host %s record %0d, whose write returned %0d", accepted ? "accepted" : "rejected",
+                                  p, write_resp[p]));
+    end
+  endfunction
+
+  // ==========================================================================
+  // Expected outcome of one record
+  // ==========================================================================
+
+  function void check_record(ksc_tb_record rec, longint unsigned aw);
+    ksc_tb_cand      cand;
+    ksc_tb_desc      d;
+    ksc_tb_ctx       ctx;
+    bit [15:0]       allowed = 0;
+    bit              decode_ok = 0;
+    bit              abort_must = 0;
+    longint unsigned events[$];
+    bit [15:0]       event_codes[$];
+    longint unsigned first_event = NEVER;
+    longint unsigned cov;
+    longint unsigned f;
+    int              state;
+    int              first_llr;
+    int              count;
+    int              cancel_kind = 0;
+
+    if (!cands.exists(key(rec.carrier, rec.ring_idx))) begin
+      ksc_tb_log::error($sformatf("record for carrier %0d ring entry %0d, which was never posted: %s", rec.carrier,
+                                  rec.ring_idx, rec.describe()));
+      return;
+    end
+    cand = cands[key(rec.carrier, rec.ring_idx)];
+    d    = cand.desc;
+    cand.writes++;
+    cand.seq  = rec.seq;
+    cand.code = rec.code;
+    if (cand.writes > 1) begin
+      ksc_tb_log::error($sformatf("second record for %s: %s", cand.describe(), rec.describe()));
+      return;
+    end
+    if (!cand.fetched) begin
+      ksc_tb_log::error($sformatf("record before the descriptor was read: %s", cand.describe()));
+      return;
+    end
+    f = cand.fetch_cycle;
+
+    // bus error
+    if (cand.fetch_resp != 0) begin
+      if (rec.code != CODE_BUS_ERROR || rec.cand_id != 0 || rec.slot != 0) begin
+        ksc_tb_log::error($sformatf("descriptor read error: expected BUS_ERROR with CAND_ID 0 and SLOT 0, seen %s",
+                                    rec.describe()));
+      end
+      sample(cand, rec.code, 0, 0);
+      return;
+    end
+    if (rec.cand_id != d.cand_id || rec.slot != (d.slot & 255) || rec.a != (d.a & 255)) begin
+      ksc_tb_log::error($sformatf("record fields differ from %s: %s", cand.describe(), rec.describe()));
+    end
+
+    // host aborts of this carrier
+    foreach (aborts[i]) begin
+      abort_t ab = aborts[i];
+      int     below;
+      if (ab.carrier != cand.carrier || ab.cycle >= aw) continue;
+      below = ((ab.snapshot - cand.ring_idx) & 16'hFFFF);
+      below = (below >= 1 && below <= 32768);
+      if (f > ab.cycle + margin) begin
+        if (below && f < ab.done_cycle) abort_must = 1;
+      end else begin
+        events.push_back(ab.cycle);
+        event_codes.push_back(16'(1 << CODE_ABORTED));
+        cancel_kind |= 2;
+      end
+    end
+    if (abort_must) begin
+      expect_codes(cand, rec, 16'(1 << CODE_ABORTED), 0);
+      sample(cand, rec.code, 0, 2);
+      return;
+    end
+
+    // descriptor checks 3 and 4
+    if (d.dtype > 1 || d.carrier != cand.carrier ||
+        (d.dtype == 0 && (d.a < 12 || d.a > 140 || d.al_log > 4 || d.mask == 0 ||
+                          d.a + 24 > (LLRS_PER_CCE << d.al_log)))) begin
+      expect_codes(cand, rec, 16'(1 << CODE_BAD_DESCRIPTOR), 0);
+      sample(cand, rec.code, 0, cancel_kind);
+      return;
+    end
+    if (d.dtype == 1 && !pbch_en) begin
+      expect_codes(cand, rec, 16'(1 << CODE_UNSUPPORTED), 0);
+      sample(cand, rec.code, 0, cancel_kind);
+      return;
+    end
+
+    // check 5, slot
+    state = find_ctx(d.slot, f, ctx);
+    if (state == 1) begin
+      expect_codes(cand, rec, 16'(1 << CODE_STALE_SLOT), 0);
+      sample(cand, rec.code, 0, cancel_kind);
+      return;
+    end
+    if (state == 2) allowed |= 16'(1 << CODE_STALE_SLOT);
+
+    // check 6, region
+    count     = (d.dtype == 1) ? 8 : (1 << d.al_log);
+    if (d.cce + count > ctx.region_size[cand.carrier]) begin
+      expect_codes(cand, rec, allowed | 16'(1 << CODE_BAD_DESCRIPTOR), 0);
+      sample(cand, rec.code, 0, cancel_kind);
+      return;
+    end
+    first_llr = LLRS_PER_CCE * d.cce;
+    count     = LLRS_PER_CCE * count;
+    cov       = ctx.covered(cand.carrier, first_llr, count);
+
+    // deadline, at arrival or while in the table
+    begin
+      longint unsigned expiry = ctx.expiry(cand.carrier);
+      longint unsigned ref_cycle = (f > expiry) ? f : expiry;
+      bit [15:0] codes = 0;
+      if (cov == NEVER || cov + margin > ref_cycle) codes |= 16'(1 << CODE_UNDERRUN);
+      if (cov != NEVER && cov < ref_cycle + margin) codes |= 16'(1 << CODE_DEADLINE);
+      if (expiry < aw) begin
+        events.push_back(expiry);
+        event_codes.push_back(codes);
+        cancel_kind |= 1;
+      end
+    end
+
+    // truncation, at arrival or while waiting
+    if (ctx.truncated[cand.carrier] && cov == NEVER) begin
+      longint unsigned when = (ctx.trunc_cycle[cand.carrier] > f) ? ctx.trunc_cycle[cand.carrier] : f;
+      events.push_back(when);
+      event_codes.push_back(16'(1 << CODE_TRUNCATED));
+      cancel_kind = 4;
+    end
+
+    foreach (events[i]) if (events[i] < first_event) first_event = events[i];
+    allowed |= first_codes(events, event_codes);
+    decode_ok = (cov != NEVER) && (first_event == NEVER || cov < first_event + margin) &&
+                (first_event == NEVER || f < first_event + margin);
+    if (!decode_ok && allowed == 0) begin
+      ksc_tb_log::error($sformatf("record for a candidate that can neither decode nor be cancelled: %s, seen %s",
+                                  cand.describe(), rec.describe()));
+      return;
+    end
+    expect_codes(cand, rec, allowed, decode_ok, ctx);
+    sample(cand, rec.code, 1, cancel_kind);
+  endfunction
+
+  // Codes of the first cancel, and of any within the margin after it
+  function bit [15:0] first_codes(const ref longint unsigned events[$], const ref bit [15:0] codes[$]);
+    longint unsigned first = NEVER;
+    bit [15:0]       result = 0;
+    foreach (events[i]) if (events[i] < first) first = events[i];
+    foreach (events[i]) if (events[i] <= first + margin) result |= codes[i];
+    return result;
+  endfunction
+
+  function void expect_codes(ksc_tb_cand cand, ksc_tb_record rec, bit [15:0] allowed, bit decode_ok,
+                             ksc_tb_ctx ctx = null);
+    allowed |= cand.allowed_extra;
+    if (rec.code < 16 && allowed[rec.code]) begin
+      check_empty_payload(rec);
+      return;
+    end
+    if (!decode_ok) begin
+      ksc_tb_log::error($sformatf("expected %s for %s, seen %s", mask_names(allowed), cand.describe(),
+                                  rec.describe()));
+      return;
+    end
+    if (cand.desc.dtype == 1) check_mib(cand, rec, allowed);
+    else check_decode(cand, rec, ctx, allowed);
+  endfunction
+
+  function void check_empty_payload(ksc_tb_record rec);
+    bit clean = (rec.metric == 0) && (rec.rnti_idx == 0);
+    foreach (rec.payload[i]) if (rec.payload[i]) clean = 0;
+    if (!clean) ksc_tb_log::error($sformatf("%s record carries payload, metric or RNTI index", code_name(rec.code)));
+  endfunction
+
+  // ==========================================================================
+  // Decoded outcome against the model
+  // ==========================================================================
+
+  function bit [15:0] union_mask(ksc_tb_cand cand);
+    bit [15:0] mask = 0;
+    foreach (cands[k]) begin
+      ksc_tb_desc other = cands[k].desc;
+      if (cands[k].carrier == cand.carrier && other.slot == cand.desc.slot && other.cce == cand.desc.cce &&
+          other.al_log == cand.desc.al_log && other.a == cand.desc.a && other.dtype == 0) begin
+        mask |= other.mask;
+      end
+    end
+    return mask;
+  endfunction
+
+  function int group_size(ksc_tb_cand cand);
+    int size = 0;
+    foreach (cands[k]) begin
+      ksc_tb_desc other = cands[k].desc;
+      if (cands[k].carrier == cand.carrier && other.slot == cand.desc.slot && other.cce == cand.desc.cce &&
+          other.al_log == cand.desc.al_log && other.a == cand.desc.a && other.dtype == cand.desc.dtype)
+        size++;
+    end
+    return size;
+  endfunction
+
+  function outcome_t predict(ksc_tb_ctx ctx, ksc_tb_cand cand, bit [15:0] group_mask);
+    outcome_t       result;
+    ksc_model_code  code;
+    int             llr[];
+    real            chan[];
+    int             e = LLRS_PER_CCE << cand.desc.al_log;
+    int             first = LLRS_PER_CCE * cand.desc.cce;
+    int             choice;
+    bit             bits[];
+    string          name = $sformatf("%0d.%0d.%0d.%0d.%0d.%0d.%h.%h", epoch, ctx.id, cand.carrier, cand.desc.cce,
+                                     cand.desc.al_log, cand.desc.a, group_mask, cand.desc.mask);
+    if (cache.exists(name)) return cache[name];
+    code = new(cand.desc.a, e);
+    llr  = new[e];
+    foreach (llr[m]) llr[m] = ctx.llr[cand.carrier][first+m];
+    code.recover_fixed(llr, chan);
+    scl.et_en      = ctx.et_en;
+    scl.group_mask = group_mask;
+    scl.gate_on    = ctx.gate_en && gate_en;
+    scl.gate_icpt  = ctx.gate_icpt;
+    scl.gate_slope = ctx.gate_slope;
+    scl.gate_start = ctx.gate_start;
+    foreach (scl.rnti_table[r]) scl.rnti_table[r] = ctx.rnti[r];
+    scl.decode_gated(code, chan);
+    foreach (result.payload[i]) result.payload[i] = 0;
+    result.rnti_idx = 0;
+    result.metric   = 0;
+    if (scl.status == ksc_pkg::DEC_EARLY) begin
+      result.code = CODE_CRC_EARLY_STOP;
+    end else if (scl.status == ksc_pkg::DEC_GATE) begin
+      result.code = CODE_GATE_REJECT;
+    end else begin
+      choice = scl.member_choice(cand.desc.mask);
+      if (choice < 0) begin
+        result.code = CODE_NO_DCI;
+      end else begin
+        result.code     = CODE_DCI_FOUND;
+        result.rnti_idx = choice;
+        result.metric   = int'(scl.result[choice].metric);
+        scl.payload(scl.result[choice].path, bits);
+        foreach (bits[i]) result.payload[i] = bits[i];
+      end
+    end
+    cache[name] = result;
+    return result;
+  endfunction
+
+  function bit same_outcome(ksc_tb_record rec, outcome_t expect_);
+    if (rec.code != expect_.code || rec.rnti_idx != expect_.rnti_idx || rec.metric != expect_.metric) return 0;
+    foreach (expect_.payload[i]) if (rec.payload[i] != expect_.payload[i]) return 0;
+    return 1;
+  endfunction
+
+  function string outcome_text(outcome_t o, int a);
+    string bits = "";
+    for (int i = 0; i < a; i += 4) begin
+      int nibble = 0;
+      for (int j = 0; j < 4; j++) nibble = (nibble << 1) | ((i + j < a) ? o.payload[i+j] : 0);
+      bits = {bits, $sformatf("%h", nibble)};
+    end
+    return $sformatf("%s rnti %0d metric %0d payload %s", code_name(o.code), o.rnti_idx, o.metric,
+                     (o.code == CODE_DCI_FOUND) ? bits : "-");
+  endfunction
+
+  function void check_decode(ksc_tb_cand cand, ksc_tb_record rec, ksc_tb_ctx ctx, bit [15:0] allowed);
+    outcome_t own;
+    outcome_t all;
+    bit       match;
+    own   = predict(ctx, cand, cand.desc.mask);
+    all   = own;
+    if (ctx.et_en) all = predict(ctx, cand, union_mask(cand));
+    match = same_outcome(rec, own) || same_outcome(rec, all);
+    if (rec.code == CODE_GATE_REJECT || rec.code == CODE_CRC_EARLY_STOP || rec.code == CODE_NO_DCI) begin
+      match = match && rec.rnti_idx == 0 && rec.metric == 0;
+    end
+
+    if (match && rec.code == CODE_GATE_REJECT) check_empty_payload(rec);
+    if (!match) begin
+      ksc_tb_log::error($sformatf("decode of %s: expected %s%s, seen %s", cand.describe(), outcome_text(own, cand.desc.a),
+                                  (ctx.et_en && !same_outcome_o(own, all)) ?
+                                  {" or ", outcome_text(all, cand.desc.a)} : "",
+                                  rec.describe()));
+    end
+    for (int i = cand.desc.a; i < 140; i++) begin
+      if (rec.payload[i]) begin
+        ksc_tb_log::error($sformatf("record payload bit %0d set past A = %0d", i, cand.desc.a));
+        break;
+      end
+    end
+    classify_dci(cand, rec, ctx);
+  endfunction
+
+  function bit same_outcome_o(outcome_t x, outcome_t y);
+    if (x.code != y.code || x.rnti_idx != y.rnti_idx || x.metric != y.metric) return 0;
+    foreach (x.payload[i]) if (x.payload[i] != y.payload[i]) return 0;
+    return 1;
+  endfunction
+
+  // A DCI_FOUND is true when its payload and CRC, recomputed here with the RNTI of its
+  // index, equal the transmitted ones. Every other DCI_FOUND is listed as false.
+  function void classify_dci(ksc_tb_cand cand, ksc_tb_record rec, ksc_tb_ctx ctx);
+    ksc_model_frame frame = cand.frame;
+    bit             expected;
+    int             tx_index = -1;
+    if (frame != null && frame.kind == "dci" && frame.a == cand.desc.a && frame.al == (1 << cand.desc.al_log)) begin
+      for (int r = 0; r < 16; r++) begin
+        if (cand.desc.mask[r] && ctx.rnti[r] == frame.rnti) begin
+          tx_index = r;
+          break;
+        end
+      end
+    end
+    expected = (tx_index >= 0);
+    if (expected) begin
+      dci_expected++;
+      decoded_frames.push_back(frame.index);
+    end
+    if (rec.code == CODE_DCI_FOUND) begin
+      bit true_dci = expected;
+      bit payload[];
+      payload = new[cand.desc.a];
+      foreach (payload[i]) payload[i] = rec.payload[i];
+      if (true_dci) begin
+        bit tx_payload[];
+        tx_payload = frame.payload;
+        foreach (payload[i]) if (payload[i] != tx_payload[i]) true_dci = 0;
+        if (tb_dci_crc(payload, cand.desc.a, ctx.rnti[rec.rnti_idx]) !=
+            tb_dci_crc(tx_payload, cand.desc.a, frame.rnti))
+          true_dci = 0;
+      end
+      if (true_dci) begin
+        dci_true++;
+      end else begin
+        dci_false++;
+        false_list.push_back($sformatf("%s rnti %04h: %s", cand.describe(), ctx.rnti[rec.rnti_idx],
+                                       rec.describe()));
+        if (expected) block_error_frames.push_back(frame.index);
+      end
+    end else if (expected) begin
+      block_error_frames.push_back(frame.index);
+    end
+  endfunction
+
+  function void check_mib(ksc_tb_cand cand, ksc_tb_record rec, bit [15:0] allowed);
+    // The model has no MIB post-processing; only noise PBCH candidates are posted, and
+    // a MIB_FOUND on noise is as unlikely as a false DCI
+    if (rec.code == CODE_MIB_CRC_FAIL) begin
+      check_empty_payload(rec);
+      return;
+    end
+    ksc_tb_log::error($sformatf("PBCH noise candidate %s: expected MIB_CRC_FAIL or %s, seen %s", cand.describe(),
+                                mask_names(allowed), rec.describe()));
+  endfunction
+
+  // ==========================================================================
+  // Coverage
+  // ==========================================================================
+
+  function void sample(ksc_tb_cand cand, int code, bit decode, int cancel);
+    int n_log = 0;
+    int mode  = 3;
+    int e     = LLRS_PER_CCE << cand.desc.al_log;
+    int k     = cand.desc.a + 24;
+    if (cand.desc.dtype == 0 && cand.desc.al_log <= 4 && k <= e && k <= 164) begin
+      n_log = tb_n_log(k, e);
+      if (e >= (1 << n_log)) mode = 0;
+      else if (16 * k <= 7 * e) mode = 1;
+      else mode = 2;
+    end
+    cg_record.sample(code, cand.desc.al_log, n_log, mode, group_size(cand), cancel);
+  endfunction
+
+  // N selection of 3GPP TS 38.212 section 5.3.1 with n_max = 9
+  static function int tb_n_log(int k, int e);
+    int n1 = 0;
+    int n2 = 0;
+    int n;
+    while ((1 << n1) < e) n1++;
+    while ((1 << n2) < 8 * k) n2++;
+    if (8 * e <= 9 * (1 << (n1 - 1)) && 16 * k < 9 * e) n1--;
+    n = (n1 < n2) ? n1 : n2;
+    if (n > 9) n = 9;
+    if (n < 5) n = 5;
+    return n;
+  endfunction
+
+  // ==========================================================================
+  // End of test
+  // ==========================================================================
+
+  function int unretired();
+    int count = 0;
+    foreach (cands[k]) if (cands[k].writes == 0) count++;
+    return count;
+  endfunction
+
+  function void final_checks();
+    foreach (cands[k]) begin
+      ksc_tb_cand cand = cands[k];
+      if (cand.writes == 0) ksc_tb_log::error($sformatf("never retired: %s", cand.describe()));
+    end
+    foreach (false_list[i]) ksc_tb_log::info($sformatf("false DCI: %s", false_list[i]));
+  endfunction
+
+  function string summary();
+    string text = "";
+    for (int code = 0; code < 16; code++) begin
+      if (code_count[code] != 0) text = {text, $sformatf(" %s=%0d", code_name(code), code_count[code])};
+    end
+    return $sformatf("records %0d:%s; DCI expected %0d, true %0d, false %0d, block errors %0d", records, text,
+                     dci_expected, dci_true, dci_false, block_error_frames.size());
+  endfunction
+endclass

@@ -1,0 +1,1169 @@
+// ----------------------------------------------------------------------------
+// ksc_tb_tests.svh : top-level tests
+// ----------------------------------------------------------------------------
+
+class ksc_tb_tests;
+  ksc_tb_env env;
+  int        all_carriers[$] = '{0, 1, 2, 3, 4, 5, 6, 7};
+
+  function new(ksc_tb_env env);
+    this.env = env;
+  endfunction
+
+  // ==========================================================================
+  // Shared steps
+  // ==========================================================================
+
+  task begin_test(int timeout_cycles, int ring_log = -1, int res_log = -1);
+    env.timeout = longint'(arg_int("TIMEOUT", timeout_cycles));
+    env.start_models();
+    env.reset();
+    env.setup(ring_log, res_log);
+  endtask
+
+  // One slot with the frames packed over the given carriers, one candidate each
+  task frame_slot(ksc_model_frame frames[$], int carriers[$], ref ksc_tb_ctx ctx, ref ksc_tb_cand cands[$],
+                  input int extra = 3);
+    placement_t placed[$];
+    if (ctx == null) ctx = env.new_ctx();
+    env.alloc(ctx);
+    env.pack_frames(ctx, frames, carriers, placed);
+    env.make_placed(ctx, placed, cands, extra);
+    env.commit(ctx);
+    env.post_list(cands);
+    env.stream_all(ctx);
+  endtask
+
+  // Frames over as many slots as they need, each slot holding up to 384 CCEs of them;
+  // contexts close by deadline, so a new slot waits for a free context
+  task frame_slots(ksc_model_frame frames[$], bit et_en, bit gate_en, ref ksc_tb_cand all[$]);
+    int count = frames.size();
+    for (int first = 0; first < count;) begin
+      ksc_model_frame chunk[$];
+      ksc_tb_ctx      ctx;
+      ksc_tb_cand     cands[$];
+      int             cces = 0;
+      while (first < count && cces + frames[first].al <= 384) begin
+        cces += frames[first].al;
+        chunk.push_back(frames[first]);
+        first++;
+      end
+      ctx = env.new_ctx();
+      ctx.et_en   = et_en;
+      ctx.gate_en = gate_en;
+      for (int c = 0; c < 8; c++) ctx.deadline[c] = arg_int("SLOT_DEADLINE", 60000);
+      env.wait_free_ctx();
+      frame_slot(chunk, all_carriers, ctx, cands);
+      all = {all, cands};
+    end
+  endtask
+
+  function bit is_decode(int code);
+    return code >= CODE_DCI_FOUND && code <= CODE_MIB_CRC_FAIL;
+  endfunction
+
+  // True when the candidate carries a transmitted codeword of its own size under an RNTI
+  // that its mask selects
+  function bit should_find(ksc_tb_cand cand);
+    ksc_tb_ctx ctx;
+    if (cand.frame == null || cand.frame.kind != "dci" || cand.frame.a != cand.desc.a ||
+        cand.frame.al != (1 << cand.desc.al_log))
+      return 0;
+    foreach (env.sb.ctxs[i]) if (env.sb.ctxs[i].slot == cand.desc.slot) ctx = env.sb.ctxs[i];
+    if (ctx == null) return 0;
+    for (int r = 0; r < 16; r++) if (cand.desc.mask[r] && ctx.rnti[r] == cand.frame.rnti) return 1;
+    return 0;
+  endfunction
+
+  // The frames of a high-SNR test must all be found
+  function void expect_all_found(ksc_tb_cand cands[$]);
+    foreach (cands[i]) begin
+      if (should_find(cands[i]) && cands[i].code != CODE_DCI_FOUND) begin
+        ksc_tb_log::error($sformatf("high-SNR frame %0d not found (%s): %s", cands[i].frame.index,
+                                    code_name(cands[i].code), cands[i].describe()));
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+
+  task t_regs();
+    bit [31:0] value;
+    begin_test(20000);
+    env.reset(8, 1);
+    env.apb.read(A_ID, value);
+    ksc_tb_log::check(value == 32'h4B534C01, $sformatf("ID %h", value));
+    env.apb.read(A_BUILD, value);
+    ksc_tb_log::check(value == {26'h0, env.gate_en, env.pbch_en, 2'h0, 2'(env.num_cores)},
+                      $sformatf("BUILD %h for %0d cores, PBCH %0d, gate %0d", value, env.num_cores, env.pbch_en,
+                                env.gate_en));
+    check_reset(A_CTRL, 0, "CTRL");
+    check_reset(A_STATUS, 1, "STATUS");
+    check_reset(A_IRQ_STATUS, 0, "IRQ_STATUS");
+    check_reset(A_CARRIER_CAP, 8, "CARRIER_CAP");
+    check_reset(A_COAL_COUNT, 1, "COAL_COUNT");
+    check_reset(A_SLOT_CTRL, 3, "SLOT_CTRL");
+    check_reset(A_GATE_ICPT, 600, "GATE_ICPT");
+    check_reset(A_GATE_SLOPE, 22, "GATE_SLOPE");
+    check_reset(A_GATE_START, 0, "GATE_START");
+    check_reset(A_CTX_STATUS, 0, "CTX_STATUS");
+    check_reset(A_RES_PROD, 0, "RES_PROD");
+
+    // read-only and unmapped
+    env.apb.write(A_ID, 32'h0);
+    check_reset(A_ID, 32'h4B534C01, "ID after a write");
+    env.apb.read(12'h05C, value, 1);
+    env.apb.read(12'h002, value, 1);
+    env.apb.write(A_CARRIER_CAP + 12'd1, 32'd2, 1);
+    check_reset(A_CARRIER_CAP, 8, "CARRIER_CAP after an unaligned write");
+    env.apb.read(12'hFFC, value, 1);
+    env.apb.write(12'h0FC, 32'h1234, 1);
+
+    // RW fields
+    env.apb.write(A_REGION + 12'd8, {6'h0, 10'd517, 9'h1FF, 7'd42});
+    check_reset(A_REGION + 12'd8, {6'h0, 10'd517, 9'h0, 7'd42}, "REGION[2] with reserved bits written");
+    env.apb.write(A_CARRIER_CAP, 32'd3);
+    check_reset(A_CARRIER_CAP, 3, "CARRIER_CAP after writing 3");
+    env.apb.write(A_CARRIER_CAP, 32'd9);
+    check_reset(A_CARRIER_CAP, 3, "CARRIER_CAP after writing 9");
+    env.apb.write(A_CARRIER_CAP, 32'd0);
+    check_reset(A_CARRIER_CAP, 3, "CARRIER_CAP after writing 0");
+    env.apb.write(A_CARRIER_CAP, 32'd8);
+
+    // RING_PROD overflow on a ring of four entries
+    env.apb.write(A_CTRL, 32'h0);
+    env.host.setup_ring(5, env.ring_base(5), 2);
+    env.apb.write(ring_reg(5, 'h0C), 32'd5);
+    check_reset(ring_reg(5, 'h0C), 0, "RING_PROD after an overfilling write");
+    env.apb.read(A_PROD_OVF, value);
+    ksc_tb_log::check(value == 32'h20, $sformatf("PROD_OVF %h, expected 20", value));
+    env.apb.write(A_PROD_OVF, value);
+    check_reset(A_PROD_OVF, 0, "PROD_OVF after W1C");
+    env.apb.read(A_ERR_STATUS, value);
+    ksc_tb_log::check(value[ERRB_PROD_OVERFLOW], $sformatf("ERR_STATUS %h without PROD_OVERFLOW", value));
+    env.apb.write(A_ERR_STATUS, value);
+    check_reset(A_ERR_STATUS, 0, "ERR_STATUS after W1C");
+    env.apb.read(A_IRQ_STATUS, value);
+    ksc_tb_log::check(value[IRQ_ERROR], $sformatf("IRQ_STATUS %h without ERROR", value));
+    env.apb.write(A_IRQ_STATUS, value);
+    env.host.setup_ring(5, env.ring_base(5), env.ring_log);
+
+    // interrupt level follows IRQ_STATUS and IRQ_ENABLE
+    env.apb.write(A_IRQ_ENABLE, 32'h0);
+    env.apb.write(A_CTRL, 32'h0);
+    env.host.setup_ring(5, env.ring_base(5), 2);
+    env.apb.write(ring_reg(5, 'h0C), 32'd7);
+    env.wait_cycles(4);
+    ksc_tb_log::check(env.sys.irq === 1'b0, "irq high with IRQ_ENABLE clear");
+    env.apb.write(A_IRQ_ENABLE, 32'h8);
+    env.wait_cycles(4);
+    ksc_tb_log::check(env.sys.irq === 1'b1, "irq low with IRQ_STATUS.ERROR enabled");
+    env.apb.write(A_IRQ_STATUS, 32'hF);
+    env.apb.write(A_ERR_STATUS, 32'hFF);
+    env.apb.write(A_PROD_OVF, 32'hFF);
+    env.wait_cycles(4);
+    ksc_tb_log::check(env.sys.irq === 1'b0, "irq high after IRQ_STATUS was cleared");
+    ksc_tb_log::check(ksc_tb_log::checks > 20, "register test made too few checks");
+    ksc_tb_log::info("register checks done");
+  endtask
+
+  task check_reset(bit [11:0] addr, bit [31:0] expected, string name);
+    bit [31:0] value;
+    env.apb.read(addr, value);
+    ksc_tb_log::check(value == expected, $sformatf("%s reads %h, expected %h", name, value, expected));
+  endtask
+
+  // ==========================================================================
+  // Decoding
+  // ==========================================================================
+
+  task t_frames(string set_name, int default_count);
+    ksc_model_frame frames[$];
+    ksc_tb_ctx      ctx;
+    ksc_tb_cand     cands[$];
+    begin_test(400000);
+    env.frames(set_name, arg_int("FRAMES", default_count), frames);
+    frame_slot(frames, all_carriers, ctx, cands);
+    env.finish();
+    if (set_name != "repetition") expect_all_found(cands);
+  endtask
+
+  // Same key under several masks, posted together before any soft bits arrive, so that
+  // they form one group; then the same key again once the group has been decoded
+  task t_dedup();
+    ksc_model_frame frames[$];
+    ksc_tb_ctx      ctx;
+    ksc_tb_cand     cands[$];
+    ksc_tb_cand     group[$];
+    placement_t     placed[$];
+    int             carriers[$] = '{1, 6, 3};
+    begin_test(400000);
+    env.frames("smoke", 19, frames);
+    ctx = env.new_ctx();
+    env.alloc(ctx);
+    env.pack_frames(ctx, frames[0:5], carriers, placed);
+    foreach (placed[i]) begin
+      ksc_model_frame frame = placed[i].frame;
+      int             index = env.rnti_index(ctx, frame.rnti);
+      bit [15:0]      with_rnti = 16'(1 << index);
+      bit [15:0]      other = env.mask_for(ctx, frame.rnti, 2) & ~with_rnti;
+      int             al_log = env.log2(frame.al);
+      cands.push_back(env.make_cand(ctx, placed[i].carrier, placed[i].cce, al_log, frame.a, with_rnti, frame));
+      cands.push_back(env.make_cand(ctx, placed[i].carrier, placed[i].cce, al_log, frame.a, other, frame));
+      cands.push_back(env.make_cand(ctx, placed[i].carrier, placed[i].cce, al_log, frame.a, other | with_rnti, frame));
+      if (i == 0) begin
+        cands.push_back(env.make_cand(ctx, placed[i].carrier, placed[i].cce, al_log, frame.a, other, frame));
+        cands.push_back(env.make_cand(ctx, placed[i].carrier, placed[i].cce, al_log, frame.a, 16'hFFFF, frame));
+      end
+    end
+    env.commit(ctx);
+    env.post_list(cands);
+    env.wait_cycles(3000);
+    env.stream_all(ctx);
+    env.wait_drained("grouped records");
+
+    // a later match after dispatch starts a new group and decodes again
+    begin
+      ksc_tb_cand again[$];
+      ksc_model_frame frame = placed[0].frame;
+      again.push_back(env.make_cand(ctx, placed[0].carrier, placed[0].cce, env.log2(frame.al), frame.a,
+                                    16'(1 << env.rnti_index(ctx, frame.rnti)), frame));
+      env.post_list(again);
+      cands.push_back(again[0]);
+    end
+    env.finish();
+    expect_group_order(cands);
+
+    // at most 8 descriptors per carrier, all in the table before any soft bits, so one
+    // decode per key and one more for the later match
+    env.check_counter(1, placed.size() + 1, "CNT_DECODE");
+    expect_all_found(cands);
+  endtask
+
+  // Members of one group are handed off in arrival order
+  function void expect_group_order(ksc_tb_cand cands[$]);
+    foreach (cands[i]) begin
+      foreach (cands[j]) begin
+        if (j <= i) continue;
+        if (cands[i].carrier == cands[j].carrier && cands[i].desc.cce == cands[j].desc.cce &&
+            cands[i].desc.al_log == cands[j].desc.al_log && cands[i].desc.a == cands[j].desc.a &&
+            cands[i].post_cycle == cands[j].post_cycle && cands[i].ring_idx < cands[j].ring_idx &&
+            cands[i].seq > cands[j].seq) begin
+          ksc_tb_log::error($sformatf("group members out of arrival order: ring %0d written at %0d, ring %0d at %0d",
+                                      cands[i].ring_idx, cands[i].seq, cands[j].ring_idx, cands[j].seq));
+        end
+      end
+    end
+  endfunction
+
+  // All-zero and saturated LLRs; saturated lanes also carry values beyond +-31
+  task t_zero_sat();
+    ksc_model_frame zeros[$];
+    ksc_model_frame sat[$];
+    ksc_model_frame frames[$];
+    ksc_tb_ctx      ctx;
+    ksc_tb_cand     cands[$];
+    begin_test(400000);
+    env.frames("zeros", 19, zeros);
+    env.frames("saturated", arg_int("FRAMES", 19), sat);
+    foreach (sat[i]) begin
+      if (i % 2 == 1) foreach (sat[i].llr[m]) sat[i].llr[m] = (sat[i].llr[m] < 0) ? -128 + rand_range(0, 90) : 127 - rand_range(0, 90);
+    end
+    frames = {zeros, sat};
+    frame_slot(frames, all_carriers, ctx, cands);
+    env.finish();
+    ksc_tb_log::check(env.sb.dci_false <= 1, $sformatf("%0d false DCIs on all-zero and saturated LLRs", env.sb.dci_false));
+  endtask
+
+  // Candidates of every aggregation level on every carrier of one slot
+  task t_eight_carriers();
+    ksc_model_frame frames[$];
+    ksc_model_frame chosen[$];
+    ksc_tb_ctx      ctx;
+    ksc_tb_cand     cands[$];
+    placement_t     placed[$];
+    begin_test(400000);
+    env.frames("smoke", 38, frames);
+    ctx = env.new_ctx();
+    env.alloc(ctx);
+    for (int c = 0; c < 8; c++) begin
+      int one[$] = '{c};
+      chosen = '{frames[(3 * c) % 38], frames[(3 * c + 1) % 38], frames[(3 * c + 2) % 38]};
+      env.pack_frames(ctx, chosen, one, placed);
+    end
+    env.make_placed(ctx, placed, cands);
+    env.commit(ctx);
+    env.post_list(cands);
+    env.stream_all(ctx);
+    env.finish();
+    expect_all_found(cands);
+    for (int c = 0; c < 8; c++) begin
+      int found = 0;
+      foreach (cands[i]) if (cands[i].carrier == c && cands[i].code == CODE_DCI_FOUND) found++;
+      ksc_tb_log::check(found > 0, $sformatf("no DCI found on carrier %0d", c));
+    end
+  endtask
+
+  // ==========================================================================
+  // Deadlines
+  // ==========================================================================
+
+  // Carrier 0 expires while its list decodes run; carrier 1 keeps its deadline
+  task t_deadline_decode();
+    ksc_model_frame frames[$];
+    ksc_tb_ctx      ctx;
+    ksc_tb_cand     cands[$];
+    placement_t     placed[$];
+    int             zero[$] = '{0};
+    int             one[$] = '{1};
+    begin_test(400000);
+    env.frames("uc1", 48, frames);
+    ctx = env.new_ctx();
+    ctx.et_en = 0;
+    env.alloc(ctx);
+    for (int i = 0; i < 24; i++) begin
+      ksc_model_frame f[$] = '{frames[i]};
+      if (frames[i].al > 8) continue;
+      if (i % 2) env.pack_frames(ctx, f, one, placed);
+      else env.pack_frames(ctx, f, zero, placed);
+    end
+    env.make_placed(ctx, placed, cands);
+    // several candidates per position, so that decodes are still queued
+    foreach (placed[i]) begin
+      ksc_model_frame frame = placed[i].frame;
+      int             a = 13 + i;
+      cands.push_back(env.make_cand(ctx, placed[i].carrier, placed[i].cce, env.log2(frame.al), a,
+                                    env.mask_for(ctx, frame.rnti), (a == frame.a) ? frame : null));
+    end
+
+    // carrier 0's soft bits complete shortly before its deadline, so that its decodes run
+    // into it
+    ctx.deadline[0] = arg_int("DEADLINE0", 20000);
+    env.commit(ctx);
+    env.post_list(cands);
+    env.stream(ctx, 1);
+    env.stream(ctx, 0, ctx.deadline[0] - arg_int("DEADLINE_LEAD", 2500));
+    env.finish();
+    begin
+      int late = 0;
+      foreach (cands[i]) if (cands[i].carrier == 0 && (cands[i].code == CODE_DEADLINE)) late++;
+      ksc_tb_log::info($sformatf("carrier 0: %0d of its candidates retired as DEADLINE", late));
+      ksc_tb_log::check(late > 0, "no candidate of carrier 0 met its deadline; the deadline did not hit a decode");
+    end
+  endtask
+
+  // DR-01 and DR-02: a deadline passes with carrier 3's descriptors still in the ring and
+  // with a decoded result waiting on a full result ring. The context must still close.
+  task t_deadline_ring();
+    ksc_model_frame frames[$];
+    ksc_tb_ctx      ctx;
+    ksc_tb_ctx      next;
+    ksc_tb_cand     cands[$];
+    ksc_tb_cand     more[$];
+    placement_t     placed[$];
+    int             three[$] = '{3};
+    int             five[$] = '{5};
+    bit [31:0]      value;
+    begin_test(600000, -1, 2);
+    env.apb.write(A_CARRIER_CAP, 32'd2);
+    env.frames("smoke", 19, frames);
+    ctx = env.new_ctx();
+    for (int c = 0; c < 8; c++) ctx.deadline[c] = 40000;
+    ctx.deadline[3] = 6000;
+    ctx.deadline[5] = 12000;
+    env.alloc(ctx);
+    env.pack_frames(ctx, frames[0:7], five, placed);
+    env.make_placed(ctx, placed, cands);
+    for (int i = 0; i < 40; i++) begin
+      cands.push_back(env.make_cand(ctx, 3, (i % 16) * 4, 2, 12 + (i % 20), env.mask_for(ctx, frames[0].rnti), null));
+    end
+    env.commit(ctx);
+
+    // results wait on a ring of four entries that the host leaves full
+    env.host.consume_en = 0;
+    env.post_list(cands);
+    env.stream(ctx, 5);
+    env.wait_until_cycle(ctx.expiry(3) + 2000);
+    env.apb.read(A_STATUS, value);
+    ksc_tb_log::check(value[1] == 1, $sformatf("STATUS.RES_FULL is 0 with the host not consuming (%h)", value));
+    env.sb.cg_event.sample(7);
+    env.wait_until_cycle(ctx.expiry(5) + 2000);
+    env.host.consume_en = 1;
+    env.wait_drained("slot records");
+    ksc_tb_log::check(env.sb.code_count[CODE_UNDERRUN] >= 30,
+                      $sformatf("%0d UNDERRUN records for the 40 descriptors left in ring 3",
+                                env.sb.code_count[CODE_UNDERRUN]));
+    env.wait_closed();
+
+    // the next slot decodes normally
+    next = env.new_ctx();
+    env.alloc(next);
+    placed.delete();
+    more.delete();
+    env.pack_frames(next, frames[8:15], three, placed);
+    env.make_placed(next, placed, more);
+    env.commit(next);
+    env.post_list(more);
+    env.stream(next, 3);
+    env.finish();
+    expect_all_found(more);
+  endtask
+
+  // ==========================================================================
+  // Rings, reset and bus errors
+  // ==========================================================================
+
+  // DR-03: an eight-entry ring reused as soon as RING_CONS passes, under long read latency
+  task t_ring_reuse();
+    ksc_model_frame frames[$];
+    ksc_tb_ctx      ctx;
+    ksc_tb_cand     cands[$];
+    placement_t     placed[$];
+    int             two[$] = '{2};
+    int             total = arg_int("CANDS", 40);
+    begin_test(600000, 3);
+    env.mem.rd_lat_min = 150;
+    env.mem.rd_lat_max = 400;
+    env.frames("smoke", 19, frames);
+    ctx = env.new_ctx();
+    env.alloc(ctx);
+    env.pack_frames(ctx, frames[0:5], two, placed);
+    env.make_placed(ctx, placed, cands);
+    for (int i = cands.size(); i < total; i++) begin
+      placement_t p = placed[i % placed.size()];
+      cands.push_back(env.make_cand(ctx, 2, p.cce, env.log2(p.frame.al), p.frame.a,
+                                    env.mask_for(ctx, p.frame.rnti), p.frame));
+    end
+    env.commit(ctx);
+    env.stream(ctx, 2);
+    foreach (cands[i]) begin
+      env.post(cands[i]);
+      if (i % 3 == 2) env.host.publish(2);
+    end
+    env.publish_all();
+    env.finish();
+    ksc_tb_log::check(env.host.reuse_waits > 0, "the host never had to wait for ring space");
+    expect_all_found(cands);
+  endtask
+
+  // DR-04: reset in mid-packet and mid-burst, an APB access in the first cycle after
+  // reset, the rest of the old packet after reset, then a normal slot
+  task t_reset_mid();
+    ksc_model_frame frames[$];
+    ksc_tb_ctx      ctx;
+    ksc_tb_cand     cands[$];
+    ksc_tb_packet   rest;
+    int             waited = 0;
+    begin_test(800000);
+    env.mem.rd_lat_min = 100;
+    env.mem.rd_lat_max = 300;
+    env.frames("smoke", 19, frames);
+    frame_slot(frames, all_carriers, ctx, cands);
+    while (!(env.demap.current != null && env.mem.rd_q[0].size() + env.mem.rd_q[1].size() +
+             env.mem.rd_q[2].size() + env.mem.rd_q[3].size() + env.mem.rd_q[4].size() +
+             env.mem.rd_q[5].size() + env.mem.rd_q[6].size() + env.mem.rd_q[7].size() > 0 &&
+             env.demap.beats_sent > 40) && waited < 100000) begin
+      @(posedge env.sys.clk);
+      waited++;
+    end
+    ksc_tb_log::check(env.demap.current != null, "no packet was in flight at the reset");
+    ksc_tb_log::check(env.mem.rd_outstanding > 0, "no descriptor read was outstanding at the reset");
+    env.sb.cg_event.sample(1);
+    env.sb.cg_event.sample(2);
+    ksc_tb_log::info($sformatf("reset with %0d reads outstanding and a packet in flight", env.mem.rd_outstanding));
+    env.reset(5, 1);
+    env.mem.rd_lat_min = 2;
+    env.mem.rd_lat_max = 40;
+
+    // the tail of a packet without its first beat must be dropped
+    rest = env.packet(ctx, 4);
+    rest.first_flag = 0;
+    env.demap.send(rest);
+    env.setup();
+    env.wait_cycles(500);
+
+    cands.delete();
+    env.next_slot = ctx.slot;
+    ctx = null;
+    frame_slot(frames, all_carriers, ctx, cands);
+    env.finish();
+    expect_all_found(cands);
+  endtask
+
+  // A SLVERR beat and a DECERR beat on ring bursts retire as BUS_ERROR
+  task t_desc_slverr();
+    ksc_model_frame frames[$];
+    ksc_tb_ctx      ctx;
+    ksc_tb_cand     cands[$];
+    begin_test(400000);
+    env.mem.inject_read_error(env.ring_base(0) + 16 * 1, env.ring_base(0) + 16 * 1, 2'b10);
+    env.mem.inject_read_error(env.ring_base(4), env.ring_base(4) + 16 * 3, 2'b11, 1, 1);
+    env.frames("smoke", 19, frames);
+    frame_slot(frames, all_carriers, ctx, cands);
+    env.finish();
+    ksc_tb_log::check(env.sb.code_count[CODE_BUS_ERROR] == 2,
+                      $sformatf("%0d BUS_ERROR records, expected 2", env.sb.code_count[CODE_BUS_ERROR]));
+  endtask
+
+  // A failed record write detected by PHASE, and two failed writes to one entry two
+  // laps apart that only SEQ can reveal
+  task t_rec_write_err();
+    ksc_model_frame frames[$];
+    ksc_tb_ctx      ctx;
+    ksc_tb_cand     cands[$];
+    bit [31:0]      lo;
+    bit [31:0]      hi;
+    bit [39:0]      entry1;
+    begin_test(400000, -1, 2);
+    entry1 = 40'h34_5678_0000 + 32;
+    env.mem.inject_write_error(entry1, entry1, 2'b10, 2, 1);
+    env.mem.inject_write_error(40'h34_5678_0000 + 96, 40'h34_5678_0000 + 96, 2'b11, 1, 0);
+    env.frames("smoke", 19, frames);
+    frame_slot(frames, all_carriers, ctx, cands);
+    env.finish();
+    ksc_tb_log::check(env.host.lost == 3, $sformatf("host detected %0d lost records, expected 3", env.host.lost));
+    begin
+      bit found_seq_only = 0;
+      foreach (env.host.lost_seq[i]) if (env.host.lost_seq[i] == 9) found_seq_only = 1;
+      ksc_tb_log::check(found_seq_only, "the lost record 9 was not detected");
+      if (found_seq_only) env.sb.cg_event.sample(5);
+    end
+    env.apb.read(A_ERR_ADDR_LO, lo);
+    env.apb.read(A_ERR_ADDR_HI, hi);
+    ksc_tb_log::check({hi[7:0], lo} == entry1, $sformatf("ERR_ADDR %h%h, expected %h", hi[7:0], lo, entry1));
+  endtask
+
+  // DR-07: regions of sizes that are not multiples of 4 CCEs, packed next to each other,
+  // with candidates in their last CCEs
+  task t_region_pack();
+    ksc_model_frame frames[$];
+    ksc_model_frame short_frames[$];
+    ksc_tb_ctx      ctx;
+    ksc_tb_cand     cands[$];
+    placement_t     placed[$];
+    int             sizes[8] = '{3, 5, 2, 7, 1, 6, 9, 2};
+    int             base = 0;
+    begin_test(400000);
+    env.frames("smoke", 19, frames);
+    foreach (frames[i]) if (frames[i].al <= 2) short_frames.push_back(frames[i]);
+    ctx = env.new_ctx();
+    for (int c = 0; c < 8; c++) begin
+      ctx.region_base[c] = base;
+      ctx.region_size[c] = sizes[c];
+      base += (sizes[c] + 3) / 4;
+    end
+    env.alloc(ctx);
+    for (int c = 0; c < 8; c++) begin
+      ksc_model_frame frame = short_frames[c % short_frames.size()];
+      placement_t     p;
+      if (frame.al > sizes[c]) frame = short_frames[0];
+      if (frame.al > sizes[c]) continue;
+      p.carrier = c;
+      p.cce     = sizes[c] - frame.al;
+      p.frame   = frame;
+      env.place(ctx, c, p.cce, frame);
+      placed.push_back(p);
+    end
+    env.make_placed(ctx, placed, cands);
+    env.commit(ctx);
+    env.post_list(cands);
+    env.stream_all(ctx);
+    env.finish();
+    expect_all_found(cands);
+  endtask
+
+  // ==========================================================================
+  // Scheduling fairness
+  // ==========================================================================
+
+  // DR-10: carrier 3's stream is late, the others must decode meanwhile; then four
+  // carriers wait for the next slot while four others finish the current one
+  task t_late_stream();
+    ksc_model_frame frames[$];
+    ksc_tb_ctx      ctx;
+    ksc_tb_ctx      next;
+    ksc_tb_cand     cands[$];
+    ksc_tb_cand     late[$];
+    ksc_tb_cand     early[$];
+    placement_t     placed[$];
+    int             others[$] = '{0, 1, 2, 4, 5, 6, 7};
+    int             three[$] = '{3};
+    int             low[$] = '{0, 1, 2, 3};
+    int             high[$] = '{4, 5, 6, 7};
+    longint unsigned late_start;
+    begin_test(1000000);
+    env.frames("smoke", 38, frames);
+    ctx = env.new_ctx();
+    for (int c = 0; c < 8; c++) ctx.deadline[c] = 30000;
+    env.alloc(ctx);
+    env.pack_frames(ctx, frames[0:11], three, placed);
+    env.make_placed(ctx, placed, late);
+    for (int i = 0; i < 12; i++) late.push_back(env.make_cand(ctx, 3, 4 * i, 2, 20 + i, 16'h0003, null));
+    placed.delete();
+    env.pack_frames(ctx, frames[12:37], others, placed);
+    env.make_placed(ctx, placed, early);
+    env.commit(ctx);
+    env.post_list(late);
+    env.post_list(early);
+    env.stream_all(ctx);
+    late_start = env.sys.cycle + 20000;
+    env.demap.queue[3].start_cycle = late_start;
+    foreach (env.demap.queue[i]) if (i > 3) env.demap.queue[i].start_cycle = 0;
+    begin
+      ksc_tb_packet third = env.demap.queue[3];
+      env.demap.queue.delete(3);
+      env.demap.queue.push_back(third);
+    end
+    while (env.sys.cycle < late_start) begin
+      int pending = 0;
+      foreach (early[i]) if (early[i].writes == 0) pending++;
+      if (pending == 0) break;
+      env.wait_cycles(100);
+    end
+    foreach (early[i]) begin
+      if (early[i].writes == 0) ksc_tb_log::error($sformatf("starved while carrier 3 waits for its stream: %s",
+                                                           early[i].describe()));
+    end
+    env.wait_drained("first part");
+
+    // four carriers post the next slot, whose stream is late, while four decode this one
+    next = env.new_ctx();
+    env.alloc(next);
+    ctx  = env.new_ctx();
+    env.alloc(ctx);
+    cands.delete();
+    late.delete();
+    placed.delete();
+    env.pack_frames(next, frames[0:15], low, placed);
+    env.make_placed(next, placed, late);
+    for (int i = 0; i < 16; i++) late.push_back(env.make_cand(next, i % 4, 4 * (i / 4) + 32, 2, 30 + i, 16'h0001, null));
+    placed.delete();
+    env.pack_frames(ctx, frames[16:37], high, placed);
+    env.make_placed(ctx, placed, cands);
+    for (int c = 0; c < 8; c++) begin
+      ctx.deadline[c]  = 40000;
+      next.deadline[c] = 80000;
+    end
+    ksc_tb_log::info("second part: the last slot's context must close before two more commits");
+    env.wait_closed();
+    env.commit(ctx);
+    env.commit(next);
+    env.post_list(late);
+    env.post_list(cands);
+    for (int c = 4; c < 8; c++) env.stream(ctx, c);
+    for (int c = 0; c < 4; c++) env.stream(next, c, 25000);
+    late_start = env.sys.cycle + 25000;
+    while (env.sys.cycle < late_start) begin
+      int pending = 0;
+      foreach (cands[i]) if (cands[i].writes == 0) pending++;
+      if (pending == 0) break;
+      env.wait_cycles(100);
+    end
+    foreach (cands[i]) begin
+      if (cands[i].writes == 0) ksc_tb_log::error($sformatf("starved by next-slot candidates: %s", cands[i].describe()));
+    end
+    env.finish();
+    expect_all_found(cands);
+  endtask
+
+  // ==========================================================================
+  // Host reconfiguration
+  // ==========================================================================
+
+  // Abort of carrier 2 in mid-slot, then the same candidate posted again, which must decode
+  task t_abort_repost();
+    ksc_model_frame frames[$];
+    ksc_tb_ctx      ctx;
+    ksc_tb_cand     cands[$];
+    ksc_tb_cand     again[$];
+    placement_t     placed[$];
+    int             two[$] = '{2};
+    int             others[$] = '{0, 1, 4};
+    begin_test(600000);
+    env.mem.rd_lat_min = arg_int("ABORT_LAT_MIN", 100);
+    env.mem.rd_lat_max = arg_int("ABORT_LAT_MAX", 300);
+    env.frames("smoke", 19, frames);
+    ctx = env.new_ctx();
+    env.alloc(ctx);
+    env.pack_frames(ctx, frames[0:9], two, placed);
+    env.pack_frames(ctx, frames[10:18], others, placed);
+    env.make_placed(ctx, placed, cands);
+    env.commit(ctx);
+    env.post_list(cands);
+    for (int c = 0; c < 8; c++) if (c != 2) env.stream(ctx, c);
+
+    // abort while ring 2 still has reads in flight
+    while (env.mem.rd_q[2].size() == 0 && env.host.cons_seen[2] == 0) env.wait_cycles(1);
+    env.wait_cycles(20);
+    ksc_tb_log::info($sformatf("abort with %0d ring 2 bursts in flight", env.mem.rd_q[2].size()));
+    env.host.abort(2);
+    env.mem.rd_lat_min = 2;
+    env.mem.rd_lat_max = 40;
+
+    // reposted while the abort is still pending, so above its snapshot
+    foreach (cands[i]) begin
+      if (cands[i].carrier == 2 && arg_int("REPOST", 1)) begin
+        ksc_tb_cand copy = env.make_cand(ctx, 2, cands[i].desc.cce, cands[i].desc.al_log, cands[i].desc.a,
+                                         cands[i].desc.mask, cands[i].frame);
+        again.push_back(copy);
+      end
+    end
+    env.post_list(again);
+    ksc_tb_log::check(!arg_int("REPOST", 1) || !env.host.abort_done_seen[2],
+                      "the abort completed before the repost; the test lost its point");
+    env.stream(ctx, 2);
+    env.wait_drained("records after the abort");
+    wait_abort_done(2);
+    env.finish();
+    foreach (again[i]) begin
+      ksc_tb_log::check(is_decode(again[i].code), $sformatf("reposted candidate after abort retired as %s: %s",
+                                                          code_name(again[i].code), again[i].describe()));
+    end
+    expect_all_found(again);
+  endtask
+
+  // ABORT_DONE must follow once every descriptor below the snapshot has retired
+  task wait_abort_done(int c);
+    bit [31:0] status;
+    bit [31:0] done;
+    longint unsigned limit = env.sys.cycle + 20000;
+    while (!env.host.abort_done_seen[c] && env.sys.cycle < limit) env.wait_cycles(50);
+    if (!env.host.abort_done_seen[c]) begin
+      env.host.read_cons(c);
+      env.apb.read(A_STATUS, status);
+      env.apb.read(A_ABORT_DONE, done);
+      ksc_tb_log::error($sformatf("no ABORT_DONE for carrier %0d 20,000 cycles after its last record (STATUS %h, ABORT_DONE %h, RING_CONS %0d of %0d)",
+                                  c, status, done, env.host.cons_seen[c], env.host.prod[c]));
+    end
+  endtask
+
+  // RNTI table rewritten between slots; the open slot keeps its own table
+  task t_rnti_rewrite();
+    ksc_model_frame frames[$];
+    ksc_tb_ctx      first;
+    ksc_tb_ctx      second;
+    ksc_tb_cand     cands[$];
+    ksc_tb_cand     later[$];
+    placement_t     placed[$];
+    int             carriers[$] = '{0, 3};
+    begin_test(600000);
+    env.frames("smoke", 19, frames);
+    first = env.new_ctx();
+    env.alloc(first);
+    env.pack_frames(first, frames[0:9], carriers, placed);
+    env.make_placed(first, placed, cands);
+    env.commit(first);
+    env.post_list(cands);
+
+    // second slot: same frames, RNTIs in other entries, and one entry now holds another value
+    second = env.new_ctx();
+    env.alloc(second);
+    for (int c = 0; c < 8; c++) second.llr[c] = first.llr[c];
+    for (int r = 0; r < 16; r++) second.rnti[r] = first.rnti[(r + 5) % 16];
+    begin
+      int changed = (env.rnti_index(first, frames[0].rnti) + 11) % 16;
+      second.rnti[changed] = second.rnti[changed] ^ 16'h0101;
+    end
+    foreach (placed[i]) begin
+      ksc_model_frame frame = placed[i].frame;
+      later.push_back(env.make_cand(second, placed[i].carrier, placed[i].cce, env.log2(frame.al), frame.a,
+                                    cands[i].desc.mask, frame));
+    end
+    env.commit(second);
+    env.post_list(later);
+    env.stream_all(first);
+    env.stream_all(second);
+    env.finish();
+    expect_all_found(cands);
+  endtask
+
+  // A truncated stream, a packet interrupted by another first beat, then a correct slot
+  task t_truncate();
+    ksc_model_frame frames[$];
+    ksc_tb_ctx      ctx;
+    ksc_tb_ctx      next;
+    ksc_tb_cand     cands[$];
+    ksc_tb_cand     more[$];
+    ksc_tb_packet   p;
+    int             zero_one[$] = '{0, 1};
+    placement_t     placed[$];
+    begin_test(800000);
+    env.frames("smoke", 38, frames);
+    ctx = env.new_ctx();
+    for (int c = 0; c < 8; c++) ctx.deadline[c] = 40000;
+    env.alloc(ctx);
+    env.pack_frames(ctx, frames[0:18], zero_one, placed);
+    env.make_placed(ctx, placed, cands);
+    env.commit(ctx);
+    env.post_list(cands);
+    p = env.packet(ctx, 0);
+    p.send_beats = p.send_beats / 2;
+    env.demap.send(p);
+    p = env.packet(ctx, 1);
+    p.send_beats = p.send_beats * 2 / 3;
+    p.no_last = 1;
+    env.demap.send(p);
+    env.stream(ctx, 2);
+    env.wait_drained("truncated slot");
+    ksc_tb_log::check(env.sb.code_count[CODE_TRUNCATED] > 0, "no TRUNCATED record");
+    env.wait_closed();
+
+    next = env.new_ctx();
+    env.alloc(next);
+    placed.delete();
+    env.pack_frames(next, frames[19:37], zero_one, placed);
+    env.make_placed(next, placed, more);
+    env.commit(next);
+    env.post_list(more);
+    env.stream_all(next);
+    env.finish();
+    expect_all_found(more);
+  endtask
+
+  // Stream cases of the interface specification, section 4.3, that drop beats without
+  // touching the regions
+  task t_stream_err();
+    ksc_model_frame frames[$];
+    ksc_tb_ctx      ctx;
+    ksc_tb_cand     cands[$];
+    ksc_tb_packet   p;
+    placement_t     placed[$];
+    int             carriers[$] = '{2, 5};
+    begin_test(400000);
+    env.frames("smoke", 19, frames);
+    ctx = env.new_ctx();
+    env.alloc(ctx);
+    env.pack_frames(ctx, frames, carriers, placed);
+    env.make_placed(ctx, placed, cands);
+    env.commit(ctx);
+    env.post_list(cands);
+
+    // no open slot, then the real packets, then a second packet and an overlong one
+    p = env.packet(ctx, 2);
+    p.slot = ctx.slot + 100;
+    env.demap.send(p);
+    env.stream(ctx, 2);
+
+    // beats without a first beat after a packet that ended with TLAST
+    p = env.packet(ctx, 6);
+    p.first_flag = 0;
+    p.send_beats = 3;
+    env.demap.send(p);
+    p = env.packet(ctx, 2);
+    foreach (p.beats[i]) p.beats[i] = ~p.beats[i];
+    env.demap.send(p);
+    p = env.packet(ctx, 5);
+    p.beats = new[p.beats.size() + 5](p.beats);
+    p.accept_cycle = new[p.beats.size()];
+    p.send_beats = p.beats.size();
+    env.demap.send(p);
+    env.finish();
+    expect_all_found(cands);
+  endtask
+
+  // BAD_DESCRIPTOR, STALE_SLOT and UNSUPPORTED (or a PBCH noise decode)
+  task t_bad_desc();
+    ksc_model_frame frames[$];
+    ksc_tb_ctx      ctx;
+    ksc_tb_cand     cands[$];
+    ksc_tb_cand     bad[$];
+    ksc_tb_cand     cand;
+    int             carriers[$] = '{1, 2};
+    begin_test(400000);
+    env.frames("smoke", 19, frames);
+    frame_slot(frames[0:5], carriers, ctx, cands);
+    env.wait_drained("valid candidates");
+
+    cand = env.make_cand(ctx, 1, 0, 1, 40, 16'h1);
+    cand.desc.dtype = 2;
+    bad.push_back(cand);
+    cand = env.make_cand(ctx, 1, 0, 1, 40, 16'h1);
+    cand.desc.carrier = 4;
+    bad.push_back(cand);
+    bad.push_back(env.make_cand(ctx, 1, 0, 1, 11, 16'h1));
+    bad.push_back(env.make_cand(ctx, 1, 0, 4, 141, 16'h1));
+    bad.push_back(env.make_cand(ctx, 1, 0, 5, 40, 16'h1));
+    bad.push_back(env.make_cand(ctx, 1, 0, 1, 40, 16'h0));
+    bad.push_back(env.make_cand(ctx, 1, 0, 0, 85, 16'h1));
+    bad.push_back(env.make_cand(ctx, 1, 60, 3, 40, 16'h1));
+    cand = env.make_cand(ctx, 2, 0, 1, 40, 16'h1);
+    cand.desc.slot = ctx.slot + 77;
+    bad.push_back(cand);
+    cand = env.make_cand(ctx, 2, 8, 3, 32, 16'h1);
+    cand.desc.dtype   = 1;
+    cand.desc.cell_id = 123;
+    bad.push_back(cand);
+    cand = env.make_cand(ctx, 2, 60, 3, 32, 16'h1);
+    cand.desc.dtype = 1;
+    bad.push_back(cand);
+    bad.push_back(env.make_cand(ctx, 1, 2, 1, 12, 16'h1));
+    env.post_list(bad);
+    env.finish();
+    ksc_tb_log::check(env.sb.code_count[CODE_BAD_DESCRIPTOR] >= 8,
+                      $sformatf("%0d BAD_DESCRIPTOR records", env.sb.code_count[CODE_BAD_DESCRIPTOR]));
+    ksc_tb_log::check(env.sb.code_count[CODE_STALE_SLOT] == 1,
+                      $sformatf("%0d STALE_SLOT records", env.sb.code_count[CODE_STALE_SLOT]));
+    if (!env.pbch_en) begin
+      ksc_tb_log::check(env.sb.code_count[CODE_UNSUPPORTED] >= 1, "no UNSUPPORTED record");
+    end
+  endtask
+
+  // ==========================================================================
+  // Use cases
+  // ==========================================================================
+
+  // Use case 1: 8 carriers, 384 candidates of N = 512 at the 1% BLER point, 4 RNTIs
+  // each, early termination off; cycles from the first descriptor fetch to the last record
+  task t_uc1();
+    ksc_model_frame frames[$];
+    ksc_tb_ctx      ctx;
+    ksc_tb_cand     cands[$];
+    placement_t     placed[$];
+    int             total = arg_int("CANDS", 384);
+    int             per_carrier = (total + 7) / 8;
+    int             bound = 150000;
+    longint unsigned cycles;
+    begin_test(2000000);
+    env.frames("uc1", 384, frames);
+    ctx = env.new_ctx();
+    ctx.et_en   = 0;
+    ctx.gate_en = arg_int("UC1_GATE", 0);
+    env.alloc(ctx);
+
+    // per carrier 64 CCEs: one AL16, two AL8 and four AL4 codewords in place, and blind
+    // candidates of the other payload sizes over the same positions
+    for (int c = 0; c < 8; c++) begin
+      int             one[$] = '{c};
+      ksc_model_frame chosen[$];
+      int             want[7] = '{16, 8, 8, 4, 4, 4, 4};
+      foreach (want[w]) begin
+        foreach (frames[i]) begin
+          if (frames[i].al == want[w] && frames[i].index % 8 == c && !(frames[i] inside {chosen})) begin
+            chosen.push_back(frames[i]);
+            break;
+          end
+        end
+      end
+      env.pack_frames(ctx, chosen, one, placed);
+    end
+    env.make_placed(ctx, placed, cands);
+    begin
+      int sizes[7] = '{12, 24, 40, 57, 70, 99, 140};
+      int index = 0;
+      for (int c = 0; c < 8; c++) begin
+        int made = 0;
+        foreach (cands[i]) if (cands[i].carrier == c) made++;
+        while (made < per_carrier && cands.size() < total) begin
+          int al_log = 2 + (index % 3);
+          int al = 1 << al_log;
+          int cce = (index * al) % 64;
+          int a = sizes[index % 7];
+          if (a + 24 <= 108 * al) begin
+            cands.push_back(env.make_cand(ctx, c, cce, al_log, a, 16'(15 << (4 * (index % 4))), null));
+            made++;
+          end
+          index++;
+        end
+      end
+    end
+    // blind candidates that hit a codeword with its own size are treated as such
+    foreach (cands[i]) begin
+      if (cands[i].frame != null) continue;
+      foreach (placed[j]) begin
+        if (placed[j].carrier == cands[i].carrier && placed[j].cce == cands[i].desc.cce &&
+            placed[j].frame.al == (1 << cands[i].desc.al_log) && placed[j].frame.a == cands[i].desc.a)
+          cands[i].frame = placed[j].frame;
+      end
+    end
+    env.commit(ctx);
+    env.stream_all(ctx);
+    env.post_list(cands);
+    env.finish();
+    cycles = env.mem.last_b_cycle - env.mem.first_ar_cycle;
+    ksc_tb_log::info($sformatf("use case 1: %0d candidates, %0d cores, %0d cycles from the first descriptor fetch to the last record (bound %0d)",
+                               cands.size(), env.num_cores, cycles, bound));
+    ksc_tb_log::info($sformatf("use case 1: %0d codewords, %0d found", env.sb.dci_expected, env.sb.dci_true));
+    if (cands.size() == 384) begin
+      ksc_tb_log::check(cycles <= bound, $sformatf("use case 1 took %0d cycles, above the specification's %0d",
+                                                   cycles, bound));
+    end else begin
+      ksc_tb_log::info("use case 1 ran below the full 384 candidates, so the bound is not checked");
+    end
+  endtask
+
+  // Reduced use case 3: RTL block errors against py3gpp nrPolarDecode and against the
+  // model's floating-point L = 8 decoder on the same frames
+  task t_uc3();
+    ksc_model_frame frames[$];
+    ksc_tb_cand     all[$];
+    int             count = arg_int("FRAMES", 192);
+    string          set_name = arg_str("UC3_SET", "uc3_mid");
+    int             rtl_errors;
+    int             float_errors = 0;
+    int             py_errors = 0;
+    int             py_decoded = 0;
+    int             rtl_on_py = 0;
+    ksc_model_scl   float_scl = new;
+    begin_test(4000000);
+    env.frames(set_name, count, frames);
+    frame_slots(frames, 1, arg_int("UC3_GATE", 0), all);
+    env.finish();
+    rtl_errors = env.sb.block_error_frames.size();
+
+    // floating-point list decoder of the model
+    float_scl.fixed_point = 0;
+    float_scl.et_en       = 0;
+    foreach (frames[i]) begin
+      ksc_model_code code = new(frames[i].a, frames[i].e);
+      real           llr[];
+      real           chan[];
+      bit            bits[];
+      bit            ok = 0;
+      llr = new[frames[i].e];
+      foreach (llr[m]) llr[m] = real'(frames[i].llr[m]);
+      code.recover_float(llr, chan);
+      float_scl.group_mask = 16'h1;
+      float_scl.rnti_table[0] = frames[i].rnti;
+      float_scl.decode(code, chan);
+      if (float_scl.result[0].found) begin
+        float_scl.payload(float_scl.result[0].path, bits);
+        ok = 1;
+        foreach (bits[b]) if (bits[b] != frames[i].payload[b]) ok = 0;
+      end
+      if (!ok) float_errors++;
+    end
+
+    // py3gpp nrPolarDecode, per frame
+    begin
+      string path = $sformatf("%s/%s_%0d.txt", arg_str("STIM_DIR", "build/tb/stim"), set_name, count);
+      string out  = {path, ".py3gpp"};
+      int    fd;
+      string token;
+      int    index;
+      void'($system($sformatf("python3 dv/stim/ref_decode.py %s --out %s", path, out)));
+      fd = $fopen(out, "r");
+      if (fd == 0) begin
+        ksc_tb_log::error($sformatf("py3gpp results %s missing", out));
+      end else begin
+        while ($fscanf(fd, "%s", token) == 1) begin
+          string status;
+          if (token[0] == "#") begin
+            void'($fgets(token, fd));
+            continue;
+          end
+          index = token.atoi();
+          if ($fscanf(fd, "%s", status) != 1) break;
+          if (status == "error") py_errors++;
+          if (status != "skip") begin
+            py_decoded++;
+            foreach (env.sb.block_error_frames[e]) if (env.sb.block_error_frames[e] == index) rtl_on_py++;
+          end
+        end
+        $fclose(fd);
+      end
+    end
+    ksc_tb_log::info($sformatf("use case 3 (%s, %0d frames): block errors RTL %0d, model floating-point L = 8 %0d",
+                               set_name, count, rtl_errors, float_errors));
+    ksc_tb_log::info($sformatf("use case 3 (%s, %0d frames that py3gpp decodes): block errors RTL %0d, py3gpp nrPolarDecode %0d",
+                               set_name, py_decoded, rtl_on_py, py_errors));
+    ksc_tb_log::check(env.sb.dci_expected == count, $sformatf("%0d frames decoded, expected %0d", env.sb.dci_expected, count));
+    ksc_tb_log::check(py_decoded > 0, "py3gpp decoded no frame");
+    ksc_tb_log::check(real'(rtl_on_py) <= 1.25 * real'(py_errors) + 3.0,
+                      $sformatf("RTL block errors %0d above 1.25 x %0d + 3 of py3gpp", rtl_on_py, py_errors));
+  endtask
+
+  // Pure-noise candidates: at most one false DCI, every one listed
+  task t_noise();
+    ksc_model_frame frames[$];
+    ksc_tb_ctx      ctx;
+    ksc_tb_cand     cands[$];
+    int             count = arg_int("FRAMES", 48);
+    int             ended = 0;
+    begin_test(2000000);
+    env.frames("noise", count, frames);
+    frame_slots(frames, arg_int("NOISE_ET", 0), arg_int("NOISE_GATE", 1), cands);
+    env.finish();
+    foreach (cands[i]) if (cands[i].code == CODE_CRC_EARLY_STOP || cands[i].code == CODE_GATE_REJECT) ended++;
+    ksc_tb_log::info($sformatf("noise: %0d candidates, %0d ended early by the gate or early termination, %0d false DCIs",
+                               cands.size(), ended, env.sb.dci_false));
+    ksc_tb_log::check(env.sb.dci_false <= 1, $sformatf("%0d false DCIs on noise", env.sb.dci_false));
+
+    // use case 2: the gate ends at least 90% of noise candidates before the last leaf
+    if (env.gate_en && arg_int("NOISE_GATE", 1) && !arg_int("NOISE_ET", 0)) begin
+      int gated = env.sb.code_count[CODE_GATE_REJECT];
+      ksc_tb_log::info($sformatf("noise: the gate ended %0d of %0d (%0d%%), target 90%%", gated, cands.size(),
+                                 100 * gated / cands.size()));
+      ksc_tb_log::check(10 * gated >= 9 * cands.size(),
+                        $sformatf("the gate ended %0d of %0d noise candidates, below the specification's 90%%", gated,
+                                  cands.size()));
+    end
+  endtask
+
+  // Reliability gate with low thresholds, so that it ends noise and some codewords at
+  // different boundaries; the outcome is checked bit-exactly
+  task t_gate();
+    ksc_model_frame noise[$];
+    ksc_model_frame codewords[$];
+    ksc_model_frame frames[$];
+    ksc_tb_ctx      ctx;
+    ksc_tb_cand     cands[$];
+    begin_test(600000);
+    env.frames("noise", 24, noise);
+    env.frames("uc1", 24, codewords);
+    frames = {noise, codewords};
+    ctx = env.new_ctx();
+    ctx.et_en      = 0;
+    ctx.gate_en    = 1;
+    ctx.gate_icpt  = arg_int("GATE_ICPT", 200);
+    ctx.gate_slope = arg_int("GATE_SLOPE", 16);
+    ctx.gate_start = arg_int("GATE_START", 8);
+    frame_slot(frames, all_carriers, ctx, cands);
+    env.finish();
+    ksc_tb_log::info($sformatf("gate: %0d GATE_REJECT of %0d", env.sb.code_count[CODE_GATE_REJECT], cands.size()));
+    if (env.gate_en) begin
+      ksc_tb_log::check(env.sb.code_count[CODE_GATE_REJECT] > 0, "the gate ended no decode");
+    end else begin
+      ksc_tb_log::check(env.sb.code_count[CODE_GATE_REJECT] == 0, "GATE_REJECT in a build without the gate");
+    end
+  endtask
+
+  // ==========================================================================
+  // Selection
+  // ==========================================================================
+
+  task run(string name);
+    env.test = name;
+    ksc_tb_log::strict_reset = (name == "regs" || name == "reset_mid");
+    ksc_tb_log::info($sformatf("test %s, %0d cores, PBCH %0d, gate %0d", name, env.num_cores, env.pbch_en,
+                               env.gate_en));
+    case (name)
+      "regs":            t_regs();
+      "al_sweep":        t_frames("smoke", 19);
+      "boundary":        t_frames("boundary", 8);
+      "repetition":      t_frames("repetition", 8);
+      "dedup":           t_dedup();
+      "zero_sat":        t_zero_sat();
+      "eight_carriers":  t_eight_carriers();
+      "deadline_decode": t_deadline_decode();
+      "deadline_ring":   t_deadline_ring();
+      "ring_reuse":      t_ring_reuse();
+      "reset_mid":       t_reset_mid();
+      "desc_slverr":     t_desc_slverr();
+      "rec_write_err":   t_rec_write_err();
+      "region_pack":     t_region_pack();
+      "late_stream":     t_late_stream();
+      "abort_repost":    t_abort_repost();
+      "rnti_rewrite":    t_rnti_rewrite();
+      "truncate":        t_truncate();
+      "stream_err":      t_stream_err();
+      "bad_desc":        t_bad_desc();
+      "uc1":             t_uc1();
+      "uc3":             t_uc3();
+      "noise":           t_noise();
+      "gate":            t_gate();
+      default:           $fatal(1, "ksc_tb: unknown test %s", name);
+    endcase
+  endtask
+endclass
