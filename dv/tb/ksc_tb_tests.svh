@@ -1042,7 +1042,8 @@ class ksc_tb_tests;
       int    fd;
       string token;
       int    index;
-      void'($system($sformatf("python3 dv/stim/ref_decode.py %s --out %s", path, out)));
+      // written under a temporary name first, because the reduced builds run this test in parallel
+      void'($system($sformatf("python3 dv/stim/ref_decode.py %s --out %s.$$ && mv %s.$$ %s", path, out, out, out)));
       fd = $fopen(out, "r");
       if (fd == 0) begin
         ksc_tb_log::error($sformatf("py3gpp results %s missing", out));
