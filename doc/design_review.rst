@@ -9,8 +9,8 @@ The architecture was reviewed before design work against the customer requiremen
 concrete cases through it (requests that meet on one state, full queues, errors and resets in
 mid-operation) and by recomputing its budgets. A second reading of the plan and the requirements
 added the cases R2-1 to R2-4. Each finding below gives the failing case, its severity, the fix or
-the reason for none, and the test or run that covers it. "Not yet run" means that no test covers
-the case in this release.
+the reason for none, and the test or run that covers it. Test names are those of dv/tests.txt,
+where a name without its seed suffix stands for every seed of that test.
 
 2 Findings
 ==========
@@ -33,67 +33,67 @@ The findings and their coverage are listed below.
      - Serious
      - One retire point per entry, the record hand-off. Aborts and deadlines only set cancel flags
        that each stage obeys
-     - COVERAGE_DR01
+     - sched_deadline_rec, top_deadline_ring, top_deadline_decode
    * - DR-02
      - A carrier's deadline passes while 40 of its descriptors are still in the ring. They wait
        forever for a fill level, the context never closes and every commit is rejected.
      - Serious
      - Sticky expired flag per context and carrier. Late descriptors retire at once as DEADLINE or
        UNDERRUN
-     - COVERAGE_DR02
+     - sched_deadline_ring, top_deadline_ring
    * - DR-03
      - The consumer index advances when a burst is issued. The host reuses the entries, the delayed
        read returns the new descriptors, the old ones never retire and the new ones decode twice.
      - Serious
      - The consumer index advances only when a descriptor's data has returned
-     - COVERAGE_DR03
+     - sched_latency, top_ring_reuse
    * - DR-04
      - A reset in mid-packet is followed by the rest of the old packet, which is written as a new
        packet. A stale AXI response after reset is taken as new.
      - Serious
      - TUSER first-beat flag with resync. Bus partners share the block's reset, and software has
        ENABLE and IDLE for a quiet reset
-     - COVERAGE_DR04
+     - front_softbuf, top_reset_mid, top_regs
    * - DR-05
      - A record write fails and the next succeeds. The host reads the previous lap's DCI_FOUND in
        the failed entry as new.
      - Serious
      - Sequence number and phase bit in every record
-     - COVERAGE_DR05
+     - writer_seed1, top_rec_write_err
    * - DR-06
      - An SPC node of size 4 with 8 live paths makes 4 splits although only 3 positions are free
        after the parity fix, which breaks parity or duplicates a path.
      - Serious
      - min(L, size) - 1 splits, each flip also toggling the least reliable position
-     - COVERAGE_DR06
+     - core_tb_s1 (counts SPC splits with 8 live paths), core_unit_awgn
    * - DR-07
      - A region starting at CCE 3 begins in lane 4 of a row. A whole-row write overwrites the
        previous carrier's LLRs, and the macros have no write mask.
      - Serious
      - Region bases in units of 4 CCEs (27 rows), exact sizes, whole-row writes with padding
-     - COVERAGE_DR07
+     - front_softbuf, top_region_pack
    * - DR-08
      - The one-core build ran use case 1 with half the stated load.
      - Serious
      - Every build runs 384 candidates against the 150,000-cycle bound, and a miss is listed
-     - COVERAGE_DR08
+     - top_one_core_uc1 (384 candidates)
    * - DR-09
      - Candidates under RNTI 0 and RNTI 1 share a decode. One survivor per group gives the first
        NO_DCI although a path passes for RNTI 0.
      - Minor
      - Best passing path per RNTI index, each member takes the best over its own mask
-     - COVERAGE_DR09
+     - sched_dedup, top_dedup, core_tb_s1
    * - DR-10
      - Next-slot descriptors, or those of a carrier with a late stream, fill all 64 entries and
        starve ready work of other carriers.
      - Minor
      - Per-carrier cap on table entries (superseded by R2-1)
-     - COVERAGE_DR10
+     - sched_cap, top_late_stream
    * - DR-11
      - The cycle table charged nothing for sum trees and the reliability ranking of special nodes.
      - Minor
      - Per-node latencies fixed in the specification and counted in the budget
-     - COVERAGE_DR11
+     - core_tb_s1 (cycles against the per-node sums)
    * - DR-12
      - The LLR storage figure left out the register between crossbar and PEs.
      - Minor
@@ -103,7 +103,7 @@ The findings and their coverage are listed below.
      - Use cases 2 and 3 in full exceed a ten-minute CI run.
      - Minor
      - CI runs reduced frame counts. The full runs are a separate make target
-     - COVERAGE_DR13
+     - top_uc1, top_uc3, top_noise_et in make test; make full for the full runs
    * - R2-1
      - Slots n and n+1 are committed. Carriers 0 to 3 finish slot n and their rings move on to
        slot n+1, whose soft bits have not arrived. With a cap of 16 they take all 64 entries, and
@@ -111,13 +111,14 @@ The findings and their coverage are listed below.
      - Serious
      - The cap is at most 8 and defaults to 8, counting entries reserved by bursts in flight, so
        eight carriers always find room
-     - COVERAGE_R21
+     - sched_cap (four carriers full of next-slot candidates, four others decode)
    * - R2-2
      - AL4 and AL16 candidates share one slot. A fixed gate threshold that ends AL4 noise rejects
        valid AL16 DCIs, whose metric grows with the extra repetitions.
      - Serious
-     - The threshold is scaled by the sum of the candidate's absolute channel LLRs
-     - Not yet run, the gate is not built
+     - The threshold is scaled by the sum of the candidate's absolute channel LLRs, and its
+       defaults are tuned on every aggregation level
+     - gate_unit, top_gate, dv/stim/tune_gate.py
    * - R2-3
      - After a host abort of carrier 2, abort-done rises while a cancelled group still waits in
        the table. The host posts the same candidate again, it joins the cancelled group and is
@@ -125,10 +126,10 @@ The findings and their coverage are listed below.
      - Serious
      - Cancelled groups take no new members, and abort-done also waits for the carrier's
        cancelled entries to be handed off
-     - COVERAGE_R23
+     - sched_abort, top_abort_repost
    * - R2-4
      - Two failed writes to one result entry two laps apart leave a record whose phase bit matches
        the expected one, and the host accepts a stale DCI.
      - Serious
      - The host accepts an entry only when its sequence number equals the producer index
-     - COVERAGE_R24
+     - writer_seed1 (two failed writes to one entry two laps apart), top_rec_write_err
