@@ -1009,7 +1009,8 @@ A PBCH descriptor decodes the 864 LLRs from the given offset with K = 56 (A = 32
 no RNTI mask. The decoded payload a'_0 .. a'_31 is the word that entered CRC attachment, that is
 after the payload interleaving of 3GPP TS 38.212 section 7.1.1 and the scrambling of section 7.1.2.
 A decode that passes its CRC retires as MIB_FOUND, and its record carries the payload descrambled
-and deinterleaved. A decode that fails its CRC retires as MIB_CRC_FAIL without payload.
+and deinterleaved. A decode that fails its CRC, including one ended by early termination, retires
+as MIB_CRC_FAIL without payload. PBCH decodes are never gated.
 
 14.1 Descrambling
 -----------------
@@ -1017,7 +1018,7 @@ and deinterleaved. A decode that fails its CRC retires as MIB_CRC_FAIL without p
 The scrambling sequence is that of 3GPP TS 38.212 section 7.1.2 with c_init = CELL_ID. The value v
 is taken from a'_G(7) and a'_G(8), the third and second LSBs of the SFN, which are not scrambled.
 LMAX selects M and the unscrambled positions of that section: 0 and 1 select L_max = 4 and 8, and
-2 selects L_max = 64. The reserved value 3 is descrambled as 2. The descrambler is a pipeline
+2 selects L_max = 64. The reserved value 3 fails the descriptor checks. The descrambler is a pipeline
 with a fixed latency of two clock cycles that accepts one payload per cycle.
 
 14.2 Record payload

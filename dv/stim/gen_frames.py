@@ -4,10 +4,12 @@
 # ----------------------------------------------------------------------------
 
 import argparse
+import importlib
 import os
 import sys
 
 import numpy as np
+from py3gpp.nrBCHDecode import nrBCHDecode
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import ksc_polar as kp  # noqa: E402
@@ -68,6 +70,109 @@ for number, (name, offset) in enumerate(UC3_OFFSET.items()):
 
 
 # ----------------------------------------------------------------------------
+# PBCH (3GPP TS 38.212, sections 7.1.1 to 7.1.5)
+# ----------------------------------------------------------------------------
+
+# nrBCH of py3gpp 0.6.0 interleaves, scrambles, attaches the CRC, encodes with K = 56 and
+# N = 512 and rate-matches to E = 864. It ignores its SSB index argument and leaves the last
+# three payload bits zero, so the generator adds them to the CRC input at G(11) .. G(13). That
+# is exact, because no scrambling bit depends on them.
+BCH = importlib.import_module("py3gpp.nrBCH")
+
+PBCH_A = 32
+PBCH_K = 56
+PBCH_E = 864
+PBCH_N = 512
+PBCH_AL = 8
+MIB_BITS = 24
+SFN_MSB_BITS = 6
+SSB_BITS = 3
+CELL_ID_MAX = 1007
+
+# Table 7.1.1-1, checked against nrBCH by test_polar.py
+PBCH_PATTERN = (16, 23, 18, 17, 8, 30, 10, 6, 24, 7, 0, 5, 3, 2, 1, 4,
+                9, 11, 12, 13, 14, 15, 19, 20, 21, 22, 25, 26, 27, 28, 29, 31)
+J_SSB = 11
+
+# Descriptor LMAX codes and their L_max
+PBCH_LMAX = {0: 4, 1: 8, 2: 64}
+
+# Es/N0 points. The float CA-SCL decoder at L = 8 fails 1% of these frames near -10.8 dB and a
+# plain SC decoder near -9 dB (snr_scan.py --al 8 --a 32, the same code). PBCH_LOW_SNR marks
+# the points below the L = 8 1% point.
+PBCH_SNR = (20.0, 0.0, -6.0, -8.0, -9.0, -10.0, -11.5, -13.0)
+PBCH_LOW_SNR = -10.8
+
+PBCH_SETS = {
+    "pbch": (12, 24, [("pbch", code, snr) for snr in PBCH_SNR for code in PBCH_LMAX]),
+}
+
+
+def bch_encode(block, sfn, hrf, lmax, ssb, cell_id):
+    """nrBCH codeword with the three SSB bits added, and the 32 bits that entered its CRC."""
+    captured = []
+    crc_encode = BCH.nrCRCEncode
+
+    def hook(bits, poly):
+        bits = np.asarray(bits, dtype=int).copy()
+        if len(bits) != PBCH_A:
+            raise SystemExit(f"nrBCH passed {len(bits)} bits to nrCRCEncode, not {PBCH_A}")
+        if lmax == 64 and np.any(bits[list(PBCH_PATTERN[J_SSB:J_SSB + SSB_BITS])]):
+            raise SystemExit("nrBCH scrambled the SSB index positions at L_max = 64")
+        for k in range(SSB_BITS):
+            bits[PBCH_PATTERN[J_SSB + k]] ^= ssb[k]
+        captured.append(bits)
+        return crc_encode(bits, poly)
+
+    BCH.nrCRCEncode = hook
+    try:
+        codeword = np.asarray(BCH.nrBCH(block, sfn, hrf, lmax, 0, cell_id), dtype=int)
+    finally:
+        BCH.nrCRCEncode = crc_encode
+    if len(captured) != 1 or codeword.shape != (PBCH_E,):
+        raise SystemExit(f"nrBCH returned {codeword.shape} coded bits, expected {PBCH_E}")
+    return codeword, captured[0]
+
+
+def bch_reference(llr, scrambled):
+    """'ok' when nrBCHDecode returns the transmitted CRC input with a passing CRC."""
+    decoded, crc = nrBCHDecode(np.asarray(llr, dtype=float), 8)[:2]
+    return "ok" if crc == 0 and np.array_equal(decoded, scrambled) else "error"
+
+
+def pbch_frame(combination, index, seed):
+    """One PBCH frame as a kp.Frame, and its M line."""
+    rng = np.random.default_rng([seed, index])
+    _, code, snr = combination
+    lmax = PBCH_LMAX[code]
+    cell_id = int(rng.integers(0, CELL_ID_MAX + 1))
+    sfn = int(rng.integers(0, 1024))
+    hrf = int(rng.integers(0, 2))
+    ssb = [int(b) for b in rng.integers(0, 2, SSB_BITS)]
+    block = [int(b) for b in rng.integers(0, 2, MIB_BITS)]
+    block[1:1 + SFN_MSB_BITS] = [(sfn >> (9 - i)) & 1 for i in range(SFN_MSB_BITS)]
+    codeword, scrambled = bch_encode(block, sfn, hrf, lmax, ssb, cell_id)
+    llr = kp.bpsk_awgn(codeword, snr, rng)
+
+    # record payload in the input order of section 7.1.1
+    record = block + [(sfn >> (3 - i)) & 1 for i in range(4)] + [hrf] + ssb
+    frame = kp.Frame(PBCH_A, PBCH_AL, PBCH_E, PBCH_N, PBCH_K, 0, index, "pbch", scrambled, llr)
+    mib = f"M {cell_id} {code} {kp.payload_hex(record)} {snr:.1f} {bch_reference(llr, scrambled)}\n"
+    return frame, mib
+
+
+def pbch_header(args, combinations):
+    lines = [f"# python3 dv/stim/gen_frames.py --set {args.set} --seed {args.seed} "
+             f"--count {args.count} --out {args.out}",
+             "# Format in dv/stim/README.rst. Frame i uses combination i mod "
+             f"{len(combinations)} below. Es/N0 below {PBCH_LOW_SNR:.1f} dB is low.",
+             "# combination kind LMAX Es/N0_dB"]
+    for number, (kind, code, snr) in enumerate(combinations):
+        lines.append(f"# {number} {kind} {code} {snr:.1f}")
+    return "\n".join(lines) + "\n"
+
+
+# ----------------------------------------------------------------------------
 # Generation
 # ----------------------------------------------------------------------------
 
@@ -107,12 +212,12 @@ def header(args, combinations):
 
 def main():
     parser = argparse.ArgumentParser(description="Write a named frame set.")
-    parser.add_argument("--set", required=True, choices=sorted(SETS))
+    parser.add_argument("--set", required=True, choices=sorted(SETS) + sorted(PBCH_SETS))
     parser.add_argument("--seed", type=int)
     parser.add_argument("--count", type=int)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
-    default_seed, default_count, combinations = SETS[args.set]
+    default_seed, default_count, combinations = {**SETS, **PBCH_SETS}[args.set]
     args.seed = default_seed if args.seed is None else args.seed
     args.count = default_count if args.count is None else args.count
     if args.count < 1:
@@ -123,6 +228,12 @@ def main():
     if directory:
         os.makedirs(directory, exist_ok=True)
     with open(args.out, "w") as handle:
+        if args.set in PBCH_SETS:
+            handle.write(pbch_header(args, combinations))
+            for index in range(args.count):
+                frame, mib = pbch_frame(combinations[index % len(combinations)], index, args.seed)
+                handle.write(kp.format_frame(frame) + mib)
+            return
         handle.write(header(args, combinations))
         for index in range(args.count):
             frame = make_frame(combinations[index % len(combinations)], index, args.seed, pool)

@@ -13,10 +13,12 @@ import tempfile
 import numpy as np
 from py3gpp import nrCRCEncode, nrPolarEncode, nrRateMatchPolar, nrRateRecoverPolar
 from py3gpp.helper import generate_5g_ranking
+from py3gpp.nrBCHDecode import nrBCHDecode
 from py3gpp.nrPolarDecode import Polar_SC_decoder
 from py3gpp.nrRateMatchPolar import subblock_interleaving
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import gen_frames as gf  # noqa: E402
 import ksc_polar as kp  # noqa: E402
 from snr_scan import ListDecoder  # noqa: E402
 
@@ -264,6 +266,119 @@ def test_cases():
                   f"{name} frame {frame.index} does not decode to its payload")
 
 
+# ----------------------------------------------------------------------------
+# PBCH frame set
+# ----------------------------------------------------------------------------
+
+def parse_pbch(path):
+    """PBCH frames of a frame file: F, P and L lines as for DCI, then the M line."""
+    lines = [line.rstrip("\n") for line in open(path) if line.strip() and not line.startswith("#")]
+    if len(lines) % 4:
+        raise ValueError(f"{path}: {len(lines)} data lines, not a multiple of four")
+    frames = []
+    for start in range(0, len(lines), 4):
+        head, body, llr, mib = (line.split(" ") for line in lines[start:start + 4])
+        if head[0] != "F" or head[8:] != ["pbch"] or body[0] != "P" or llr[0] != "L" or mib[0] != "M":
+            raise ValueError(f"{path}: bad frame {start // 4}")
+        values = np.array([int(v, 16) for v in llr[1:]])
+        frames.append({
+            "fields": [int(v) for v in head[1:6]] + [head[6], int(head[7])],
+            "scrambled": hex_bits(body[1], gf.PBCH_A),
+            "llr": np.where(values >= 128, values - 256, values),
+            "cell_id": int(mib[1]), "code": int(mib[2]), "record": hex_bits(mib[3], gf.PBCH_A),
+            "snr": float(mib[4]), "reference": mib[5], "words": len(mib)})
+    return frames
+
+
+def hex_bits(text, count):
+    bits = [(int(ch, 16) >> (3 - i)) & 1 for ch in text for i in range(4)]
+    return np.array(bits[:count]) if len(text) == (count + 3) // 4 else None
+
+
+def test_pbch_pattern():
+    """Table 7.1.1-1 of the generator against the positions nrBCH writes each input to."""
+    pattern = gf.PBCH_PATTERN
+    zero = [0] * gf.MIB_BITS
+    _, base = gf.bch_encode(zero, 0, 0, 64, [0, 0, 0], 0)
+    check(not np.any(base[list(pattern[7:14])]), "nrBCH scrambles G(7) .. G(13) at L_max = 64")
+    j_other = 14
+    for i in range(gf.MIB_BITS):
+        block = list(zero)
+        block[i] = 1
+        moved = gf.bch_encode(block, 0, 0, 64, [0, 0, 0], 0)[1] ^ base
+        j = i - 1 if 1 <= i <= gf.SFN_MSB_BITS else j_other
+        j_other += 0 if 1 <= i <= gf.SFN_MSB_BITS else 1
+        check(np.flatnonzero(moved).tolist() == [pattern[j]], f"MIB bit {i} does not land on G({j})")
+    for bit, j in ((3, 6), (2, 7), (1, 8), (0, 9)):
+        moved = gf.bch_encode(zero, 1 << bit, 0, 64, [0, 0, 0], 0)[1] ^ base
+        check(moved[pattern[j]] == 1 and (j in (7, 8) or np.flatnonzero(moved).tolist() == [pattern[j]]),
+              f"SFN bit {bit} does not land on G({j})")
+    moved = gf.bch_encode(zero, 0, 1, 64, [0, 0, 0], 0)[1] ^ base
+    check(np.flatnonzero(moved).tolist() == [pattern[10]], "half-frame bit does not land on G(10)")
+
+
+def test_pbch_set():
+    """The PBCH set regenerates, its codewords are nrBCH's and nrBCHDecode returns its MIB."""
+    with tempfile.TemporaryDirectory() as folder:
+        path = os.path.join(folder, "pbch.txt")
+        run = subprocess.run([sys.executable, os.path.join(HERE, "gen_frames.py"), "--set", "pbch",
+                              "--out", path], capture_output=True, text=True)
+        check(run.returncode == 0, f"pbch set does not generate: {run.stderr.strip()}")
+        if run.returncode != 0:
+            return
+        frames = parse_pbch(path)
+    _, count, combinations = gf.PBCH_SETS["pbch"]
+    check(len(frames) == count, f"pbch set holds {len(frames)} frames")
+    decoded = 0
+    pattern = gf.PBCH_PATTERN
+    for index, frame in enumerate(frames):
+        name = f"pbch frame {index}"
+        _, code, snr = combinations[index % len(combinations)]
+        record = frame["record"]
+        check(frame["fields"] == [32, 8, 864, 512, 56, "0000", index] and frame["words"] == 6 and
+              frame["code"] == code and frame["snr"] == snr and len(frame["llr"]) == gf.PBCH_E and
+              record is not None and frame["scrambled"] is not None, f"{name} fields")
+        if record is None or frame["scrambled"] is None:
+            continue
+
+        # inputs back from the record bits, and the codeword from nrBCH
+        block = record[:gf.MIB_BITS].tolist()
+        sfn_bits = record[1:1 + gf.SFN_MSB_BITS].tolist() + record[24:28].tolist()
+        sfn = sum(b << (9 - i) for i, b in enumerate(sfn_bits))
+        hrf, ssb = int(record[28]), record[29:32].tolist()
+        lmax = gf.PBCH_LMAX[code]
+        codeword, scrambled = gf.bch_encode(block, sfn, hrf, lmax, ssb, frame["cell_id"])
+        check(np.array_equal(scrambled, frame["scrambled"]), f"{name} P line is not nrBCH's CRC input")
+        if snr >= 20.0:
+            check(np.array_equal(frame["llr"] < 0, codeword == 1), f"{name} LLR signs differ from nrBCH")
+
+        # positions that section 7.1.2 leaves unscrambled
+        unscrambled = [(10, hrf), (7, (sfn >> 2) & 1), (8, (sfn >> 1) & 1)]
+        if lmax == 64:
+            unscrambled += [(gf.J_SSB + k, ssb[k]) for k in range(gf.SSB_BITS)]
+        check(all(frame["scrambled"][pattern[j]] == bit for j, bit in unscrambled),
+              f"{name} unscrambled bits of a'")
+
+        # nrBCHDecode on the noiseless codeword and on the frame's LLRs
+        noisy = nrBCHDecode(frame["llr"].astype(float), 8, lmax, frame["cell_id"])
+        status = "ok" if noisy[1] == 0 and np.array_equal(noisy[0], scrambled) else "error"
+        check(status == frame["reference"], f"{name} reference {frame['reference']}, nrBCHDecode {status}")
+        outputs = [nrBCHDecode(1.0 - 2.0 * codeword, 8, lmax, frame["cell_id"])]
+        if status == "ok":
+            outputs.append(noisy)
+        for scrblk, crc, payload, sfn_low, hrf_out, _ in outputs:
+            check(crc == 0 and np.array_equal(scrblk, scrambled), f"{name} nrBCHDecode CRC input")
+            if lmax == 64:
+                continue
+            check(np.array_equal(payload, record[:gf.MIB_BITS]) and np.array_equal(sfn_low, record[24:28])
+                  and int(hrf_out) == hrf, f"{name} nrBCHDecode MIB differs from the record bits")
+            decoded += 1
+    check(decoded >= count // 2, f"nrBCHDecode checked the MIB of only {decoded} decodes")
+    lows = sum(1 for f in frames if f["snr"] < gf.PBCH_LOW_SNR)
+    fails = sum(1 for f in frames if f["reference"] != "ok")
+    check(0 < lows < count // 2 and fails < count // 2, f"pbch set has {lows} low-SNR frames, {fails} py3gpp fails")
+
+
 def main():
     rng = np.random.default_rng(2024)
     for test in (test_reliability, test_subblock, test_n_selection, test_modes, test_freeze):
@@ -272,6 +387,8 @@ def main():
                  test_frames, test_reference, test_list_decoder):
         test(rng)
     test_cases()
+    test_pbch_pattern()
+    test_pbch_set()
     print(f"test_polar: {'FAIL' if failures else 'PASS'} ({checks} checks, {len(failures)} failures)")
     return 1 if failures else 0
 

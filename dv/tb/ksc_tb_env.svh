@@ -271,6 +271,19 @@ class ksc_tb_env;
     return cand;
   endfunction
 
+  // PBCH descriptor at an offset in units of 108 LLRs. A, AL and RNTI_MASK have no meaning for
+  // PBCH, so they are often random.
+  function ksc_tb_cand make_pbch(ksc_tb_ctx ctx, int c, int offset, ksc_tb_mib_frame frame, int lmax);
+    ksc_tb_cand cand = make_cand(ctx, c, offset, 3, 32, 16'h0001, frame);
+    cand.desc.dtype   = 1;
+    cand.desc.cell_id = (frame == null) ? rand_range(0, 1007) : frame.cell_id;
+    cand.desc.lmax    = lmax;
+    if (chance(40)) cand.desc.a = rand_range(0, 255);
+    if (chance(40)) cand.desc.al_log = rand_range(0, 7);
+    if (chance(40)) cand.desc.mask = 16'(rand_range(0, 65535));
+    return cand;
+  endfunction
+
   // Mask with the frame's RNTI and extra other entries
   function bit [15:0] mask_for(ksc_tb_ctx ctx, bit [15:0] rnti, int extra = 3);
     bit [15:0] mask = 0;
@@ -316,6 +329,20 @@ class ksc_tb_env;
 
   // Reads a generated frame set, generating it into the build folder first if needed
   function void frames(string set_name, int count, ref ksc_model_frame result[$]);
+    string path = frame_file(set_name, count);
+    result.delete();
+    ksc_model_frame_file::read(path, result);
+    if (result.size() != count) $fatal(1, "ksc_tb: %s holds %0d frames, expected %0d", path, result.size(), count);
+  endfunction
+
+  function void mib_frames(string set_name, int count, ref ksc_tb_mib_frame result[$]);
+    string path = frame_file(set_name, count);
+    result.delete();
+    ksc_tb_mib_file::read(path, result);
+    if (result.size() != count) $fatal(1, "ksc_tb: %s holds %0d frames, expected %0d", path, result.size(), count);
+  endfunction
+
+  function string frame_file(string set_name, int count);
     string dir  = arg_str("STIM_DIR", "build/tb/stim");
     string path = $sformatf("%s/%s_%0d.txt", dir, set_name, count);
     int    fd   = $fopen(path, "r");
@@ -331,9 +358,7 @@ class ksc_tb_env;
       if (fd == 0) $fatal(1, "ksc_tb: cannot generate %s", path);
     end
     $fclose(fd);
-    result.delete();
-    ksc_model_frame_file::read(path, result);
-    if (result.size() != count) $fatal(1, "ksc_tb: %s holds %0d frames, expected %0d", path, result.size(), count);
+    return path;
   endfunction
 
   // ==========================================================================

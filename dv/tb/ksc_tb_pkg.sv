@@ -7,6 +7,7 @@ package ksc_tb_pkg;
 
   `include "ksc_tb_util.svh"
   `include "ksc_tb_types.svh"
+  `include "ksc_tb_pbch.svh"
   `include "ksc_tb_cov.svh"
   `include "ksc_tb_gate.svh"
   `include "ksc_tb_mem.svh"

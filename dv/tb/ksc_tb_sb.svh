@@ -26,6 +26,8 @@ typedef struct {
   int rnti_idx;
   int metric;
   bit payload[140];
+  bit gate_exceeded;
+  bit early;
 } outcome_t;
 
 class ksc_tb_sb extends ksc_tb_mem_listener;
@@ -93,6 +95,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
   // model
   ksc_tb_scl            scl;
   outcome_t             cache[string];
+  bit                   mib_cache[string][];
 
   ksc_tb_cg_record      cg_record;
   ksc_tb_cg_event       cg_event;
@@ -422,8 +425,9 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     cand = cands[key(rec.carrier, rec.ring_idx)];
     d    = cand.desc;
     cand.writes++;
-    cand.seq  = rec.seq;
-    cand.code = rec.code;
+    cand.seq    = rec.seq;
+    cand.code   = rec.code;
+    cand.metric = rec.metric;
     if (cand.writes > 1) begin
       ksc_tb_log::error($sformatf("second record for %s: %s", cand.describe(), rec.describe()));
       return;
@@ -443,7 +447,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
       sample(cand, rec.code, 0, 0);
       return;
     end
-    if (rec.cand_id != d.cand_id || rec.slot != (d.slot & 255) || rec.a != (d.a & 255)) begin
+    if (rec.cand_id != d.cand_id || rec.slot != (d.slot & 255) ||
+        rec.a != ((d.dtype == 1 && rec.code == CODE_MIB_FOUND) ? 32 : (d.a & 255))) begin
       ksc_tb_log::error($sformatf("record fields differ from %s: %s", cand.describe(), rec.describe()));
     end
 
@@ -469,7 +474,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     end
 
     // descriptor checks 3 and 4
-    if (d.dtype > 1 || d.carrier != cand.carrier ||
+    if (d.dtype > 1 || d.carrier != cand.carrier || (d.dtype == 1 && d.lmax == 3) ||
         (d.dtype == 0 && (d.a < 12 || d.a > 140 || d.al_log > 4 || d.mask == 0 ||
                           d.a + 24 > (LLRS_PER_CCE << d.al_log)))) begin
       expect_codes(cand, rec, 16'(1 << CODE_BAD_DESCRIPTOR), 0);
@@ -558,7 +563,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
                                   rec.describe()));
       return;
     end
-    if (cand.desc.dtype == 1) check_mib(cand, rec, allowed);
+    if (cand.desc.dtype == 1) check_mib(cand, rec, ctx, allowed);
     else check_decode(cand, rec, ctx, allowed);
   endfunction
 
@@ -620,8 +625,10 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     foreach (scl.rnti_table[r]) scl.rnti_table[r] = ctx.rnti[r];
     scl.decode_gated(code, chan);
     foreach (result.payload[i]) result.payload[i] = 0;
-    result.rnti_idx = 0;
-    result.metric   = 0;
+    result.rnti_idx      = 0;
+    result.metric        = 0;
+    result.gate_exceeded = 0;
+    result.early         = scl.status == ksc_pkg::DEC_EARLY;
     if (scl.status == ksc_pkg::DEC_EARLY) begin
       result.code = CODE_CRC_EARLY_STOP;
     end else if (scl.status == ksc_pkg::DEC_GATE) begin
@@ -738,15 +745,103 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     end
   endfunction
 
-  function void check_mib(ksc_tb_cand cand, ksc_tb_record rec, bit [15:0] allowed);
-    // The model has no MIB post-processing; only noise PBCH candidates are posted, and
-    // a MIB_FOUND on noise is as unlikely as a false DCI
+  // ==========================================================================
+  // PBCH outcome against the model, MIB against py3gpp
+  // ==========================================================================
+
+  // The model decodes a' and checks the CRC. It has no MIB post-processing, so the payload of a
+  // MIB_FOUND is compared with the record bits that the frame file holds from nrBCH's inputs.
+  function outcome_t predict_mib(ksc_tb_ctx ctx, ksc_tb_cand cand, ref bit decoded[]);
+    outcome_t      result;
+    ksc_model_code code;
+    int            llr[];
+    real           chan[];
+    longint        frozen;
+    int            first = LLRS_PER_CCE * cand.desc.cce;
+    string         name = $sformatf("pbch.%0d.%0d.%0d.%0d", epoch, ctx.id, cand.carrier, cand.desc.cce);
+    if (cache.exists(name) && mib_cache.exists(name)) begin
+      decoded = mib_cache[name];
+      return cache[name];
+    end
+    code = new(ksc_pkg::PBCH_A, ksc_pkg::PBCH_E, 1);
+    llr  = new[ksc_pkg::PBCH_E];
+    foreach (llr[m]) llr[m] = ctx.llr[cand.carrier][first+m];
+    code.recover_fixed(llr, chan);
+    scl.et_en      = ctx.et_en;
+    scl.group_mask = 16'h0001;
+    scl.gate_on    = ctx.gate_en && gate_en;
+    scl.gate_icpt  = ctx.gate_icpt;
+    scl.gate_slope = ctx.gate_slope;
+    scl.gate_start = ctx.gate_start;
+    scl.decode_gated(code, chan);
+    foreach (result.payload[i]) result.payload[i] = 0;
+    result.rnti_idx = 0;
+    result.metric   = 0;
+    result.code     = CODE_MIB_CRC_FAIL;
+    result.early    = scl.status == ksc_pkg::DEC_EARLY;
+    decoded         = new[0];
+
+    // the last boundary's gate check, which a PBCH decode must not make
+    frozen               = longint'(ksc_pkg::N_MAX) - longint'(ksc_pkg::PBCH_K);
+    result.gate_exceeded = scl.gate_on && longint'(scl.offset) * 65536 >
+                           (16 * longint'(ctx.gate_icpt) + longint'(ctx.gate_slope) * frozen) * scl.gate_m;
+    if (scl.status == ksc_pkg::DEC_DONE && scl.result[0].found) begin
+      result.code   = CODE_MIB_FOUND;
+      result.metric = int'(scl.result[0].metric);
+      scl.payload(scl.result[0].path, decoded);
+    end
+    cache[name]     = result;
+    mib_cache[name] = decoded;
+    return result;
+  endfunction
+
+  function void check_mib(ksc_tb_cand cand, ksc_tb_record rec, ksc_tb_ctx ctx, bit [15:0] allowed);
+    outcome_t        expect_;
+    bit              decoded[];
+    ksc_tb_mib_frame frame;
+    bit              known;
+    bit              sent;
+    bit              seen[32];
+    expect_ = predict_mib(ctx, cand, decoded);
+    cand.gate_exceeded = expect_.gate_exceeded;
+    cand.early         = expect_.early;
+    known   = $cast(frame, cand.frame) && frame != null && frame.same_mib(cand.desc.cell_id, cand.desc.lmax);
+    if (rec.code != expect_.code || rec.metric != expect_.metric || rec.rnti_idx != 0) begin
+      ksc_tb_log::error($sformatf("PBCH decode of %s: expected %s metric %0d (model)%s, seen %s", cand.describe(),
+                                  code_name(expect_.code), expect_.metric,
+                                  (allowed != 0) ? {" or ", mask_names(allowed)} : "", rec.describe()));
+    end
     if (rec.code == CODE_MIB_CRC_FAIL) begin
       check_empty_payload(rec);
       return;
     end
-    ksc_tb_log::error($sformatf("PBCH noise candidate %s: expected MIB_CRC_FAIL or %s, seen %s", cand.describe(),
-                                mask_names(allowed), rec.describe()));
+    if (rec.code != CODE_MIB_FOUND) return;
+    for (int i = 32; i < 140; i++) begin
+      if (rec.payload[i]) begin
+        ksc_tb_log::error($sformatf("MIB_FOUND payload bit %0d set: %s", i, rec.describe()));
+        break;
+      end
+    end
+
+    // the model's a' must be the transmitted one before py3gpp's MIB applies
+    sent = known && decoded.size() == 32;
+    if (sent) foreach (decoded[i]) if (decoded[i] != frame.payload[i]) sent = 0;
+    if (!sent) begin
+      ksc_tb_log::error($sformatf("MIB_FOUND without a transmitted MIB for %s: %s", cand.describe(), rec.describe()));
+      return;
+    end
+    cand.mib_checked = 1;
+    cand.mib_match   = 1;
+    foreach (seen[i]) seen[i] = rec.payload[i];
+    foreach (frame.record[i]) if (seen[i] != frame.record[i]) cand.mib_match = 0;
+    ksc_tb_log::check(cand.mib_match, $sformatf("MIB of %s: expected %s (py3gpp), seen %s", cand.describe(),
+                                                mib_text(frame.record), mib_text(seen)));
+  endfunction
+
+  static function string mib_text(bit bits[32]);
+    string text = "";
+    for (int i = 0; i < 32; i += 4) text = {text, $sformatf("%h", {bits[i], bits[i+1], bits[i+2], bits[i+3]})};
+    return text;
   endfunction
 
   // ==========================================================================

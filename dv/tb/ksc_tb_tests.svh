@@ -1131,6 +1131,210 @@ class ksc_tb_tests;
   endtask
 
   // ==========================================================================
+  // PBCH
+  // ==========================================================================
+
+  // Use case 5: nrBCH codewords from py3gpp beside DCI candidates, in pairs of slots. The
+  // first slot of a pair has early termination on and a gate threshold near zero, which would
+  // end any gated decode whose best metric is not zero. The second has both off.
+  task t_pbch();
+    ksc_tb_mib_frame mibs[$];
+    ksc_model_frame  dci[$];
+    ksc_tb_cand      all[$];
+    int              count = arg_int("FRAMES", 24);
+    int              decodes = 0;
+    int              early = 0;
+    begin_test(800000);
+    env.frames("smoke", 19, dci);
+    env.mib_frames("pbch", count, mibs);
+    for (int first = 0; first < count; first += 24) begin
+      for (int s = 0; s < 2; s++) begin
+        ksc_tb_mib_frame chosen[$];
+        ksc_model_frame  beside[$];
+        ksc_tb_ctx       ctx;
+        ksc_tb_cand      cands[$];
+        for (int i = first + s; i < first + 24 && i < count; i += 2) chosen.push_back(mibs[i]);
+        if (chosen.size() == 0) continue;
+        for (int j = 0; j < 5; j++) beside.push_back(dci[(first / 2 + 5 * s + j) % dci.size()]);
+        ctx            = env.new_ctx();
+        ctx.et_en      = (s == 0);
+        ctx.gate_en    = (s == 0);
+        ctx.gate_icpt  = 1;
+        ctx.gate_slope = 0;
+        ctx.gate_start = 0;
+        for (int c = 0; c < 8; c++) ctx.deadline[c] = arg_int("SLOT_DEADLINE", 60000);
+        pbch_slot(ctx, chosen, beside, cands);
+        env.wait_free_ctx();
+        env.commit(ctx);
+        env.post_list(cands);
+        env.stream_all(ctx);
+        all = {all, cands};
+      end
+    end
+    env.finish();
+
+    // one decode per DCI key (every key here is distinct) and per PBCH descriptor, and the
+    // early-terminated ones among them
+    foreach (all[i]) begin
+      if (is_decode(all[i].code)) decodes++;
+      if (all[i].code == CODE_CRC_EARLY_STOP || (all[i].code == CODE_MIB_CRC_FAIL && all[i].early)) early++;
+    end
+    env.check_counter(1, decodes, "CNT_DECODE");
+    env.check_counter(4, early, "CNT_EARLY");
+    if (env.pbch_en) begin
+      pbch_verdict(all, mibs);
+    end else begin
+      int valid = 0;
+      int unsupported = 0;
+      foreach (all[i]) begin
+        if (all[i].desc.dtype != 1 || all[i].desc.lmax == 3) continue;
+        valid++;
+        if (all[i].code == CODE_UNSUPPORTED) unsupported++;
+      end
+      ksc_tb_log::info($sformatf("PBCH descriptors without the PBCH path: %0d of %0d UNSUPPORTED", unsupported,
+                                 valid));
+      ksc_tb_log::check(valid > 0 && unsupported == valid,
+                        $sformatf("%0d of %0d valid PBCH descriptors retired as UNSUPPORTED", unsupported, valid));
+    end
+  endtask
+
+  // PBCH frames at random offsets on carriers 0 to 5 after the DCI frames on carriers 0, 2, 4
+  // and 6. The first two frames get a second descriptor with the same key, for L_max 4 and 8
+  // under the other code, which descrambles alike. Carrier 6 has one PBCH descriptor on filler
+  // noise. Carrier 7 holds the first frame again in its last 8 CCEs, one descriptor past that
+  // and one with LMAX 3.
+  function void pbch_slot(ksc_tb_ctx ctx, ksc_tb_mib_frame frames[$], ksc_model_frame dci[$],
+                          ref ksc_tb_cand cands[$]);
+    placement_t placed[$];
+    int         dci_carriers[$] = '{0, 2, 4, 6};
+    int         turn = 0;
+    int         last = ctx.region_size[7] - 8;
+    env.alloc(ctx);
+    env.pack_frames(ctx, dci, dci_carriers, placed);
+    env.make_placed(ctx, placed, cands);
+    foreach (frames[i]) begin
+      ksc_tb_mib_frame frame = frames[i];
+      int              c = -1;
+      int              offset = 0;
+      for (int tries = 0; tries < 6 && c < 0; tries++) begin
+        int candidate = (turn + tries) % 6;
+        offset = ctx.pack_cce[candidate] + rand_range(0, 3);
+        if (offset + 8 <= ctx.region_size[candidate]) c = candidate;
+      end
+      turn++;
+      if (c < 0) begin
+        ksc_tb_log::error($sformatf("no room for PBCH frame %0d", frame.index));
+        continue;
+      end
+      env.place(ctx, c, offset, frame);
+      ctx.pack_cce[c] = offset + 8;
+      cands.push_back(env.make_pbch(ctx, c, offset, frame, frame.lmax));
+      if (i < 2) cands.push_back(env.make_pbch(ctx, c, offset, frame, (frame.lmax == 2) ? 2 : 1 - frame.lmax));
+    end
+    cands.push_back(env.make_pbch(ctx, 6, ctx.pack_cce[6] + 1, null, rand_range(0, 2)));
+    env.place(ctx, 7, last, frames[0]);
+    cands.push_back(env.make_pbch(ctx, 7, last, frames[0], frames[0].lmax));
+    cands.push_back(env.make_pbch(ctx, 7, last + 1, null, 0));
+    cands.push_back(env.make_pbch(ctx, 7, last, frames[0], 3));
+  endfunction
+
+  // Every MIB_FOUND must carry py3gpp's MIB (the scoreboard compares it), and every
+  // MIB_CRC_FAIL needs a reason: py3gpp nrBCHDecode or the model's floating-point L = 8
+  // decoder also fails, or Es/N0 is below the L = 8 1% point
+  function void pbch_verdict(ksc_tb_cand all[$], ksc_tb_mib_frame mibs[$]);
+    ksc_model_scl float_scl = new;
+    bit           float_ok[int];
+    real          low_snr = arg_str("PBCH_LOW_SNR", "-10.8").atoreal();
+    int           posted = 0;
+    int           found = 0;
+    int           matched = 0;
+    int           failed = 0;
+    int           explained = 0;
+    int           beyond_py3gpp = 0;
+    int           ungated = 0;
+    int           early = 0;
+    int           py3gpp_fails = 0;
+    int           float_fails = 0;
+
+    float_scl.fixed_point = 0;
+    float_scl.et_en       = 0;
+    float_scl.group_mask  = 16'h0001;
+    foreach (mibs[i]) begin
+      ksc_model_code code = new(ksc_pkg::PBCH_A, ksc_pkg::PBCH_E, 1);
+      real           llr[];
+      real           chan[];
+      bit            bits[];
+      bit            ok = 0;
+      llr = new[mibs[i].e];
+      foreach (llr[m]) llr[m] = real'(mibs[i].llr[m]);
+      code.recover_float(llr, chan);
+      float_scl.decode(code, chan);
+      if (float_scl.result[0].found) begin
+        float_scl.payload(float_scl.result[0].path, bits);
+        ok = 1;
+        foreach (bits[b]) if (bits[b] != mibs[i].payload[b]) ok = 0;
+      end
+      float_ok[mibs[i].index] = ok;
+      if (!ok) float_fails++;
+      if (!mibs[i].reference_ok) py3gpp_fails++;
+    end
+
+    foreach (all[i]) begin
+      ksc_tb_mib_frame frame;
+      ksc_tb_cand      cand = all[i];
+      string           reasons = "";
+      if (cand.desc.dtype == 1 && cand.code == CODE_MIB_CRC_FAIL && cand.early) early++;
+      if (cand.desc.dtype != 1 || !$cast(frame, cand.frame) || frame == null) continue;
+      if (!frame.same_mib(cand.desc.cell_id, cand.desc.lmax)) continue;
+      posted++;
+      if (cand.code == CODE_MIB_FOUND) begin
+        found++;
+        if (cand.gate_exceeded) ungated++;
+        if (cand.mib_checked && cand.mib_match) matched++;
+        else ksc_tb_log::info($sformatf("MIB differs from py3gpp: %s, %s", frame.describe(), cand.describe()));
+        if (!frame.reference_ok) begin
+          beyond_py3gpp++;
+          ksc_tb_log::info($sformatf("MIB_FOUND where py3gpp nrBCHDecode fails: %s", frame.describe()));
+        end
+        continue;
+      end
+      if (cand.code != CODE_MIB_CRC_FAIL) continue;
+      failed++;
+      if (!frame.reference_ok) reasons = {reasons, " py3gpp fails"};
+      if (!float_ok[frame.index]) reasons = {reasons, " float L = 8 fails"};
+      if (frame.snr < low_snr) reasons = {reasons, " low Es/N0"};
+      if (reasons != "") begin
+        explained++;
+        ksc_tb_log::info($sformatf("MIB_CRC_FAIL on %s:%s", frame.describe(), reasons));
+      end else begin
+        ksc_tb_log::error($sformatf("MIB_CRC_FAIL on a frame that py3gpp and the float L = 8 decoder decode: %s, %s",
+                                    frame.describe(), cand.describe()));
+      end
+    end
+    ksc_tb_log::info($sformatf("use case 5: %0d PBCH descriptors over %0d frames", posted, mibs.size()));
+    ksc_tb_log::info($sformatf("use case 5: MIB_FOUND %0d (%0d equal to py3gpp, %0d where py3gpp fails), MIB_CRC_FAIL %0d (%0d explained)",
+                               found, matched, beyond_py3gpp, failed, explained));
+    ksc_tb_log::info($sformatf("use case 5: frames that fail py3gpp nrBCHDecode %0d, the model's float L = 8 decoder %0d",
+                               py3gpp_fails, float_fails));
+    ksc_tb_log::check(posted > 0 && found + failed == posted,
+                      $sformatf("%0d of %0d PBCH descriptors retired as MIB_FOUND or MIB_CRC_FAIL", found + failed,
+                                posted));
+    ksc_tb_log::check(found > 0 && matched == found, $sformatf("%0d of %0d MIBs equal to py3gpp", matched, found));
+    ksc_tb_log::check(explained == failed, $sformatf("%0d MIB_CRC_FAIL on decodable frames", failed - explained));
+
+    // a PBCH decode that early termination ends is a CRC failure
+    ksc_tb_log::info($sformatf("use case 5: %0d MIB_CRC_FAIL ended by early termination", early));
+    ksc_tb_log::check(early > 0, "no PBCH decode ended by early termination");
+
+    // PBCH decodes are never gated, which only a metric above the threshold shows
+    if (env.gate_en) begin
+      ksc_tb_log::info($sformatf("use case 5: %0d MIB_FOUND in the gated slot whose metric fails the gate's last check",
+                                 ungated));
+      ksc_tb_log::check(ungated > 0, "no PBCH decode ran under an active gate with a metric above its threshold");
+    end
+  endfunction
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
 
@@ -1164,6 +1368,7 @@ class ksc_tb_tests;
       "uc3":             t_uc3();
       "noise":           t_noise();
       "gate":            t_gate();
+      "pbch":            t_pbch();
       default:           $fatal(1, "ksc_tb: unknown test %s", name);
     endcase
   endtask

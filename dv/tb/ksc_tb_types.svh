@@ -163,6 +163,10 @@ class ksc_tb_desc;
   endfunction
 
   function string describe();
+    if (dtype == 1) begin
+      return $sformatf("cand %0d slot %0d carrier %0d PBCH offset %0d cell %0d LMAX %0d A %0d AL %0d mask %h", cand_id,
+                       slot, carrier, cce, cell_id, lmax, a, 1 << al_log, mask);
+    end
     return $sformatf("cand %0d slot %0d carrier %0d type %0d A %0d AL %0d CCE %0d mask %h", cand_id, slot,
                      carrier, dtype, a, 1 << al_log, cce, mask);
   endfunction
@@ -276,7 +280,10 @@ class ksc_tb_cand;
   ksc_tb_desc      desc;
   bit [127:0]      bits;
   ksc_model_frame  frame;
-  int              mib_expected = -1;
+  bit              mib_checked;
+  bit              mib_match;
+  bit              gate_exceeded;
+  bit              early;
   longint unsigned post_cycle;
   bit              fetched;
   longint unsigned fetch_cycle;
@@ -285,6 +292,7 @@ class ksc_tb_cand;
   int              writes;
   int              seq = -1;
   int              code = -1;
+  int              metric;
   bit [15:0]       allowed_extra;
 
   function string describe();
