@@ -97,9 +97,18 @@ module ksc_sched_fetch
     end
   end
 
+  // The burst size is control state: a stale size from before a reset would issue a burst of a
+  // ring whose producer index has returned to zero.
   always_ff @(posedge clk) begin
-    beats_q <= beats_next;
-    addr_q  <= addr_next;
+    if (!rst_n) begin
+      beats_q <= '0;
+    end else begin
+      beats_q <= beats_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    addr_q <= addr_next;
   end
 
   // ==========================================================================
