@@ -330,9 +330,9 @@ module ksc_sched_chk
   localparam int RECENT = TABLE_DEPTH + INSERT_LATENCY;
 
   logic                                       rec_handoff;
-  logic       [  RETIRED_W-1:0]               rec_slot;
-  logic       [NUM_CARRIERS-1:0][RING_IDX_W-1:0] cons_q;
-  logic       [NUM_CARRIERS-1:0][RETIRED_SLOTS-1:0] retired_q;
+  logic [   RETIRED_W-1:0]                    rec_slot;
+  logic [NUM_CARRIERS-1:0][   RING_IDX_W-1:0] cons_q;
+  logic [NUM_CARRIERS-1:0][RETIRED_SLOTS-1:0] retired_q;
 
   assign rec_handoff = rec_valid && rec_ready;
   assign rec_slot    = rec.ring_idx[RETIRED_W-1:0];

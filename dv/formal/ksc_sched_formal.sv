@@ -1,0 +1,570 @@
+// ----------------------------------------------------------------------------
+// ksc_sched_formal.sv : scheduler proof harness with bus and core models
+// ----------------------------------------------------------------------------
+
+// Free inputs of this module are the environment. Assumptions keep them to what the register
+// block, the soft-bit buffer, an AXI4 read slave and the decoder cores may legally do, on a
+// reduced scale: RINGS_ON rings of 2^RING_LOG entries, one slot context, no ring reset.
+module ksc_sched_formal
+  import ksc_pkg::*;
+#(
+    parameter int NUM_CORES = 2,
+    parameter int RINGS_ON = 2,
+    parameter int RING_LOG = 2,
+    parameter int RESET_CYCLES = 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // host registers
+    input logic     [       CAP_W-1:0]                 cap_in,
+    input logic     [NUM_CARRIERS-1:0][AXI_ADDR_W-1:0] base_in,
+    input logic     [NUM_CARRIERS-1:0]                 prod_write,
+    input logic     [NUM_CARRIERS-1:0][RING_IDX_W-1:0] prod_value,
+    input logic     [NUM_CARRIERS-1:0]                 abort_in,
+    input logic                                        commit_in,
+    input ctx_cfg_t                                    cfg_in,
+
+    // soft-bit buffer
+    input logic [NUM_CARRIERS-1:0][ROW_ADDR_W-1:0] rows_add,
+    input logic [NUM_CARRIERS-1:0]                 complete_in,
+    input logic [NUM_CARRIERS-1:0]                 truncated_in,
+
+    // AXI4 read slave
+    input logic                  arready_in,
+    input logic                  r_go,
+    input logic [ CARRIER_W-1:0] r_ring,
+    input logic [AXI_DATA_W-1:0] rdata_in,
+    input logic [           1:0] rresp_in,
+
+    // front end and cores
+    input logic                                                   rr_ready_in,
+    input logic                                                   cb_ready_in,
+    input logic         [NUM_CORES-1:0]                           start_go,
+    input logic         [NUM_CORES-1:0]                           done_go,
+    input dec_status_e  [NUM_CORES-1:0]                           status_in,
+    input rnti_result_t [NUM_CORES-1:0][ NUM_RNTI-1:0]            rnti_in,
+    input logic         [NUM_CORES-1:0][LIST_SIZE-1:0][A_MAX-1:0] payload_in,
+
+    // result writer
+    input logic rec_ready_in,
+
+    // watched descriptor
+    input logic watch_pick
+);
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+
+  localparam int CAP_LIMIT = (RINGS_ON * CARRIER_CAP_MAX > TABLE_DEPTH) ?
+      TABLE_DEPTH / RINGS_ON : CARRIER_CAP_MAX;
+  localparam int RING_ENTRIES = 1 << RING_LOG;
+  localparam int ENTRY_LIMIT = RINGS_ON * CAP_LIMIT;
+  localparam int INSERT_LATENCY = 3;
+  localparam int PORT_BOUND = ENTRY_LIMIT + 4 + INSERT_LATENCY;
+  localparam int CANCEL_BOUND = 32;
+  localparam int COUNT_W = 8;
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+
+  ksc_ring_if ring ();
+  ksc_ctx_if ctx ();
+  ksc_fill_if fill ();
+  ksc_axi_rd_if axi ();
+  ksc_job_if job ();
+  ksc_dec_if dec[NUM_CORES] ();
+  ksc_rec_if rec ();
+  ksc_evt_if evt ();
+
+  ksc_sched #(
+      .NUM_CORES(NUM_CORES),
+      .PBCH_EN  (1'b1)
+  ) u_dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ring (ring),
+      .ctx  (ctx),
+      .fill (fill),
+      .axi  (axi),
+      .job  (job),
+      .dec  (dec),
+      .rec  (rec),
+      .evt  (evt)
+  );
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+
+  // The proof starts in reset for RESET_CYCLES cycles from any state and never resets again
+  logic [1:0] reset_count_q = '0;
+  logic       started_q;
+
+  assign started_q = reset_count_q == 2'(RESET_CYCLES);
+
+  always_ff @(posedge clk) begin
+    if (!started_q) reset_count_q <= reset_count_q + 1'b1;
+  end
+
+  always_comb assume (rst_n == started_q);
+
+  logic handoff;
+  logic r_fire;
+  logic ar_fire;
+
+  assign handoff = rec.valid && rec.ready;
+  assign r_fire  = axi.rvalid && axi.rready;
+  assign ar_fire = axi.arvalid && axi.arready;
+
+  // ==========================================================================
+  // Host registers
+  // ==========================================================================
+
+  logic [NUM_CARRIERS-1:0][RING_IDX_W-1:0] prod_q;
+  logic [NUM_CARRIERS-1:0]                 on;
+
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_ring_on
+    assign on[c] = c < RINGS_ON;
+  end
+
+  // RING_PROD takes a host write only when it neither overfills nor moves backwards
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prod_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        if (on[c] && prod_write[c] &&
+            ((prod_value[c] - prod_q[c]) <=
+             (RING_IDX_W'(RING_ENTRIES) - (prod_q[c] - ring.cons[c])))) begin
+          prod_q[c] <= prod_value[c];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    ring.enable      = 1'b1;
+    ring.carrier_cap = cap_in;
+    ring.ring_reset  = '0;
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      ring.base[c]      = base_in[c];
+      ring.size_log[c]  = on[c] ? RING_LOG_W'(RING_LOG) : '0;
+      ring.prod[c]      = prod_q[c];
+      ring.abort_req[c] = on[c] && abort_in[c] && !ring.abort_pending[c];
+    end
+  end
+
+  logic [       CAP_W-1:0]                 cap_q;
+  logic [NUM_CARRIERS-1:0][AXI_ADDR_W-1:0] base_q;
+
+  always_ff @(posedge clk) begin
+    cap_q  <= cap_in;
+    base_q <= base_in;
+  end
+
+  // Ring set-up is fixed for the whole proof
+  always_comb begin
+    assume ((cap_in >= CAP_W'(1)) && (cap_in <= CAP_W'(CAP_LIMIT)));
+    if (started_q) assume ((cap_in == cap_q) && (base_in == base_q));
+    for (int c = 0; c < NUM_CARRIERS; c++) assume (base_in[c][3:0] == '0);
+  end
+
+  // ==========================================================================
+  // Slot context 0
+  // ==========================================================================
+
+  logic     ctx_valid_q;
+  ctx_cfg_t cfg_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ctx_valid_q <= 1'b0;
+    else if (ctx.open[0]) ctx_valid_q <= 1'b1;
+    else if (ctx.close[0]) ctx_valid_q <= 1'b0;
+    cfg_q <= cfg_in;
+  end
+
+  always_comb begin
+    ctx.open[0]  = rst_n && commit_in && !ctx_valid_q;
+    ctx.valid[0] = ctx_valid_q;
+    ctx.cfg[0]   = cfg_in;
+    ctx.open[1]  = 1'b0;
+    ctx.valid[1] = 1'b0;
+    ctx.cfg[1]   = cfg_in;
+  end
+
+  // An open context never changes
+  always_comb begin
+    if (ctx_valid_q) assume (cfg_in == cfg_q);
+  end
+
+  // ==========================================================================
+  // Fill levels of context 0
+  // ==========================================================================
+
+  logic [NUM_CARRIERS-1:0][ROW_ADDR_W-1:0] rows_q;
+  logic [NUM_CARRIERS-1:0]                 complete_q;
+  logic [NUM_CARRIERS-1:0]                 truncated_q;
+
+  // Levels only rise while the context is open, and freeze once complete or truncated
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctx.open[0]) begin
+      rows_q      <= '0;
+      complete_q  <= '0;
+      truncated_q <= '0;
+    end else if (ctx_valid_q) begin
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        if (!complete_q[c] && !truncated_q[c]) begin
+          rows_q[c]      <= rows_q[c] + rows_add[c];
+          complete_q[c]  <= complete_in[c];
+          truncated_q[c] <= truncated_in[c] && !complete_in[c];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    fill.rows      = '0;
+    fill.complete  = '0;
+    fill.truncated = '0;
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      fill.rows[0][c]      = rows_q[c];
+      fill.complete[0][c]  = complete_q[c];
+      fill.truncated[0][c] = truncated_q[c];
+      assume ((rows_q[c] + rows_add[c]) >= rows_q[c]);
+    end
+  end
+
+  // ==========================================================================
+  // AXI4 read slave
+  // ==========================================================================
+
+  // Bursts of one ring return in order, each ring's beats may interleave with another's, and
+  // every beat has a free latency, data and response.
+  localparam int QUEUE = DESC_BURSTS_OUT;
+
+  logic [  RINGS_ON-1:0][QUEUE-1:0][3:0] q_len;
+  logic [  RINGS_ON-1:0][      2:0]      q_cnt;
+  logic [  RINGS_ON-1:0][      3:0]      q_beat;
+  logic                                  rvalid_q;
+  logic [ CARRIER_W-1:0]                 rid_q;
+  logic                                  rlast_q;
+  logic [AXI_DATA_W-1:0]                 rdata_q;
+  logic [           1:0]                 rresp_q;
+  logic [           2:0]                 outstanding;
+
+  always_comb begin
+    outstanding = '0;
+    for (int r = 0; r < RINGS_ON; r++) outstanding += q_cnt[r];
+  end
+
+  always_ff @(posedge clk) begin
+    logic [RINGS_ON-1:0][QUEUE-1:0][3:0] len;
+    logic [RINGS_ON-1:0][      2:0]      cnt;
+    logic [RINGS_ON-1:0][      3:0]      beat;
+    if (!rst_n) begin
+      q_len    <= '0;
+      q_cnt    <= '0;
+      q_beat   <= '0;
+      rvalid_q <= 1'b0;
+      rid_q    <= '0;
+      rlast_q  <= 1'b0;
+    end else begin
+      len  = q_len;
+      cnt  = q_cnt;
+      beat = q_beat;
+
+      // accepted beat
+      if (r_fire) begin
+        if (rlast_q) begin
+          for (int i = 0; i < QUEUE - 1; i++) len[rid_q][i] = len[rid_q][i+1];
+          len[rid_q][QUEUE-1] = '0;
+          cnt[rid_q]          = cnt[rid_q] - 1'b1;
+          beat[rid_q]         = '0;
+        end else begin
+          beat[rid_q] = beat[rid_q] + 1'b1;
+        end
+      end
+
+      // next beat, from bursts accepted before this cycle
+      if (!rvalid_q || axi.rready) begin
+        rvalid_q <= r_go && (r_ring < CARRIER_W'(RINGS_ON)) && (cnt[r_ring] != '0);
+        rid_q    <= r_ring;
+        rlast_q  <= (beat[r_ring] + 1'b1) == len[r_ring][0];
+        rdata_q  <= rdata_in;
+        rresp_q  <= rresp_in;
+      end
+
+      // new burst
+      if (ar_fire && (axi.arid < AXI_ID_W'(RINGS_ON))) begin
+        len[axi.arid][cnt[axi.arid]] = 4'(axi.arlen) + 1'b1;
+        cnt[axi.arid]                = cnt[axi.arid] + 1'b1;
+      end
+
+      q_len  <= len;
+      q_cnt  <= cnt;
+      q_beat <= beat;
+    end
+  end
+
+  always_comb begin
+    axi.arready = rst_n && arready_in;
+    axi.rvalid  = rvalid_q;
+    axi.rid     = AXI_ID_W'(rid_q);
+    axi.rdata   = rdata_q;
+    axi.rresp   = rresp_q;
+    axi.rlast   = rlast_q;
+  end
+
+  // ==========================================================================
+  // Front end
+  // ==========================================================================
+
+  always_comb begin
+    job.rr_ready = rst_n && rr_ready_in;
+    job.cb_ready = rst_n && cb_ready_in;
+  end
+
+  logic job_move;
+
+  assign job_move = job.valid && job.rr_ready && job.cb_ready;
+
+  // ==========================================================================
+  // Decoder cores
+  // ==========================================================================
+
+  // A core holds one prepared buffer, runs one decode and may start the next while its result
+  // waits. The result follows after a free delay, and a cancelled decode ends within
+  // CANCEL_BOUND cycles.
+  logic         [NUM_CORES-1:0]                           pend_q;
+  logic         [NUM_CORES-1:0][  GROUP_W-1:0]            pend_group_q;
+  logic         [NUM_CORES-1:0]                           run_q;
+  logic         [NUM_CORES-1:0][  GROUP_W-1:0]            run_group_q;
+  logic         [NUM_CORES-1:0]                           fin_q;
+  logic         [NUM_CORES-1:0]                           cancel_seen_q;
+  logic         [NUM_CORES-1:0][          5:0]            cancel_age_q;
+  logic         [NUM_CORES-1:0]                           second_buffer_q;
+  logic         [NUM_CORES-1:0]                           res_valid_q;
+  logic         [NUM_CORES-1:0]                           start_q;
+  logic         [NUM_CORES-1:0][  GROUP_W-1:0]            res_group_q;
+  dec_status_e  [NUM_CORES-1:0]                           res_status_q;
+  rnti_result_t [NUM_CORES-1:0][ NUM_RNTI-1:0]            res_rnti_q;
+  logic         [NUM_CORES-1:0][LIST_SIZE-1:0][A_MAX-1:0] res_payload_q;
+  logic         [NUM_CORES-1:0]                           cancel_now;
+  logic         [NUM_CORES-1:0]                           res_ready;
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
+    assign cancel_now[c]      = dec[c].cancel[run_group_q[c]];
+    assign res_ready[c]       = dec[c].res_ready;
+    assign dec[c].start       = start_q[c];
+    assign dec[c].start_group = run_group_q[c];
+    assign dec[c].busy        = run_q[c] || fin_q[c];
+    assign dec[c].res_valid   = res_valid_q[c];
+    assign dec[c].res_group   = res_group_q[c];
+    assign dec[c].res_status  = res_status_q[c];
+    assign dec[c].res_rnti    = res_rnti_q[c];
+    assign dec[c].res_payload = res_payload_q[c];
+    assign dec[c].res_cycles  = '0;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        pend_q[c]          <= 1'b0;
+        run_q[c]           <= 1'b0;
+        fin_q[c]           <= 1'b0;
+        start_q[c]         <= 1'b0;
+        res_valid_q[c]     <= 1'b0;
+        cancel_seen_q[c]   <= 1'b0;
+        cancel_age_q[c]    <= '0;
+        second_buffer_q[c] <= 1'b0;
+      end else begin
+        start_q[c] <= 1'b0;
+
+        // result hand-back
+        if (res_valid_q[c] && res_ready[c]) res_valid_q[c] <= 1'b0;
+        if (fin_q[c] && !(res_valid_q[c] && !res_ready[c])) begin
+          fin_q[c]         <= 1'b0;
+          res_valid_q[c]   <= 1'b1;
+          res_group_q[c]   <= run_group_q[c];
+          res_status_q[c]  <= status_in[c];
+          res_rnti_q[c]    <= rnti_in[c];
+          res_payload_q[c] <= payload_in[c];
+        end
+
+        // running decode
+        if (run_q[c]) begin
+          if (cancel_now[c]) cancel_seen_q[c] <= 1'b1;
+          if (cancel_seen_q[c]) cancel_age_q[c] <= cancel_age_q[c] + 1'b1;
+          if (done_go[c]) begin
+            run_q[c] <= 1'b0;
+            fin_q[c] <= 1'b1;
+          end
+        end
+
+        // next buffer
+        if (job_move && (job.core == CORE_W'(c))) begin
+          if (pend_q[c]) second_buffer_q[c] <= 1'b1;
+          pend_q[c]       <= 1'b1;
+          pend_group_q[c] <= job.group;
+        end else if (pend_q[c] && !run_q[c] && !fin_q[c] && start_go[c]) begin
+          pend_q[c]        <= 1'b0;
+          start_q[c]       <= 1'b1;
+          run_q[c]         <= 1'b1;
+          run_group_q[c]   <= pend_group_q[c];
+          cancel_seen_q[c] <= 1'b0;
+          cancel_age_q[c]  <= '0;
+        end
+      end
+    end
+
+    // A decode ends as cancelled only after its cancel flag, and within the cancel bound
+    always_comb begin
+      if (fin_q[c] && !cancel_seen_q[c]) assume (status_in[c] != DEC_CANCELLED);
+      if (fin_q[c]) assume (status_in[c] <= DEC_CANCELLED);
+      if (run_q[c] && (cancel_age_q[c] >= 6'(CANCEL_BOUND - 1))) assume (done_go[c]);
+    end
+  end
+
+  // ==========================================================================
+  // Result writer
+  // ==========================================================================
+
+  assign rec.ready = rst_n && rec_ready_in;
+
+  // ==========================================================================
+  // Descriptor bookkeeping
+  // ==========================================================================
+
+  // Beat k of ring r is descriptor k, because each ring is fetched in order from index 0
+  logic [NUM_CARRIERS-1:0][RING_IDX_W-1:0] returned_q;
+  logic [NUM_CARRIERS-1:0][RING_IDX_W-1:0] fetched_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      returned_q <= '0;
+      fetched_q  <= '0;
+    end else begin
+      if (r_fire) returned_q[rid_q] <= returned_q[rid_q] + 1'b1;
+      if (ar_fire) fetched_q[axi.arid] <= fetched_q[axi.arid] + RING_IDX_W'(axi.arlen) + 1'b1;
+    end
+  end
+
+  // One descriptor, chosen freely when its beat is accepted, is followed to its record
+  logic                  watch_q;
+  logic                  watch_done_q;
+  logic                  watch_err_q;
+  logic [ CARRIER_W-1:0] watch_ring_q;
+  logic [RING_IDX_W-1:0] watch_idx_q;
+  logic [   COUNT_W-1:0] watch_wait_q;
+  logic                  watch_hit;
+
+  assign watch_hit = handoff && watch_q && (rec.rec.carrier == watch_ring_q) &&
+      (rec.rec.ring_idx == watch_idx_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watch_q      <= 1'b0;
+      watch_done_q <= 1'b0;
+      watch_wait_q <= '0;
+    end else begin
+      if (r_fire && !watch_q && watch_pick) begin
+        watch_q      <= 1'b1;
+        watch_err_q  <= rresp_q[1];
+        watch_ring_q <= rid_q;
+        watch_idx_q  <= returned_q[rid_q];
+      end
+      if (watch_hit) watch_done_q <= 1'b1;
+      if (watch_q && !watch_done_q && rec.ready && (watch_wait_q != '1)) begin
+        watch_wait_q <= watch_wait_q + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  logic [NUM_CARRIERS-1:0][RING_IDX_W-1:0] fetch_addr_index;
+
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_index
+    assign fetch_addr_index[c] = fetched_q[c] & RING_IDX_W'(RING_ENTRIES - 1);
+  end
+
+  always_comb begin
+    if (rst_n) begin
+
+      // nothing invented: a record names a descriptor whose beat was accepted
+      a_rec_fetched :
+      assert (!handoff || ((rec.rec.carrier < CARRIER_W'(RINGS_ON)) &&
+                           (rec.rec.ring_idx < returned_q[rec.rec.carrier])));
+
+      // nothing duplicated: the watched descriptor is handed off at most once
+      a_rec_once : assert (!watch_hit || !watch_done_q);
+
+      // bounded retire: a descriptor that retires at once leaves within the bound
+      a_error_retire_bound :
+      assert (!watch_q || watch_done_q || !watch_err_q || (watch_wait_q <= COUNT_W'(PORT_BOUND)));
+
+      a_error_code : assert (!watch_hit || !watch_err_q || (rec.rec.code == RES_BUS_ERROR));
+
+      // each ring entry is read once, in order, and only below the producer index
+      a_fetch_in_order :
+      assert (!axi.arvalid || ((axi.arid < AXI_ID_W'(RINGS_ON)) &&
+                               (axi.araddr == (ring.base[axi.arid] +
+                                               (AXI_ADDR_W'(fetch_addr_index[axi.arid]) << 4))) &&
+                               ((prod_q[axi.arid] - fetched_q[axi.arid]) >
+                                RING_IDX_W'(axi.arlen))));
+
+      // the record's descriptor is among the latest ones returned for its ring
+      a_rec_recent :
+      assert (!handoff || ((ring.cons[rec.rec.carrier] - rec.rec.ring_idx - 1'b1) <
+                           RING_IDX_W'(TABLE_DEPTH + INSERT_LATENCY)));
+
+      a_bursts_outstanding : assert (!axi.arvalid || (outstanding < 3'(QUEUE)));
+
+    end
+  end
+
+  // consumer index never passes the producer nor the returned data
+  for (genvar c = 0; c < RINGS_ON; c++) begin : g_ring_prop
+    always_comb begin
+      if (rst_n) begin
+        a_cons_behind_prod : assert ((prod_q[c] - ring.cons[c]) <= RING_IDX_W'(RING_ENTRIES));
+
+        a_cons_behind_data : assert ((returned_q[c] - ring.cons[c]) <= RING_IDX_W'(RING_ENTRIES));
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core_prop
+    always_comb begin
+      if (rst_n) begin
+        a_one_buffer : assert (!second_buffer_q[c]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Reachability
+  // ==========================================================================
+
+  always_comb begin
+    if (rst_n) begin
+      c_job : cover (job_move);
+
+      c_start : cover (start_q[0]);
+
+      c_result_taken : cover (res_valid_q[0] && res_ready[0]);
+
+      c_decoded_record : cover (handoff && (rec.rec.code == RES_DCI_FOUND));
+
+      c_second_core : cover (start_q[NUM_CORES-1]);
+
+      c_error_retired : cover (watch_hit && watch_err_q);
+
+      c_aborted : cover (handoff && (rec.rec.code == RES_ABORTED));
+    end
+  end
+
+endmodule

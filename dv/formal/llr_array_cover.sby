@@ -1,0 +1,22 @@
+# ----------------------------------------------------------------------------
+# llr_array_cover.sby : LLR array reachability of lazy copies
+# ----------------------------------------------------------------------------
+
+[options]
+mode cover
+depth 24
+multiclock off
+timeout 900
+vcd off
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL -f dv/formal/ksc_llr_array_formal.f --top ksc_llr_array_formal --blackboxed-module ksc_core_node_stat
+prep -top ksc_llr_array_formal
+chformal -assert -remove
+
+[files]
+rtl rtl
+dv/formal dv/formal

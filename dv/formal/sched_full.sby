@@ -1,0 +1,20 @@
+# ----------------------------------------------------------------------------
+# sched_full.sby : scheduler retire properties, 64-entry table
+# ----------------------------------------------------------------------------
+
+[options]
+mode bmc
+depth 10
+multiclock off
+timeout 900
+
+[engines]
+smtbmc --keep-going bitwuzla
+
+[script]
+read_slang -D FORMAL --unroll-limit 100000 -f dv/formal/ksc_sched_formal.f --top ksc_sched_formal -G RESET_CYCLES=2
+prep -top ksc_sched_formal
+
+[files]
+rtl rtl
+dv/formal dv/formal
