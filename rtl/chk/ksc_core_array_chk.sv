@@ -107,4 +107,27 @@ module ksc_core_array_chk
   a_copy_apart :
   assert property (copy_valid |-> !step_valid && !pe_valid);
 
+  // ==========================================================================
+  // Proof mirrors
+  // ==========================================================================
+
+  // Properties proved on the array alone by the formal harness, repeated here for simulation.
+  // a_own_lineage and a_own_writes above are the lineage and own-bank properties.
+  logic write_distinct;
+
+  always_comb begin
+    write_distinct = 1'b1;
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      for (int m = l + 1; m < LIST_SIZE; m++) begin
+        if (live[l] && live[m] && (ptr[l][pe_stage] == ptr[m][pe_stage])) write_distinct = 1'b0;
+      end
+    end
+  end
+
+  a_write_exclusive :
+  assert property (pe_valid |-> write_distinct);
+
+  a_read_below_channel :
+  assert property (step_valid |-> (step_stage < n_log));
+
 endmodule

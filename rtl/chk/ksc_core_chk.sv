@@ -11,6 +11,7 @@ module ksc_core_chk
     input logic                        busy,
     input logic                        running,
     input logic                        cancel_running,
+    input logic                        gate_reject,
     input logic                        res_valid,
     input logic                        res_ready,
     input logic         [ GROUP_W-1:0] res_group,
@@ -74,5 +75,18 @@ module ksc_core_chk
 
   c_cancel :
   cover property (running && cancel_running);
+
+  // ==========================================================================
+  // Reliability gate
+  // ==========================================================================
+
+  a_gate_stop :
+  assert property (running && gate_reject |-> ##[1:CANCEL_BOUND] !running);
+
+  a_gate_quiet :
+  assert property (start |=> !gate_reject);
+
+  c_gate :
+  cover property (res_valid && (res_status == DEC_GATE));
 
 endmodule

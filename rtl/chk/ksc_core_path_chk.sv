@@ -14,6 +14,8 @@ module ksc_core_path_chk
     input logic                                    c1_sched,
     input logic                                    commit,
     input logic                                    add_now,
+    input logic                                    offset_wait,
+    input logic                                    done,
     input logic                                    stage_a,
     input logic        [LIST_SIZE-1:0]             live,
     input metric_t     [LIST_SIZE-1:0]             metric,
@@ -58,7 +60,8 @@ module ksc_core_path_chk
     lineage = 1'b1;
     for (int t = 0; t < LIST_SIZE; t++) begin
       if (new_live[t] && !live[new_parent[t]]) lineage = 1'b0;
-      if (new_live[t] && new_live[new_parent[t]] && (new_parent[new_parent[t]] != new_parent[t])) lineage = 1'b0;
+      if (new_live[t] && new_live[new_parent[t]] && (new_parent[new_parent[t]] != new_parent[t]))
+        lineage = 1'b0;
     end
   end
 
@@ -128,5 +131,12 @@ module ksc_core_path_chk
 
   a_add_alone :
   assert property (add_now |-> !commit && !c1_fire);
+
+  // The deferred offset add of a penalty never meets a commit, which updates the offset too
+  a_offset_alone :
+  assert property (offset_wait |-> !commit);
+
+  a_done_pulse :
+  assert property (done |=> !done);
 
 endmodule

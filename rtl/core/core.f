@@ -19,4 +19,5 @@ rtl/core/ksc_tree_ctrl.sv
 rtl/core/ksc_llr_array.sv
 rtl/core/ksc_path_mgr.sv
 rtl/core/ksc_crc_select.sv
+rtl/core/ksc_gate.sv
 rtl/core/ksc_core.sv

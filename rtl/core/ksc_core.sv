@@ -7,10 +7,7 @@ module ksc_core
   import ksc_core_pkg::*;
 #(
     parameter int CORE_ID = 0,
-    // The reliability gate is not built yet, so GATE_EN has no logic behind it.
-    /* verilator lint_off UNUSEDPARAM */
     parameter bit GATE_EN = 1
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -110,6 +107,10 @@ module ksc_core
           a_next_q         <= code_param.a;
           rnti_mask_next_q <= code_param.rnti_mask;
           crc_seed_next_q  <= code_param.crc_seed;
+          // The last row has entries beyond K_MAX, which no info word writes
+          for (int k = INFO_WORDS * INFO_PER_WORD; k < INFO_ROWS * NODE_BITS; k++) begin
+            info_next_q[k/NODE_BITS][k%NODE_BITS] <= '0;
+          end
         end
         CODE_FROZEN: begin
           for (int w = 0; w < CODE_FROZEN_WORDS; w++) begin
@@ -150,10 +151,21 @@ module ksc_core
   logic        [GROUP_W-1:0] group_q;
   logic                      cancelled_q;
   logic                      cancel_now;
+  logic                      cancel_q;
+  logic                      gate_reject;
   logic        [       15:0] cycles_q;
 
   assign start      = (state_q == CORE_IDLE) && code_full_q && chan_full;
   assign cancel_now = dec.cancel[group_q];
+
+  // The walk stops on a registered cancel, which keeps the cancel select off the issue path
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cancel_q <= 1'b0;
+    end else begin
+      cancel_q <= cancel_now && (state_q == CORE_RUN);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -231,14 +243,34 @@ module ksc_core
 
   logic        res_valid_q;
   logic        early;
+  logic        verdict_q;
+  logic        verdict_gate_q;
   dec_status_e status;
 
   assign result_load = (state_q == CORE_RESULT) && !res_valid_q;
   assign early       = ctl.et_en && bits.all_failed;
 
+  // Early termination and the gate report a boundary in the same cycle, so the first cycle with
+  // either verdict names the outcome, and early termination wins a tie. The CRC state is valid
+  // from the first walk cycle on.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      verdict_q      <= 1'b0;
+      verdict_gate_q <= 1'b0;
+    end else if (start) begin
+      verdict_q      <= 1'b0;
+      verdict_gate_q <= 1'b0;
+    end else if (!verdict_q && ((state_q == CORE_RUN) || (state_q == CORE_FINAL)) && (early || gate_reject)) begin
+      verdict_q      <= 1'b1;
+      verdict_gate_q <= !early;
+    end
+  end
+
   always_comb begin
     if (cancelled_q || cancel_now) status = DEC_CANCELLED;
+    else if (verdict_q) status = verdict_gate_q ? DEC_GATE : DEC_EARLY;
     else if (early) status = DEC_EARLY;
+    else if (gate_reject) status = DEC_GATE;
     else status = DEC_DONE;
   end
 
@@ -309,12 +341,38 @@ module ksc_core
       .clk  (clk),
       .rst_n(rst_n),
       .ctl  (ctl),
-      .stop (cancel_now && (state_q == CORE_RUN)),
+      .stop (cancel_q || gate_reject),
       .step (step),
       .node (node),
       .bits (bits),
       .done (walk_done)
   );
+
+  // ==========================================================================
+  // Reliability gate
+  // ==========================================================================
+
+  if (GATE_EN) begin : g_gate
+    ksc_gate u_gate (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .chan_valid   (chan.valid && (chan.core == CORE_W'(CORE_ID))),
+        .chan_data    (chan.data),
+        .start        (start),
+        .enable       (ctx.cfg[ctx_next_q].gate_en && (dtype_next_q == 2'(DESC_DCI))),
+        .icpt         (ctx.cfg[ctx_next_q].gate_icpt),
+        .slope        (ctx.cfg[ctx_next_q].gate_slope),
+        .start_pos    (ctx.cfg[ctx_next_q].gate_start),
+        .node_done    (node.done),
+        .frozen_passed(node.frozen),
+        .best_metric  (node.best),
+        .reject       (gate_reject)
+    );
+  end else begin : g_no_gate
+    logic unused_boundary;
+    assign unused_boundary = ^{node.done, node.frozen, node.best};
+    assign gate_reject     = 1'b0;
+  end
 
   ksc_llr_array #(
       .CORE_ID(CORE_ID)

@@ -6,16 +6,26 @@ module ksc_core_node_stat
   import ksc_pkg::*;
   import ksc_core_pkg::*;
 (
-    input  llr_t     [ PE_COUNT-1:0]      alpha,
+    input  logic                          clk,
+    input  logic                          load,
+    input  llr_abs_t [ PE_COUNT-1:0]      magnitude,
+    input  logic     [ PE_COUNT-1:0]      negative,
+    input  logic     [ PE_COUNT-1:0]      sign,
     input  logic     [  N_LOG_W-1:0]      stage,
     output logic     [    SUM_W-1:0]      neg_sum,
     output logic     [    SUM_W-1:0]      pos_sum,
     output logic     [NODE_BITS-1:0]      hard,
     output logic     [NODE_BITS-1:0][2:0] order,
-    output llr_abs_t [NODE_BITS-1:0]      order_abs
+    output llr_abs_t [NODE_BITS-1:0]      order_abs,
+    output llr_abs_t                      least_abs,
+    output logic                          parity
 );
 
   localparam int REP_LANES = REP_MAX;
+  localparam int GROUP = 4;
+  localparam int NEG_GROUPS = PE_COUNT / GROUP;
+  localparam int POS_GROUPS = REP_LANES / GROUP;
+  localparam int PART_W = ABS_W + $clog2(GROUP);
 
   // ==========================================================================
   // Lane masks
@@ -30,46 +40,100 @@ module ksc_core_node_stat
   end
 
   // ==========================================================================
-  // Penalty sums
+  // PE cycle: group sums, pairwise order and the least reliable lane
+  // ==========================================================================
+
+  // Sums stop at groups of 4 lanes and the order at pairwise compares. The node's first cycle
+  // finishes both from the registers.
+  logic     [NEG_GROUPS-1:0][   PART_W-1:0] neg_part;
+  logic     [POS_GROUPS-1:0][   PART_W-1:0] pos_part;
+  logic     [ NODE_BITS-1:0][      ABS_W:0] key;
+  logic     [ NODE_BITS-1:0][NODE_BITS-1:0] ahead;
+  llr_abs_t                                 least;
+  logic                                     odd;
+
+  always_comb begin
+    for (int g = 0; g < NEG_GROUPS; g++) begin
+      neg_part[g] = '0;
+      for (int i = GROUP * g; i < GROUP * (g + 1); i++) begin
+        neg_part[g] = neg_part[g] + ((lane_on[i] && sign[i]) ? PART_W'(magnitude[i]) : '0);
+      end
+    end
+    for (int g = 0; g < POS_GROUPS; g++) begin
+      pos_part[g] = '0;
+      for (int i = GROUP * g; i < GROUP * (g + 1); i++) begin
+        pos_part[g] = pos_part[g] + ((lane_on[i] && !sign[i]) ? PART_W'(magnitude[i]) : '0);
+      end
+    end
+  end
+
+  // Ascending |alpha|, lower lane first on ties. Lanes beyond the node rank after all others.
+  always_comb begin
+    for (int i = 0; i < NODE_BITS; i++) begin
+      key[i] = lane_on[i] ? {1'b0, magnitude[i]} : {1'b1, {ABS_W{1'b0}}};
+    end
+    for (int i = 0; i < NODE_BITS; i++) begin
+      for (int j = 0; j < NODE_BITS; j++) begin
+        if (i < j) ahead[i][j] = key[i] <= key[j];
+        else if (i > j) ahead[i][j] = key[i] < key[j];
+        else ahead[i][j] = 1'b0;
+      end
+    end
+    least = '0;
+    odd   = 1'b0;
+    for (int i = 0; i < NODE_BITS; i++) begin
+      logic first;
+      first = 1'b1;
+      for (int j = 0; j < NODE_BITS; j++) begin
+        if ((j != i) && !ahead[i][j]) first = 1'b0;
+      end
+      if (first) least = least | key[i][ABS_W-1:0];
+      odd = odd ^ (lane_on[i] && negative[i]);
+    end
+  end
+
+  logic [NEG_GROUPS-1:0][   PART_W-1:0] neg_part_q;
+  logic [POS_GROUPS-1:0][   PART_W-1:0] pos_part_q;
+  logic [ NODE_BITS-1:0][      ABS_W:0] key_q;
+  logic [ NODE_BITS-1:0][NODE_BITS-1:0] ahead_q;
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      neg_part_q <= neg_part;
+      pos_part_q <= pos_part;
+      key_q      <= key;
+      ahead_q    <= ahead;
+      hard       <= negative[NODE_BITS-1:0];
+      least_abs  <= least;
+      parity     <= odd;
+    end
+  end
+
+  // ==========================================================================
+  // Node cycle: totals and ranks
   // ==========================================================================
 
   always_comb begin
     neg_sum = '0;
     pos_sum = '0;
-    for (int i = 0; i < PE_COUNT; i++) begin
-      if (lane_on[i] && alpha[i][LLR_W-1]) neg_sum = neg_sum + SUM_W'(llr_abs(alpha[i]));
-    end
-    for (int i = 0; i < REP_LANES; i++) begin
-      if (lane_on[i] && !alpha[i][LLR_W-1]) pos_sum = pos_sum + SUM_W'(alpha[i]);
-    end
+    for (int g = 0; g < NEG_GROUPS; g++) neg_sum = neg_sum + SUM_W'(neg_part_q[g]);
+    for (int g = 0; g < POS_GROUPS; g++) pos_sum = pos_sum + SUM_W'(pos_part_q[g]);
   end
 
-  // ==========================================================================
-  // Reliability order
-  // ==========================================================================
-
-  // Ascending |alpha|, lower lane first on ties. Lanes beyond the node rank after all others.
-  logic [NODE_BITS-1:0][ABS_W:0] key;
-  logic [NODE_BITS-1:0][    2:0] rank;
-
   always_comb begin
+    logic [NODE_BITS-1:0][2:0] rank;
     for (int i = 0; i < NODE_BITS; i++) begin
-      hard[i] = alpha[i][LLR_W-1];
-      key[i]  = lane_on[i] ? {1'b0, llr_abs(alpha[i])} : {1'b1, {ABS_W{1'b0}}};
-    end
-    for (int i = 0; i < NODE_BITS; i++) begin
-      rank[i] = '0;
-      for (int j = 0; j < NODE_BITS; j++) begin
-        if ((key[j] < key[i]) || ((key[j] == key[i]) && (j < i))) rank[i] = rank[i] + 3'd1;
-      end
+      logic [NODE_BITS-1:0] beaten_by;
+      for (int j = 0; j < NODE_BITS; j++) beaten_by[j] = ahead_q[j][i];
+      rank[i] = 3'($countones(beaten_by));
     end
     for (int r = 0; r < NODE_BITS; r++) begin
       order[r]     = '0;
       order_abs[r] = '0;
       for (int i = 0; i < NODE_BITS; i++) begin
         if (rank[i] == 3'(r)) begin
-          order[r]     = 3'(i);
-          order_abs[r] = key[i][ABS_W-1:0];
+          order[r]     = order[r] | 3'(i);
+          order_abs[r] = order_abs[r] | key_q[i][ABS_W-1:0];
         end
       end
     end

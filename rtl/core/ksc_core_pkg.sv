@@ -59,6 +59,17 @@ package ksc_core_pkg;
     return sum[METRIC_ABS_W] ? '1 : sum[METRIC_ABS_W-1:0];
   endfunction
 
+  // Information bits of a node
+  function automatic logic [K_W-1:0] node_info_bits(input node_e kind,
+                                                    input logic [N_LOG_W-1:0] stage);
+    case (kind)
+      NODE_RATE1: return K_W'(1) << stage;
+      NODE_REP:   return K_W'(1);
+      NODE_SPC:   return (K_W'(1) << stage) - K_W'(1);
+      default:    return '0;
+    endcase
+  endfunction
+
   // Polar transform of an 8-bit word, its own inverse
   function automatic logic [NODE_BITS-1:0] polar8(input logic [NODE_BITS-1:0] word);
     logic [NODE_BITS-1:0] x;

@@ -5,7 +5,8 @@
 // part[l][s] holds the word of the left child at stage s on path l. A finished node XORs its
 // word into every stage at and above its own, into the blocks that its u block covers, so the
 // left child's word is complete when the g step of its sibling reads it. An f step clears the
-// stage it writes.
+// stage it writes. beta is registered in the step's read cycle from the values that the registers
+// take at its end, so a node that finishes in that cycle is already included.
 module ksc_core_psum
   import ksc_pkg::*;
   import ksc_core_pkg::*;
@@ -19,6 +20,7 @@ module ksc_core_psum
     input  logic [LIST_SIZE-1:0][NODE_WORD-1:0] node_word,
     input  logic                                clear,
     input  logic [  N_LOG_W-1:0]                clear_stage,
+    input  logic                                read_valid,
     input  logic [  N_LOG_W-1:0]                read_stage,
     input  logic [          1:0]                read_beat,
     output logic [LIST_SIZE-1:0][ PE_COUNT-1:0] beta
@@ -35,6 +37,7 @@ module ksc_core_psum
     localparam int TOP = (s < WORD_LOG) ? s : WORD_LOG;
 
     logic [LIST_SIZE-1:0][SIZE-1:0] part_q;
+    logic [LIST_SIZE-1:0][SIZE-1:0] part_next;
     logic [LIST_SIZE-1:0][SIZE-1:0] gain;
 
     // Bits that a finished node of size 2^t adds: block c of this stage takes the node's word
@@ -52,14 +55,17 @@ module ksc_core_psum
       end
     end
 
-    always_ff @(posedge clk) begin
+    always_comb begin
       for (int l = 0; l < LIST_SIZE; l++) begin
-        logic [SIZE-1:0] next;
-        next = copy_valid ? part_q[copy_parent[l]] : part_q[l];
-        if (copy_valid && node_end && (node_stage <= N_LOG_W'(s))) next = next ^ gain[l];
-        if (clear && (clear_stage == N_LOG_W'(s))) next = '0;
-        part_q[l] <= next;
+        part_next[l] = copy_valid ? part_q[copy_parent[l]] : part_q[l];
+        if (copy_valid && node_end && (node_stage <= N_LOG_W'(s)))
+          part_next[l] = part_next[l] ^ gain[l];
+        if (clear && (clear_stage == N_LOG_W'(s))) part_next[l] = '0;
       end
+    end
+
+    always_ff @(posedge clk) begin
+      part_q <= part_next;
     end
 
     always_comb begin
@@ -67,17 +73,19 @@ module ksc_core_psum
       for (int l = 0; l < LIST_SIZE; l++) begin
         for (int b = 0; b < BEATS; b++) begin
           if (read_beat == 2'(b)) begin
-            for (int i = 0; i < PE_LANES; i++) stage_beta[s][l][i] = part_q[l][PE_COUNT*b+i];
+            for (int i = 0; i < PE_LANES; i++) stage_beta[s][l][i] = part_next[l][PE_COUNT*b+i];
           end
         end
       end
     end
   end
 
-  always_comb begin
-    beta = '0;
-    for (int s = 0; s < STAGES; s++) begin
-      if (read_stage == N_LOG_W'(s)) beta = stage_beta[s];
+  always_ff @(posedge clk) begin
+    if (read_valid) begin
+      beta <= '0;
+      for (int s = 0; s < STAGES; s++) begin
+        if (read_stage == N_LOG_W'(s)) beta <= stage_beta[s];
+      end
     end
   end
 

@@ -13,6 +13,8 @@ module ksc_core_select
     input  metric_t [LIST_SIZE-1:0]             metric,
     input  metric_t [LIST_SIZE-1:0]             penalty0,
     input  metric_t [LIST_SIZE-1:0]             penalty1,
+    input  logic                                first,
+    input  metric_t [LIST_SIZE-1:0]             first_penalty1,
     output logic                                commit,
     output logic    [LIST_SIZE-1:0]             new_live,
     output logic    [LIST_SIZE-1:0][PATH_W-1:0] new_parent,
@@ -22,23 +24,56 @@ module ksc_core_select
 );
 
   // ==========================================================================
-  // Cycle one: candidate metrics and pairwise order
+  // Cycle one: candidate metrics, ranks and survivors
   // ==========================================================================
 
-  // before_q[c][d] (c < d) is set when candidate c outranks candidate d, so equal metrics go
-  // to the lower candidate index.
-  logic                           valid_q;
-  logic    [CANDS-1:0]            exists_q;
-  metric_t [CANDS-1:0]            cand_q;
-  logic    [CANDS-1:0][CANDS-1:0] before_q;
-  metric_t [CANDS-1:0]            cand;
+  // Candidate c outranks candidate d when its metric is smaller, or equal with c < d. The ranks
+  // are formed here, so that the second cycle only picks the smallest metric and assigns slots.
+  // Compares run on the unsaturated sums: sat(x) <= sat(y) exactly when x <= y or y saturates,
+  // and sat(x) < sat(y) exactly when x < y and x does not saturate.
+  logic    [CANDS-1:0][METRIC_W:0] total;
+  logic    [CANDS-1:0]             full;
+  metric_t [CANDS-1:0]             cand;
+  logic    [CANDS-1:0]             exists;
+  logic    [CANDS-1:0][ CANDS-1:0] outranks;
+  logic    [CANDS-1:0]             survive;
+  logic    [CANDS-1:0]             best;
 
+  // first selects penalty1 behind the adders, because its select has a large fanout
   always_comb begin
     for (int l = 0; l < LIST_SIZE; l++) begin
-      cand[2*l]   = metric_add(metric[l], penalty0[l]);
-      cand[2*l+1] = metric_add(metric[l], penalty1[l]);
+      logic [METRIC_W:0] first_total;
+      logic [METRIC_W:0] next_total;
+      first_total   = {1'b0, metric[l]} + {1'b0, first_penalty1[l]};
+      next_total    = {1'b0, metric[l]} + {1'b0, penalty1[l]};
+      total[2*l]    = {1'b0, metric[l]} + {1'b0, penalty0[l]};
+      total[2*l+1]  = first ? first_total : next_total;
+      exists[2*l]   = live[l];
+      exists[2*l+1] = live[l];
+    end
+    for (int c = 0; c < CANDS; c++) begin
+      full[c] = total[c] >= (METRIC_W + 1)'(METRIC_MAX);
+      cand[c] = full[c] ? metric_t'(METRIC_MAX) : total[c][METRIC_W-1:0];
+    end
+    for (int c = 0; c < CANDS; c++) begin
+      for (int d = 0; d < CANDS; d++) begin
+        if (c < d) outranks[c][d] = exists[c] && ((total[c] <= total[d]) || full[d]);
+        else if (c > d) outranks[c][d] = exists[c] && (total[c] < total[d]) && !full[c];
+        else outranks[c][d] = 1'b0;
+      end
+    end
+    for (int d = 0; d < CANDS; d++) begin
+      logic [CANDS-1:0] ahead;
+      for (int c = 0; c < CANDS; c++) ahead[c] = outranks[c][d];
+      survive[d] = exists[d] && ($countones(ahead) < LIST_SIZE);
+      best[d]    = exists[d] && (ahead == '0);
     end
   end
+
+  logic                valid_q;
+  metric_t [CANDS-1:0] cand_q;
+  logic    [CANDS-1:0] survive_q;
+  logic    [CANDS-1:0] best_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -50,84 +85,57 @@ module ksc_core_select
 
   always_ff @(posedge clk) begin
     if (start) begin
-      cand_q <= cand;
-      for (int l = 0; l < LIST_SIZE; l++) begin
-        exists_q[2*l]   <= live[l];
-        exists_q[2*l+1] <= live[l];
-      end
-      before_q <= '0;
-      for (int c = 0; c < CANDS; c++) begin
-        for (int d = c + 1; d < CANDS; d++) before_q[c][d] <= cand[c] <= cand[d];
-      end
+      cand_q    <= cand;
+      survive_q <= survive;
+      best_q    <= best;
     end
   end
 
   // ==========================================================================
-  // Cycle two: rank, survivors and slots
+  // Cycle two: slots
   // ==========================================================================
-
-  logic [CANDS-1:0][CANDS-1:0] outranks;
-  logic [CANDS-1:0][      4:0] rank;
-  logic [CANDS-1:0]            survive;
-
-  always_comb begin
-    for (int c = 0; c < CANDS; c++) begin
-      for (int d = 0; d < CANDS; d++) begin
-        if (c < d) outranks[c][d] = exists_q[c] && before_q[c][d];
-        else if (c > d) outranks[c][d] = exists_q[c] && !before_q[d][c];
-        else outranks[c][d] = 1'b0;
-      end
-    end
-    for (int d = 0; d < CANDS; d++) begin
-      rank[d] = '0;
-      for (int c = 0; c < CANDS; c++) rank[d] = rank[d] + 5'(outranks[c][d]);
-      survive[d] = exists_q[d] && (rank[d] < 5'(LIST_SIZE));
-    end
-  end
-
-  // Smallest candidate metric, held by the candidate of rank zero
-  always_comb begin
-    min_metric = '0;
-    for (int c = 0; c < CANDS; c++) begin
-      if (exists_q[c] && (rank[c] == '0)) min_metric = cand_q[c];
-    end
-  end
 
   // A parent's first survivor keeps its slot. Second survivors take the free slots in order.
-  logic [LIST_SIZE-1:0]           keep;
-  logic [LIST_SIZE-1:0]           extra;
-  logic [LIST_SIZE-1:0][PATH_W:0] extra_rank;
-  logic [LIST_SIZE-1:0][PATH_W:0] free_rank;
+  logic    [LIST_SIZE-1:0]           keep;
+  logic    [LIST_SIZE-1:0]           extra;
+  logic    [LIST_SIZE-1:0][PATH_W:0] extra_rank;
+  logic    [LIST_SIZE-1:0][PATH_W:0] free_rank;
+
+  // Smallest metric and the rebased metrics of all candidates, formed beside the slot assignment
+  metric_t [    CANDS-1:0]           rebased;
+
+  always_comb begin
+    min_metric = '0;
+    for (int c = 0; c < CANDS; c++) min_metric = min_metric | (best_q[c] ? cand_q[c] : '0);
+    for (int c = 0; c < CANDS; c++) rebased[c] = cand_q[c] - min_metric;
+  end
 
   always_comb begin
     for (int l = 0; l < LIST_SIZE; l++) begin
-      keep[l]  = survive[2*l] || survive[2*l+1];
-      extra[l] = survive[2*l] && survive[2*l+1];
+      keep[l]  = survive_q[2*l] || survive_q[2*l+1];
+      extra[l] = survive_q[2*l] && survive_q[2*l+1];
     end
     for (int l = 0; l < LIST_SIZE; l++) begin
-      extra_rank[l] = '0;
-      free_rank[l]  = '0;
-      for (int m = 0; m < l; m++) begin
-        extra_rank[l] = extra_rank[l] + (PATH_W + 1)'(extra[m]);
-        free_rank[l]  = free_rank[l] + (PATH_W + 1)'(!keep[m]);
-      end
+      logic [LIST_SIZE-1:0] below;
+      below         = (LIST_SIZE'(1) << l) - LIST_SIZE'(1);
+      extra_rank[l] = (PATH_W + 1)'($countones(extra & below));
+      free_rank[l]  = (PATH_W + 1)'($countones(~keep & below));
     end
     for (int t = 0; t < LIST_SIZE; t++) begin
       new_live[t]   = keep[t];
       new_parent[t] = PATH_W'(t);
-      new_bit[t]    = !survive[2*t];
-      new_metric[t] = survive[2*t] ? cand_q[2*t] : cand_q[2*t+1];
+      new_bit[t]    = !survive_q[2*t];
+      new_metric[t] = survive_q[2*t] ? rebased[2*t] : rebased[2*t+1];
       if (!keep[t]) begin
         for (int l = 0; l < LIST_SIZE; l++) begin
           if (extra[l] && (extra_rank[l] == free_rank[t])) begin
             new_live[t]   = 1'b1;
             new_parent[t] = PATH_W'(l);
             new_bit[t]    = 1'b1;
-            new_metric[t] = cand_q[2*l+1];
+            new_metric[t] = rebased[2*l+1];
           end
         end
       end
-      new_metric[t] = new_metric[t] - min_metric;
     end
   end
 

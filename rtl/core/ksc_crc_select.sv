@@ -23,6 +23,10 @@ module ksc_crc_select
   logic [LIST_SIZE-1:0]               failed_q;
   logic [LIST_SIZE-1:0]               live_q;
 
+  function automatic logic [(1<<CRC_IDX_W)-1:0] acc_pad(input logic [CRC_W-1:0] acc);
+    return (1 << CRC_IDX_W)'(acc);
+  endfunction
+
   // Columns of the node's payload bits decided as one, per path
   logic [LIST_SIZE-1:0][   CRC_W-1:0] node_xor;
   logic [LIST_SIZE-1:0][   CRC_W-1:0] acc_next;
@@ -52,14 +56,15 @@ module ksc_crc_select
         end
         acc_next[t] = acc_next[t] ^ node_xor[t];
         for (int e = 0; e < NODE_BITS; e++) begin
+          // CRC bit indices stop at 23, so the padded and cut indices below stay in range
           j          = info.entry[e].value[CRC_IDX_W-1:0];
-          expect_bit = acc_next[t][CRC_W-1-int'(j)];
+          expect_bit = acc_pad(acc_next[t]) [CRC_IDX_W'(CRC_W-1)-j];
           if ((e < int'(bits.count)) && info.entry[e].is_crc) begin
             if (ctl.pbch || (j < CRC_IDX_W'(CRC_UNMASKED))) begin
               if (bits.dbits[t][e] != expect_bit) failed_next[t] = 1'b1;
             end else begin
               for (int r = 0; r < NUM_RNTI; r++) begin
-                if (ctl.rnti[r][RNTI_W-1-(int'(j)-CRC_UNMASKED)] != (bits.dbits[t][e] ^ expect_bit)) begin
+                if (ctl.rnti[r][RNTI_IDX_W'(RNTI_W-1+CRC_UNMASKED)-RNTI_IDX_W'(j)] != (bits.dbits[t][e] ^ expect_bit)) begin
                   mask_next[t][r] = 1'b0;
                 end
               end
@@ -98,12 +103,13 @@ module ksc_crc_select
   // Survivor choice
   // ==========================================================================
 
-  // Stage one registers the passing paths per RNTI index and the absolute metrics. Stage two
-  // keeps, per index, the smallest metric with the lowest slot on ties.
+  // Stage one registers the passing paths per RNTI index, the absolute metrics and the order of
+  // every pair of paths. Stage two takes, per index, the passing path that beats every other
+  // passing path: smaller metric, lower slot on ties.
   logic                                        pick_q;
   logic                                        done_q;
   logic         [ NUM_RNTI-1:0][LIST_SIZE-1:0] pass_q;
-  metric_t      [LIST_SIZE-1:0]                metric_q;
+  logic         [LIST_SIZE-1:0][LIST_SIZE-1:0] beats_q;
   metric_abs_t  [LIST_SIZE-1:0]                abs_q;
   rnti_result_t [ NUM_RNTI-1:0]                result_q;
 
@@ -125,19 +131,31 @@ module ksc_crc_select
         end
       end
       for (int l = 0; l < LIST_SIZE; l++) begin
-        metric_q[l] <= bits.metric[l];
-        abs_q[l]    <= offset_add(bits.offset, bits.metric[l]);
+        abs_q[l] <= offset_add(bits.offset, bits.metric[l]);
+        for (int m = 0; m < LIST_SIZE; m++) begin
+          if (l < m) beats_q[l][m] <= bits.metric[l] <= bits.metric[m];
+          else if (l > m) beats_q[l][m] <= bits.metric[l] < bits.metric[m];
+          else beats_q[l][m] <= 1'b1;
+        end
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
     if (pick_q) begin
       for (int r = 0; r < NUM_RNTI; r++) begin
         rnti_result_t best;
+        logic         wins;
         best = '0;
-        for (int l = LIST_SIZE - 1; l >= 0; l--) begin
-          if (pass_q[r][l] && (!best.found || (metric_q[l] <= metric_q[best.path]))) begin
+        for (int l = 0; l < LIST_SIZE; l++) begin
+          wins = pass_q[r][l];
+          for (int m = 0; m < LIST_SIZE; m++) begin
+            if (pass_q[r][m] && !beats_q[l][m]) wins = 1'b0;
+          end
+          if (wins) begin
             best.found  = 1'b1;
-            best.path   = PATH_W'(l);
-            best.metric = abs_q[l];
+            best.path   = best.path | PATH_W'(l);
+            best.metric = best.metric | abs_q[l];
           end
         end
         result_q[r] <= best;

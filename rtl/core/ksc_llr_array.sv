@@ -175,11 +175,12 @@ module ksc_llr_array
       end
     end
     for (int l = 0; l < LIST_SIZE; l++) begin
-      if (parent_stage == ctl.n_log) begin
-        path_win[l] = chan_win;
-      end else begin
-        path_win[l] = stage_win[ptr_q[l][parent_stage[3:0]]];
+      logic [PATH_W-1:0] bank;
+      bank = '0;
+      for (int s = 1; s < STAGES; s++) begin
+        if (parent_stage == N_LOG_W'(s)) bank = ptr_q[l][s];
       end
+      path_win[l] = (parent_stage == ctl.n_log) ? chan_win : stage_win[bank];
     end
   end
 
@@ -216,69 +217,89 @@ module ksc_llr_array
   // Processing elements
   // ==========================================================================
 
-  function automatic llr_t pe_f(input llr_t a, input llr_t b);
-    llr_abs_t magnitude;
-    magnitude = (llr_abs(a) < llr_abs(b)) ? llr_abs(a) : llr_abs(b);
-    return (a[LLR_W-1] ^ b[LLR_W-1]) ? -llr_t'({1'b0, magnitude}) : llr_t'({1'b0, magnitude});
-  endfunction
-
-  function automatic llr_t pe_g(input llr_t a, input llr_t b, input logic beta);
-    logic signed [LLR_W:0] sum;
-    sum = beta ? ((LLR_W + 1)'(b) - (LLR_W + 1)'(a)) : ((LLR_W + 1)'(b) + (LLR_W + 1)'(a));
-    return sat_llr(sum);
-  endfunction
+  // Each PE also gives the magnitude and sign of its output for the node statistics
+  // pe_sign may be set on a zero magnitude, which the sums do not mind and which saves the zero
+  // test on their path. pe_neg is the exact sign for the hard decisions.
+  llr_abs_t [LIST_SIZE-1:0][PE_COUNT-1:0] pe_mag;
+  logic     [LIST_SIZE-1:0][PE_COUNT-1:0] pe_neg;
+  logic     [LIST_SIZE-1:0][PE_COUNT-1:0] pe_sign;
 
   always_comb begin
     for (int l = 0; l < LIST_SIZE; l++) begin
       for (int i = 0; i < PE_COUNT; i++) begin
-        pe_out[l][i] = pe_gstep_q ? pe_g(pe_a_q[l][i], pe_b_q[l][i], path.beta[l][i]) :
-            pe_f(pe_a_q[l][i], pe_b_q[l][i]);
+        llr_t                  a;
+        llr_t                  b;
+        llr_abs_t              low;
+        logic signed [LLR_W:0] sum;
+        logic signed [LLR_W:0] sum_neg;
+        logic        [LLR_W:0] sum_mag;
+        a = pe_a_q[l][i];
+        b = pe_b_q[l][i];
+        low = (llr_abs(a) < llr_abs(b)) ? llr_abs(a) : llr_abs(b);
+        // The negated sum is formed beside the sum, so the magnitude needs no second carry chain
+        sum     = path.beta[l][i] ? ((LLR_W + 1)'(b) - (LLR_W + 1)'(a)) : ((LLR_W + 1)'(b) + (LLR_W + 1)'(a));
+        sum_neg = path.beta[l][i] ? ((LLR_W + 1)'(a) - (LLR_W + 1)'(b)) : (-(LLR_W + 1)'(a) - (LLR_W + 1)'(b));
+        sum_mag = sum[LLR_W] ? sum_neg : sum;
+        if (pe_gstep_q) begin
+          pe_out[l][i] = sat_llr(sum);
+          pe_neg[l][i] = sum[LLR_W];
+          pe_sign[l][i] = sum[LLR_W];
+          pe_mag[l][i] = (sum_mag > (LLR_W + 1)'(LLR_MAX)) ? llr_abs_t'(LLR_MAX) : sum_mag[ABS_W-1:0];
+        end else begin
+          pe_sign[l][i] = a[LLR_W-1] ^ b[LLR_W-1];
+          pe_neg[l][i]  = pe_sign[l][i] && (low != '0);
+          pe_out[l][i]  = pe_neg[l][i] ? -llr_t'({1'b0, low}) : llr_t'({1'b0, low});
+          pe_mag[l][i]  = low;
+        end
       end
     end
   end
 
-  assign path.pe_valid = pe_valid_q;
-  assign path.pe_gstep = pe_gstep_q;
-  assign path.pe_stage = pe_stage_q;
-  assign path.pe_beat  = pe_beat_q;
+  assign path.step_valid = step.valid;
+  assign path.step_stage = step.stage;
+  assign path.step_beat  = step.beat;
+  assign path.pe_valid   = pe_valid_q;
+  assign path.pe_gstep   = pe_gstep_q;
+  assign path.pe_stage   = pe_stage_q;
 
   // ==========================================================================
-  // Node alpha and statistics
+  // Node statistics
   // ==========================================================================
 
-  logic               alpha_valid_q;
-  logic               alpha_first_q;
-  logic [N_LOG_W-1:0] alpha_stage_q;
+  // Started from the PE outputs in the PE cycle and finished from registers in the node's first
+  // cycle, so that a node can use them at once.
+  for (genvar l = 0; l < LIST_SIZE; l++) begin : g_stat
+    ksc_core_node_stat u_stat (
+        .clk      (clk),
+        .load     (pe_valid_q),
+        .magnitude(pe_mag[l]),
+        .negative (pe_neg[l]),
+        .sign     (pe_sign[l]),
+        .stage    (pe_stage_q),
+        .neg_sum  (path.neg_sum[l]),
+        .pos_sum  (path.pos_sum[l]),
+        .hard     (path.hard[l]),
+        .order    (path.order[l]),
+        .order_abs(path.order_abs[l]),
+        .least_abs(path.least_abs[l]),
+        .parity   (path.parity[l])
+    );
+  end
+
+  logic alpha_valid_q;
+  logic alpha_first_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       alpha_valid_q <= 1'b0;
       alpha_first_q <= 1'b0;
-      alpha_stage_q <= '0;
     end else begin
       alpha_valid_q <= pe_valid_q;
       alpha_first_q <= pe_first_q;
-      alpha_stage_q <= pe_stage_q;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pe_valid_q) path.alpha <= pe_out;
   end
 
   assign path.alpha_valid = alpha_valid_q;
   assign path.alpha_first = alpha_first_q;
-
-  for (genvar l = 0; l < LIST_SIZE; l++) begin : g_stat
-    ksc_core_node_stat u_stat (
-        .alpha    (path.alpha[l]),
-        .stage    (alpha_stage_q),
-        .neg_sum  (path.neg_sum[l]),
-        .pos_sum  (path.pos_sum[l]),
-        .hard     (path.hard[l]),
-        .order    (path.order[l]),
-        .order_abs(path.order_abs[l])
-    );
-  end
 
 endmodule

@@ -43,22 +43,15 @@ module ksc_path_mgr
   logic        [          2:0]                     c2_split_q;
   logic                                            c2_end_q;
 
-  node_e                                           kind_now;
-  logic        [  N_LOG_W-1:0]                     stage_now;
   logic                                            c1_fire;
   logic        [          2:0]                     c1_split;
   logic        [          2:0]                     c1_last;
-  logic        [NODE_BITS-1:0]                     size_mask;
 
-  assign kind_now  = node.valid ? node.kind : kind_q;
-  assign stage_now = node.valid ? node.stage : stage_q;
-  assign c1_fire   = c1_sched_q || (node.valid && (node.kind == NODE_RATE1) && (node.stage <= N_LOG_W'(1)));
-  assign c1_split  = node.valid ? 3'd0 : split_q;
-  assign c1_last   = node.valid ? ((node.stage == '0) ? 3'd0 : 3'd1) : split_last_q;
-
-  always_comb begin
-    for (int i = 0; i < NODE_BITS; i++) size_mask[i] = i < (1 << stage_now);
-  end
+  // A rate-1 node of one or two leaves makes its first split in its issue cycle. Every other split
+  // is scheduled from the registers, so c1_sched_q alone tells the two apart.
+  assign c1_fire  = c1_sched_q || (node.valid && (node.kind == NODE_RATE1) && (node.stage <= N_LOG_W'(1)));
+  assign c1_split = c1_sched_q ? split_q : 3'd0;
+  assign c1_last = c1_sched_q ? split_last_q : ((node.stage == '0) ? 3'd0 : 3'd1);
 
   // Splits per node: rate-1 min(L - 1, S), SPC min(L, S) - 1 starting at p1, repetition one
   function automatic logic [2:0] last_split(input node_e kind, input logic [N_LOG_W-1:0] stage);
@@ -73,33 +66,37 @@ module ksc_path_mgr
   // Penalties
   // ==========================================================================
 
-  metric_t [LIST_SIZE-1:0] pen0;
-  metric_t [LIST_SIZE-1:0] pen1;
-  metric_t [LIST_SIZE-1:0] rep_pen0_q;
-  metric_t [LIST_SIZE-1:0] rep_pen1_q;
-  logic    [    ACC_W-1:0] zero_acc_q [LIST_SIZE];
-  metric_t [LIST_SIZE-1:0] zero_pen_q;
-  logic                    zero_add_q;
+  // The penalties of each scheduled split are registered ahead of it: at the node's first cycle
+  // for its first split and at each commit for the next, copied with the path. A rate-1 node of
+  // one or two leaves takes its first penalty from the node statistics. pen0_q is cleared at the
+  // start and at every commit, and only a repetition node sets it.
+  metric_t [LIST_SIZE-1:0]             pen0_q;
+  metric_t [LIST_SIZE-1:0]             pen1_q;
+  metric_t [LIST_SIZE-1:0]             next_plus;
+  metric_t [LIST_SIZE-1:0]             next_minus;
+  logic    [    ACC_W-1:0]             zero_acc_q   [LIST_SIZE];
+  metric_t [LIST_SIZE-1:0]             zero_pen_q;
+  logic                                zero_sum_q;
+  logic    [LIST_SIZE-1:0][METRIC_W:0] zero_total_q;
+  logic                                zero_add_q;
+
+  // pen0_q is zero outside a repetition node's split, so the first split of a rate-1 node can
+  // take it as it is
+  metric_t [LIST_SIZE-1:0]             first_pen1;
 
   always_comb begin
+    for (int l = 0; l < LIST_SIZE; l++) first_pen1[l] = metric_t'(path.least_abs[l]);
+  end
+
+  // Flip penalty of the split after the one being committed, per parent slot
+  always_comb begin
     for (int l = 0; l < LIST_SIZE; l++) begin
-      pen0[l] = '0;
-      pen1[l] = '0;
-      case (kind_now)
-        NODE_REP: begin
-          pen0[l] = rep_pen0_q[l];
-          pen1[l] = rep_pen1_q[l];
-        end
-        NODE_RATE1: begin
-          pen1[l] = node.valid ? metric_t'(path.order_abs[l][0]) : metric_t'(order_abs_q[l][c1_split]);
-        end
-        NODE_SPC: begin
-          pen1[l] = flip0_q[l] ?
-              metric_t'(order_abs_q[l][c1_split]) - metric_t'(order_abs_q[l][0]) :
-              metric_t'(order_abs_q[l][c1_split]) + metric_t'(order_abs_q[l][0]);
-        end
-        default: ;
-      endcase
+      metric_t next_abs;
+      metric_t least_abs;
+      next_abs      = metric_t'(order_abs_q[l][c2_split_q+3'd1]);
+      least_abs     = metric_t'(order_abs_q[l][0]);
+      next_plus[l]  = (kind_q == NODE_SPC) ? next_abs + least_abs : next_abs;
+      next_minus[l] = next_abs - least_abs;
     end
   end
 
@@ -115,46 +112,91 @@ module ksc_path_mgr
   metric_t                             min_metric;
 
   ksc_core_select u_select (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .start     (c1_fire),
-      .live      (live_q),
-      .metric    (metric_q),
-      .penalty0  (pen0),
-      .penalty1  (pen1),
-      .commit    (commit),
-      .new_live  (new_live),
-      .new_parent(new_parent),
-      .new_bit   (new_bit),
-      .new_metric(new_metric),
-      .min_metric(min_metric)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (c1_fire),
+      .live          (live_q),
+      .metric        (metric_q),
+      .penalty0      (pen0_q),
+      .penalty1      (pen1_q),
+      .first         (!c1_sched_q),
+      .first_penalty1(first_pen1),
+      .commit        (commit),
+      .new_live      (new_live),
+      .new_parent    (new_parent),
+      .new_bit       (new_bit),
+      .new_metric    (new_metric),
+      .min_metric    (min_metric)
   );
 
   // ==========================================================================
   // Penalty add with rebasing (rate-0 and the SPC parity fix)
   // ==========================================================================
 
-  logic                    add_now;
-  metric_t [LIST_SIZE-1:0] add_pen;
-  metric_t [LIST_SIZE-1:0] add_sum;
-  metric_t                 add_min;
-  logic                    spc_start;
+  logic                                add_now;
+  logic    [LIST_SIZE-1:0][METRIC_W:0] add_total;
+  logic    [LIST_SIZE-1:0]             add_full;
+  logic    [LIST_SIZE-1:0]             add_least;
+  metric_t [LIST_SIZE-1:0]             add_metric;
+  metric_t                             add_min;
+  logic                                spc_start;
 
   assign spc_start = node.valid && (node.kind == NODE_SPC);
   assign add_now   = zero_add_q || spc_start;
 
+  // A rate-0 node's sums come registered from the cycle before. The smallest live sum, lowest
+  // slot on ties, comes from pairwise differences, and the rebased metrics are those same
+  // differences, so no subtraction follows the choice. The differences are formed for both
+  // sources and selected behind the subtractors, because zero_add_q has a large fanout.
   always_comb begin
-    add_min = metric_t'(METRIC_MAX);
+    logic        [LIST_SIZE-1:0][   METRIC_W:0]               spc_total;
+    logic signed [LIST_SIZE-1:0][LIST_SIZE-1:0][METRIC_W+1:0] zero_diff;
+    logic signed [LIST_SIZE-1:0][LIST_SIZE-1:0][METRIC_W+1:0] spc_diff;
+    logic signed [LIST_SIZE-1:0][LIST_SIZE-1:0][METRIC_W+1:0] diff;
+    logic        [LIST_SIZE-1:0][    ABS_W-1:0]               spc_pen;
     for (int l = 0; l < LIST_SIZE; l++) begin
-      if (zero_add_q) begin
-        add_pen[l] = zero_pen_q[l];
-      end else begin
-        add_pen[l] = (^(path.hard[l] & size_mask)) ? metric_t'(path.order_abs[l][0]) : '0;
+      spc_pen[l]   = path.parity[l] ? path.least_abs[l] : '0;
+      spc_total[l] = {1'b0, metric_q[l]} + (METRIC_W + 1)'(spc_pen[l]);
+    end
+    // One sum of four terms per pair, so that a single carry chain follows the adder tree
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      for (int m = 0; m < LIST_SIZE; m++) begin
+        zero_diff[l][m] = (METRIC_W + 2)'(zero_total_q[l]) - (METRIC_W + 2)'(zero_total_q[m]);
+        spc_diff[l][m] = (METRIC_W + 2)'(metric_q[l]) + (METRIC_W + 2)'(spc_pen[l]) -
+            (METRIC_W + 2)'(metric_q[m]) - (METRIC_W + 2)'(spc_pen[m]);
       end
-      add_sum[l] = metric_add(metric_q[l], add_pen[l]);
-      if (live_q[l] && (add_sum[l] < add_min)) add_min = add_sum[l];
+    end
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      add_total[l] = zero_add_q ? zero_total_q[l] : spc_total[l];
+      add_full[l]  = add_total[l] >= (METRIC_W + 1)'(METRIC_MAX);
+      diff[l]      = zero_add_q ? zero_diff[l] : spc_diff[l];
+    end
+    add_min = '0;
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      add_least[l] = live_q[l];
+      for (int m = 0; m < LIST_SIZE; m++) begin
+        if ((m < l) && live_q[m] && (!diff[l][m][METRIC_W+1] || add_full[l])) add_least[l] = 1'b0;
+        if ((m > l) && live_q[m] && diff[m][l][METRIC_W+1] && !add_full[m]) add_least[l] = 1'b0;
+      end
+      if (add_least[l]) begin
+        add_min = add_min | (add_full[l] ? metric_t'(METRIC_MAX) : add_total[l][METRIC_W-1:0]);
+      end
+    end
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      add_metric[l] = '0;
+      for (int m = 0; m < LIST_SIZE; m++) begin
+        if (add_least[m] && !add_full[m] && (m != l)) begin
+          add_metric[l] = add_metric[l] |
+              (add_full[l] ? metric_t'(METRIC_MAX) - add_total[m][METRIC_W-1:0] : diff[l][m][METRIC_W-1:0]);
+        end
+      end
+      if (!live_q[l]) add_metric[l] = '0;
     end
   end
+
+  // The offset takes the amount one cycle later, off the compare path
+  logic    offset_wait_q;
+  metric_t offset_amount_q;
 
   // ==========================================================================
   // Sequencer and path registers
@@ -162,26 +204,32 @@ module ksc_path_mgr
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      live_q       <= '0;
-      metric_q     <= '0;
-      offset_q     <= '0;
-      kind_q       <= NODE_SPLIT;
-      stage_q      <= '0;
-      leaf_q       <= '0;
-      split_q      <= '0;
-      split_last_q <= '0;
-      c1_sched_q   <= 1'b0;
-      c2_split_q   <= '0;
-      c2_end_q     <= 1'b0;
-      zero_add_q   <= 1'b0;
+      live_q        <= '0;
+      metric_q      <= '0;
+      offset_q      <= '0;
+      kind_q        <= NODE_SPLIT;
+      stage_q       <= '0;
+      leaf_q        <= '0;
+      split_q       <= '0;
+      split_last_q  <= '0;
+      c1_sched_q    <= 1'b0;
+      c2_split_q    <= '0;
+      c2_end_q      <= 1'b0;
+      zero_sum_q    <= 1'b0;
+      zero_add_q    <= 1'b0;
+      offset_wait_q <= 1'b0;
     end else if (ctl.init) begin
-      live_q     <= LIST_SIZE'(1);
-      metric_q   <= '0;
-      offset_q   <= '0;
-      c1_sched_q <= 1'b0;
-      zero_add_q <= 1'b0;
+      live_q        <= LIST_SIZE'(1);
+      metric_q      <= '0;
+      offset_q      <= '0;
+      c1_sched_q    <= 1'b0;
+      zero_sum_q    <= 1'b0;
+      zero_add_q    <= 1'b0;
+      offset_wait_q <= 1'b0;
     end else begin
-      zero_add_q <= 1'b0;
+      zero_sum_q    <= 1'b0;
+      zero_add_q    <= zero_sum_q;
+      offset_wait_q <= add_now;
 
       if (node.valid) begin
         kind_q <= node.kind;
@@ -191,7 +239,7 @@ module ksc_path_mgr
         split_q <= (node.kind == NODE_SPC) ? 3'd1 : 3'd0;
         c1_sched_q   <= (node.kind == NODE_REP) || (node.kind == NODE_SPC) ||
             ((node.kind == NODE_RATE1) && (node.stage >= N_LOG_W'(2)));
-        zero_add_q <= node.kind == NODE_RATE0;
+        zero_sum_q <= node.kind == NODE_RATE0;
       end
 
       if (c1_fire) begin
@@ -207,55 +255,74 @@ module ksc_path_mgr
         offset_q <= offset_add(offset_q, min_metric);
         if (!c2_end_q) c1_sched_q <= 1'b1;
       end else if (add_now) begin
-        for (int l = 0; l < LIST_SIZE; l++) metric_q[l] <= live_q[l] ? add_sum[l] - add_min : '0;
-        offset_q <= offset_add(offset_q, add_min);
+        metric_q <= add_metric;
       end
+      if (offset_wait_q) offset_q <= offset_add(offset_q, offset_amount_q);
     end
   end
 
-  // Rate-0 and repetition sums
+  always_ff @(posedge clk) begin
+    if (add_now) offset_amount_q <= add_min;
+  end
+
+  // Rate-0 sums over the beats of the node's step. The penalty is registered in the node's first
+  // cycle and added to the metric in the next, and the rebasing follows in the third. The next
+  // node uses the metrics two cycles later at the earliest.
   always_ff @(posedge clk) begin
     for (int l = 0; l < LIST_SIZE; l++) begin
       logic [ACC_W-1:0] total;
       total = (path.alpha_first ? '0 : zero_acc_q[l]) + ACC_W'(path.neg_sum[l]);
       if (path.alpha_valid) zero_acc_q[l] <= total;
-      if (node.valid) begin
-        zero_pen_q[l] <= sat_metric((ACC_W + 1)'(total));
-        rep_pen0_q[l] <= sat_metric((ACC_W + 1)'(path.neg_sum[l]));
-        rep_pen1_q[l] <= sat_metric((ACC_W + 1)'(path.pos_sum[l]));
-      end
+      if (node.valid) zero_pen_q[l] <= sat_metric((ACC_W + 1)'(total));
+      if (zero_sum_q) zero_total_q[l] <= {1'b0, metric_q[l]} + {1'b0, zero_pen_q[l]};
     end
   end
 
   // Node context: loaded from the node statistics, copied and flipped at each commit
   always_ff @(posedge clk) begin
-    if (node.valid) begin
+    if (ctl.init) begin
+      pen0_q <= '0;
+    end else if (node.valid) begin
       for (int l = 0; l < LIST_SIZE; l++) begin
-        logic parity;
-        parity = ^(path.hard[l] & size_mask);
         order_q[l]     <= path.order[l];
         order_abs_q[l] <= path.order_abs[l];
         word_q[l]      <= NODE_WORD'(path.hard[l]);
         flip0_q[l]     <= 1'b0;
-        if (node.kind == NODE_SPC) begin
-          flip0_q[l] <= parity;
-          if (parity) word_q[l][5'(path.order[l][0])] <= !path.hard[l][path.order[l][0]];
-        end
+        pen0_q[l]      <= '0;
+        pen1_q[l]      <= metric_t'(path.least_abs[l]);
+        case (node.kind)
+          NODE_REP: begin
+            pen0_q[l] <= sat_metric((ACC_W + 1)'(path.neg_sum[l]));
+            pen1_q[l] <= sat_metric((ACC_W + 1)'(path.pos_sum[l]));
+          end
+          NODE_SPC: begin
+            flip0_q[l] <= path.parity[l];
+            pen1_q[l] <= path.parity[l] ?
+                metric_t'(path.order_abs[l][1]) - metric_t'(path.least_abs[l]) :
+                metric_t'(path.order_abs[l][1]) + metric_t'(path.least_abs[l]);
+            if (path.parity[l]) word_q[l][5'(path.order[l][0])] <= !path.hard[l][path.order[l][0]];
+          end
+          default: ;
+        endcase
       end
     end else if (commit) begin
       for (int t = 0; t < LIST_SIZE; t++) begin
-        logic [PATH_W-1:0]    p;
+        logic [   PATH_W-1:0] p;
         logic [NODE_WORD-1:0] flip;
-        p    = new_parent[t];
-        flip = '0;
+        logic                 flip0;
+        p     = new_parent[t];
+        flip  = '0;
+        flip0 = flip0_q[p] ^ ((kind_q == NODE_SPC) && new_bit[t]);
         if (new_bit[t]) begin
           flip[5'(order_q[p][c2_split_q])] = 1'b1;
           if (kind_q == NODE_SPC) flip[5'(order_q[p][0])] = 1'b1;
         end
         order_q[t]     <= order_q[p];
         order_abs_q[t] <= order_abs_q[p];
-        flip0_q[t]     <= flip0_q[p] ^ ((kind_q == NODE_SPC) && new_bit[t]);
+        flip0_q[t]     <= flip0;
         word_q[t]      <= (kind_q == NODE_REP) ? {NODE_WORD{new_bit[t]}} : word_q[p] ^ flip;
+        pen0_q[t]      <= '0;
+        pen1_q[t]      <= ((kind_q == NODE_SPC) && flip0) ? next_minus[p] : next_plus[p];
       end
     end
   end
@@ -315,8 +382,9 @@ module ksc_path_mgr
       .node_word  (end_word),
       .clear      (path.pe_valid && !path.pe_gstep),
       .clear_stage(path.pe_stage),
-      .read_stage (path.pe_stage),
-      .read_beat  (path.pe_beat),
+      .read_valid (path.step_valid),
+      .read_stage (path.step_stage),
+      .read_beat  (path.step_beat),
       .beta       (path.beta)
   );
 
@@ -393,13 +461,42 @@ module ksc_path_mgr
   assign final_res.payload = payload_q;
 
   // ==========================================================================
+  // Node boundary
+  // ==========================================================================
+
+  // A rate-0 node ends with its rebasing and every other node with its last commit, and done
+  // follows one cycle later. After a rebasing the offset takes its amount only at the end of that
+  // cycle, so best adds it.
+  logic             done_q;
+  logic [POS_W-1:0] frozen_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_q <= 1'b0;
+    end else begin
+      done_q <= zero_add_q || (commit && c2_end_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (node.valid) begin
+      frozen_q <= POS_W'((POS_W + 1)'(node.leaf) + ((POS_W + 1)'(1) << node.stage) - (POS_W + 1)'(node.k0) -
+                         (POS_W + 1)'(node_info_bits(node.kind, node.stage)));
+    end
+  end
+
+  assign node.done = done_q;
+  assign node.frozen = frozen_q;
+  assign node.best = offset_wait_q ? offset_add(offset_q, offset_amount_q) : offset_q;
+
+  // ==========================================================================
   // Pointer copies and status
   // ==========================================================================
 
-  assign path.copy_valid   = commit;
-  assign path.copy_parent  = new_parent;
-  assign path.live         = commit ? new_live : live_q;
+  assign path.copy_valid = commit;
+  assign path.copy_parent = new_parent;
+  assign path.live = commit ? new_live : live_q;
 
-  assign node.idle         = !node.valid && !c1_sched_q && !commit && !zero_add_q && !a_valid_q && !b_valid_q;
+  assign node.idle         = !node.valid && !c1_sched_q && !commit && !zero_sum_q && !zero_add_q && !offset_wait_q && !a_valid_q && !b_valid_q;
 
 endmodule

@@ -25,14 +25,22 @@ module ksc_tree_ctrl
   logic [N_MAX-1:0] leaf_frozen;
   assign leaf_frozen = ctl.frozen;
 
-  logic [   STAGES:0] map_frozen_hit;
-  logic [   STAGES:0] map_info_hit;
-  logic [   STAGES:0] map_rep_hit;
-  logic [   STAGES:0] map_spc_hit;
+  // Pattern flags of the three nodes that the walk can move to: the root, the left child of the
+  // current node (f step) and the next right child (g step). Each lookup uses registered positions
+  // only, so the type is ready before the walk decides which step to take.
+  typedef struct packed {
+    logic frozen;
+    logic info;
+    logic rep;
+    logic spc;
+  } node_hit_t;
 
-  logic [N_LOG_W-1:0] look_stage;
-  logic [    POS_W:0] look_leaf;
-  logic               map_en;
+  node_hit_t [STAGES:0] root_hit;
+  node_hit_t [STAGES:0] left_hit;
+  node_hit_t [STAGES:0] right_hit;
+  logic      [ POS_W:0] cur_leaf_q;
+  logic      [ POS_W:0] next_leaf_q;
+  logic                 map_en;
 
   for (genvar s = 0; s <= STAGES; s++) begin : g_map
     localparam int NODES = N_MAX >> s;
@@ -64,45 +72,50 @@ module ksc_tree_ctrl
       end
     end
 
+    assign root_hit[s] = '{all_frozen[0], all_info[0], rep[0], spc[0]};
+
     if (s == STAGES) begin : g_root
-      assign map_frozen_hit[s] = all_frozen[0];
-      assign map_info_hit[s]   = all_info[0];
-      assign map_rep_hit[s]    = rep[0];
-      assign map_spc_hit[s]    = spc[0];
+      assign left_hit[s]  = root_hit[s];
+      assign right_hit[s] = root_hit[s];
     end else begin : g_node
-      logic [STAGES-s-1:0] index;
-      assign index             = look_leaf[STAGES-1:s];
-      assign map_frozen_hit[s] = all_frozen[index];
-      assign map_info_hit[s]   = all_info[index];
-      assign map_rep_hit[s]    = rep[index];
-      assign map_spc_hit[s]    = spc[index];
+      logic [STAGES-s-1:0] left_index;
+      logic [STAGES-s-1:0] right_index;
+      assign left_index = cur_leaf_q[STAGES-1:s];
+      assign right_index = next_leaf_q[STAGES-1:s];
+      assign left_hit[s] = '{
+              all_frozen[left_index],
+              all_info[left_index],
+              rep[left_index],
+              spc[left_index]
+          };
+      assign right_hit[s] = '{
+              all_frozen[right_index],
+              all_info[right_index],
+              rep[right_index],
+              spc[right_index]
+          };
     end
   end
+
+  // Flags of one stage, stages past the root reading as none
+  function automatic node_hit_t hit_at(input node_hit_t [STAGES:0] hits,
+                                       input logic [N_LOG_W-1:0] stage);
+    node_hit_t hit;
+    hit = '0;
+    for (int s = 0; s <= STAGES; s++) begin
+      if (stage == N_LOG_W'(s)) hit = hits[s];
+    end
+    return hit;
+  endfunction
 
   // Type with the size limits applied
-  node_e look_type;
-
-  always_comb begin
-    logic frozen_hit;
-    logic info_hit;
-    logic rep_hit;
-    logic spc_hit;
-    frozen_hit = map_frozen_hit[look_stage];
-    info_hit   = map_info_hit[look_stage];
-    rep_hit    = map_rep_hit[look_stage];
-    spc_hit    = map_spc_hit[look_stage];
-    if (frozen_hit) begin
-      look_type = NODE_RATE0;
-    end else if (info_hit && (look_stage <= N_LOG_W'($clog2(RATE1_MAX)))) begin
-      look_type = NODE_RATE1;
-    end else if (rep_hit && (look_stage >= N_LOG_W'(1)) && (look_stage <= N_LOG_W'($clog2(REP_MAX)))) begin
-      look_type = NODE_REP;
-    end else if (spc_hit && (look_stage >= N_LOG_W'(2)) && (look_stage <= N_LOG_W'($clog2(SPC_MAX)))) begin
-      look_type = NODE_SPC;
-    end else begin
-      look_type = NODE_SPLIT;
-    end
-  end
+  function automatic node_e node_type(input node_hit_t hit, input logic [N_LOG_W-1:0] stage);
+    if (hit.frozen) return NODE_RATE0;
+    if (hit.info && (stage <= N_LOG_W'($clog2(RATE1_MAX)))) return NODE_RATE1;
+    if (hit.rep && (stage >= N_LOG_W'(1)) && (stage <= N_LOG_W'($clog2(REP_MAX)))) return NODE_REP;
+    if (hit.spc && (stage >= N_LOG_W'(2)) && (stage <= N_LOG_W'($clog2(SPC_MAX)))) return NODE_SPC;
+    return NODE_SPLIT;
+  endfunction
 
   // ==========================================================================
   // Walk
@@ -123,8 +136,9 @@ module ksc_tree_ctrl
   walk_state_e               state_q;
   walk_act_e                 act_q;
   logic        [N_LOG_W-1:0] cur_stage_q;
-  logic        [    POS_W:0] cur_leaf_q;
   node_e                     cur_type_q;
+  logic        [N_LOG_W-1:0] next_stage_q;
+  logic                      walk_end_q;
   logic        [        3:0] wait_q;
   logic        [        1:0] beat_q;
   logic        [        1:0] beat_last_q;
@@ -159,53 +173,44 @@ module ksc_tree_ctrl
     endcase
   endfunction
 
-  // Information bits in a node
-  function automatic logic [K_W-1:0] node_info_bits(input node_e kind, input logic [N_LOG_W-1:0] stage);
-    case (kind)
-      NODE_RATE1: return K_W'(1) << stage;
-      NODE_REP:   return K_W'(1);
-      NODE_SPC:   return (K_W'(1) << stage) - K_W'(1);
-      default:    return '0;
-    endcase
-  endfunction
-
-  // Next node after (stage, leaf) is the right child that starts at the next leaf
-  logic [    POS_W:0] next_leaf;
-  logic [N_LOG_W-1:0] next_stage;
-  logic               walk_end;
-
-  always_comb begin
-    next_leaf  = cur_leaf_q + ((POS_W + 1)'(1) << cur_stage_q);
-    next_stage = '0;
+  // Next node after (stage, leaf) is the right child that starts at the next leaf. The walk takes
+  // a step at least two cycles after its position last changed, so the registered value is current.
+  always_ff @(posedge clk) begin
+    logic [POS_W:0] leaf;
+    leaf = cur_leaf_q + ((POS_W + 1)'(1) << cur_stage_q);
+    next_leaf_q  <= leaf;
+    next_stage_q <= '0;
     for (int s = STAGES - 1; s >= 0; s--) begin
-      if ((next_leaf & (((POS_W + 1)'(1) << s) - (POS_W + 1)'(1))) == '0) begin
-        next_stage = N_LOG_W'(s);
+      if ((leaf & (((POS_W + 1)'(1) << s) - (POS_W + 1)'(1))) == '0) begin
+        next_stage_q <= N_LOG_W'(s);
         break;
       end
     end
-    walk_end = next_leaf == ((POS_W + 1)'(1) << ctl.n_log);
+    walk_end_q <= leaf == ((POS_W + 1)'(1) << ctl.n_log);
   end
 
-  logic act_now;
-  logic stop_now;
-  logic issue_f;
-  logic issue_g;
-  logic issue_node;
+  logic                act_now;
+  logic                stop_now;
+  logic                issue_f;
+  logic                issue_g;
+  logic                issue_node;
+  logic  [N_LOG_W-1:0] look_stage;
+  node_e               look_type;
 
   assign act_now    = (state_q == WALK_RUN) && (wait_q == '0);
   assign stop_now   = stop || (ctl.et_en && bits.all_failed);
   assign issue_f    = act_now && !stop_now && (act_q == ACT_VISIT) && (cur_type_q == NODE_SPLIT);
   assign issue_node = act_now && !stop_now && (act_q == ACT_VISIT) && (cur_type_q != NODE_SPLIT);
-  assign issue_g    = act_now && !stop_now && (act_q == ACT_ADVANCE) && !walk_end;
+  assign issue_g    = act_now && !stop_now && (act_q == ACT_ADVANCE) && !walk_end_q;
 
+  // Stage and type of the step that the walk would take next
   always_comb begin
-    look_stage = cur_stage_q;
-    look_leaf  = cur_leaf_q;
-    if (issue_f) begin
+    if (act_q == ACT_VISIT) begin
       look_stage = cur_stage_q - N_LOG_W'(1);
-    end else if (issue_g) begin
-      look_stage = next_stage;
-      look_leaf  = next_leaf;
+      look_type  = node_type(hit_at(left_hit, look_stage), look_stage);
+    end else begin
+      look_stage = next_stage_q;
+      look_type  = node_type(hit_at(right_hit, next_stage_q), next_stage_q);
     end
   end
 
@@ -250,19 +255,19 @@ module ksc_tree_ctrl
           if (map_wait_q == 4'd0) begin
             state_q    <= WALK_RUN;
             act_q      <= ACT_VISIT;
-            cur_type_q <= look_type;
+            cur_type_q <= node_type(hit_at(root_hit, cur_stage_q), cur_stage_q);
             wait_q     <= '0;
           end
         end
 
         WALK_RUN: begin
           if (act_now) begin
-            if (stop_now || ((act_q == ACT_ADVANCE) && walk_end)) begin
+            if (stop_now || ((act_q == ACT_ADVANCE) && walk_end_q)) begin
               state_q <= WALK_DRAIN;
             end else if (issue_f || issue_g) begin
-              act_q        <= ACT_VISIT;
-              cur_stage_q  <= look_stage;
-              cur_leaf_q   <= look_leaf;
+              act_q       <= ACT_VISIT;
+              cur_stage_q <= look_stage;
+              if (issue_g) cur_leaf_q <= next_leaf_q;
               cur_type_q   <= look_type;
               wait_q       <= 4'(step_last_beat(look_stage)) + 4'd1;
               beat_q       <= '0;
@@ -293,23 +298,11 @@ module ksc_tree_ctrl
   // Issue
   // ==========================================================================
 
-  always_comb begin
-    step.valid = 1'b0;
-    step.gstep = 1'b0;
-    step.stage = look_stage;
-    step.beat  = '0;
-    step.first = 1'b1;
-    if (issue_f || issue_g) begin
-      step.valid = 1'b1;
-      step.gstep = issue_g;
-    end else if (beat_busy_q) begin
-      step.valid = 1'b1;
-      step.gstep = beat_gstep_q;
-      step.stage = beat_stage_q;
-      step.beat  = beat_q + 2'd1;
-      step.first = 1'b0;
-    end
-  end
+  assign step.valid = issue_f || issue_g || beat_busy_q;
+  assign step.gstep = beat_busy_q ? beat_gstep_q : (act_q == ACT_ADVANCE);
+  assign step.stage = beat_busy_q ? beat_stage_q : look_stage;
+  assign step.beat  = beat_busy_q ? beat_q + 2'd1 : '0;
+  assign step.first = !beat_busy_q;
 
   assign node.valid = issue_node;
   assign node.kind  = cur_type_q;
