@@ -1,10 +1,12 @@
 # ----------------------------------------------------------------------------
 # core_frames.py : frame files with expected results for the core test
 # ----------------------------------------------------------------------------
-"""Usage: core_frames.py MODE SEED COUNT > FILE, MODE one of clean, awgn, noise, pbch.
+"""Usage: core_frames.py MODE SEED COUNT > FILE, MODE one of clean, awgn, noise, pbch, small, gate.
 
 Each frame holds the code tables, the channel LLRs and, per RNTI index, the result of
 core_model.py. Clean frames are also checked against the transmitted payload at metric 0.
+Gate frames add a line with the slot context's gate settings (enable, GATE_ICPT, GATE_SLOPE,
+GATE_START); frames without it run with the gate disabled.
 """
 import sys
 from pathlib import Path
@@ -31,7 +33,7 @@ def small_code(a, n):
 
 
 def frame_lines(a, al, rntis, rnti_idx, mask, rng, group=1, et_en=0, kind='clean', snr=None, pbch=False,
-                n_small=0):
+                n_small=0, gate=None, gate_plan=None):
     if n_small:
         code = small_code(a, n_small)
     else:
@@ -81,13 +83,22 @@ def frame_lines(a, al, rntis, rnti_idx, mask, rng, group=1, et_en=0, kind='clean
             if 4 * w + e < code.k:
                 v |= ent[4 * w + e] << (25 * e)
         words.append(v)
-    dec = Decoder([int(v) for v in llr], frozen, model_ent, a, seed, mask, rntis, pbch, et_en)
-    status, res = dec.run(mask)
+    def decode(gate_settings):
+        d = Decoder([int(v) for v in llr], frozen, model_ent, a, seed, mask, rntis, pbch, et_en, gate_settings)
+        return d, d.run(mask)
+
+    if gate_plan is not None:
+        gate = gate_plan(*decode(None))
+    dec, (status, res) = decode(gate)
+    if gate is not None:
+        OUTCOMES[status] = OUTCOMES.get(status, 0) + 1
     if kind == 'clean':
         r = res[rnti_idx]
         assert status == 0 and r is not None and r[1] == 0 and r[2] == [int(b) for b in payload], "model fails clean frame"
     out = []
     out.append(f"frame {nlog} {a} {code.k} {int(pbch)} {mask:x} {seed:x} {group:x} 0 {et_en} {rnti_idx} {len(words)} {status} {dec.cycles}")
+    if gate is not None:
+        out.append("gate " + " ".join(str(int(v)) for v in gate))
     out.append("rnti " + " ".join(f"{r:x}" for r in rntis))
     out.append("frozen " + " ".join(f"{v:x}" for v in fw))
     out.append("info " + " ".join(f"{v:x}" for v in words))
@@ -101,6 +112,72 @@ def frame_lines(a, al, rntis, rnti_idx, mask, rng, group=1, et_en=0, kind='clean
                 pv |= b << i
             out.append(f"r 1 {res[r][0]} {res[r][1]} {pv:x}")
     return out
+
+OUTCOMES = {}
+PLANNED = {}
+# The gate registers' reset values. Any settings would do, because each frame carries its own.
+GATE_DEFAULT = (1, 17, 42, 0)
+
+
+def gate_for_threshold(threshold, frozen, mass):
+    """(enable, icpt, slope, start) with start = frozen whose threshold at F = frozen is exactly
+    threshold: X = 16 icpt + slope F with floor(X M / 65536) = threshold, or None."""
+    if threshold < 0 or mass == 0:
+        return None
+    first = -(-threshold * 65536 // mass)
+    last = -(-(threshold + 1) * 65536 // mass) - 1
+    for x in range(first, min(last, first + 4096) + 1):
+        for slope in range(0, 4096):
+            rest = x - slope * frozen
+            if rest < 0:
+                break
+            if rest % 16 == 0 and rest // 16 < 65536:
+                return (1, rest // 16, slope, frozen)
+            if frozen == 0:
+                break
+    return None
+
+
+def gate_for_boundary(marks, mass, at):
+    """Gate settings whose first failing check is boundary at, by a margin of one metric unit.
+
+    start = F there skips every boundary of smaller F. Boundaries of the same F before it (rate-1
+    nodes add no frozen position) must pass, so their best metrics must lie below the target's."""
+    frozen_here, metric_here, _ = marks[at]
+    if any(m >= metric_here for f, m, _ in marks[:at] if f == frozen_here):
+        return None
+    return gate_for_threshold(metric_here - 1, frozen_here, mass)
+
+
+def gate_at_last_boundary(margin):
+    """Threshold at the last boundary equal to its best metric plus margin (0 passes, -1 fails)."""
+    def plan(dec, outcome):
+        status, _ = outcome
+        if status != 0 or not dec.boundaries:
+            return GATE_DEFAULT
+        frozen_last, metric_last, _ = dec.boundaries[-1]
+        gate = gate_for_threshold(metric_last + margin, frozen_last, dec.mass)
+        if gate is None:
+            return GATE_DEFAULT
+        PLANNED['last%+d' % margin] = PLANNED.get('last%+d' % margin, 0) + 1
+        return gate
+    return plan
+
+
+def gate_at_early_stop(before):
+    """Gate settings whose first failing check falls on the early-termination boundary (before=0)
+    or on the boundary ahead of it (before=1). Other frames keep the tuned settings."""
+    def plan(dec, outcome):
+        status, _ = outcome
+        if status != 1 or len(dec.boundaries) <= before:
+            return GATE_DEFAULT
+        gate = gate_for_boundary(dec.boundaries, dec.mass, len(dec.boundaries) - 1 - before)
+        if gate is None:
+            return GATE_DEFAULT
+        PLANNED[('tie', 'ahead')[before]] = PLANNED.get(('tie', 'ahead')[before], 0) + 1
+        return gate
+    return plan
+
 
 if __name__ == '__main__':
     mode = sys.argv[1]
@@ -131,6 +208,36 @@ if __name__ == '__main__':
         elif mode == 'noise':
             kind = ['noise', 'big', 'zero'][f % 3]
             frames.append(frame_lines(a, al, rntis, idx, mask, rng, group=f % 64, et_en=et, kind=kind, snr=float(rng.uniform(2, 60))))
+        elif mode == 'gate':
+            case = [0, 1, 2, 3, 4, 2, 3, 5, 6, 7][f % 10]
+            kind = ['noise', 'big'][int(rng.integers(0, 2))]
+            noise_snr = float(rng.uniform(2, 60))
+            common = dict(group=f % 64, kind=kind, snr=noise_snr)
+            if case == 0:
+                frames.append(frame_lines(a, al, rntis, idx, mask, rng, et_en=et, gate=GATE_DEFAULT, **common))
+            elif case == 1:
+                common.update(kind='awgn', snr=float(rng.uniform(0.0, 3.0)))
+                frames.append(frame_lines(a, al, rntis, idx, mask, rng, et_en=et, gate=GATE_DEFAULT, **common))
+            elif case in (2, 3):
+                frames.append(frame_lines(a, al, rntis, idx, mask, rng, et_en=1,
+                                          gate_plan=gate_at_early_stop(case - 2), **common))
+            elif case in (6, 7):
+                common.update(kind='awgn', snr=float(rng.uniform(-1.0, 3.0)))
+                frames.append(frame_lines(a, al, rntis, idx, mask, rng, et_en=0,
+                                          gate_plan=gate_at_last_boundary(6 - case), **common))
+            elif case == 4:
+                gate = (1, int(rng.integers(0, 200)), int(rng.integers(0, 4096)), int(rng.integers(0, 300)))
+                frames.append(frame_lines(a, al, rntis, idx, mask, rng, et_en=et, gate=gate, **common))
+            elif f % 20 == 7:
+                frames.append(frame_lines(a, al, rntis, idx, mask, rng, et_en=et, gate=(0,) + GATE_DEFAULT[1:],
+                                          **common))
+            else:
+                # threshold 0: a gated PBCH decode would end at its first boundary with a metric
+                common.update(kind='awgn', snr=float(rng.uniform(-4.0, 0.0)))
+                frames.append(frame_lines(32, 8, rntis, 0, 1, rng, et_en=et, pbch=True, gate=(1, 0, 0, 0), **common))
+    if mode == 'gate':
+        print("core_frames: outcomes by status (0 done, 1 early, 2 gate):", dict(sorted(OUTCOMES.items())),
+              "; placed thresholds:", dict(sorted(PLANNED.items())), file=sys.stderr)
     print(len(frames))
     for fr in frames:
         print("\n".join(fr))

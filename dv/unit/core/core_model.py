@@ -6,7 +6,8 @@
 Follows the decoder specification (node types, penalties, selection, slot assignment,
 rebasing, CRC check in leaf order and survivor choice) with a full copy of each path's LLRs
 and partial sums, so it shares no structure with the hardware. It also counts the cycles of
-the walk from the per-node latencies.
+the walk from the per-node latencies, and applies the reliability gate of the interface
+specification (threshold and check points) at every node boundary.
 """
 import copy
 
@@ -27,6 +28,11 @@ def g(a, b, beta):
 
 def madd(m, p):
     return min(METRIC_MAX, m + min(METRIC_MAX, p))
+
+def channel_mass(llr):
+    """Sum of |y| over the channel LLRs, a magnitude of 127 (a shortened position) counting 0."""
+    assert all(-127 <= v <= 127 for v in llr)
+    return sum(abs(v) for v in llr if abs(v) != 127)
 
 def polar(x):
     x = list(x)
@@ -56,7 +62,7 @@ class Path:
     pass
 
 class Decoder:
-    def __init__(self, llr, frozen, entries, a, seed, rnti_mask, rntis, pbch, et_en):
+    def __init__(self, llr, frozen, entries, a, seed, rnti_mask, rntis, pbch, et_en, gate=None):
         self.N = len(llr)
         self.n = self.N.bit_length() - 1
         self.frozen = frozen
@@ -79,7 +85,12 @@ class Decoder:
         self.offset = 0
         self.k = 0
         self.early = False
+        self.gated = False
         self.cycles = 0
+        # gate = (enable, icpt, slope, start); PBCH is never gated
+        self.gate = gate if gate is not None and gate[0] and not pbch else None
+        self.mass = channel_mass(llr)
+        self.boundaries = []
 
     def live(self):
         return [l for l in range(L) if self.slots[l] is not None]
@@ -176,8 +187,11 @@ class Decoder:
         elif kind == 'REP':
             self.k += 1
 
+    def stopped(self):
+        return self.early or self.gated
+
     def walk(self, s, q):
-        if self.early:
+        if self.stopped():
             return
         kind = node_type(self.frozen, s, q)
         S = 1 << s
@@ -189,7 +203,7 @@ class Decoder:
                 p.alpha[s - 1] = [f(al[i], al[i + h]) for i in range(h)]
             self.cycles += 2 if h <= 64 else 2 + h // 64 - 1
             self.walk(s - 1, q)
-            if self.early:
+            if self.stopped():
                 return
             for l in self.live():
                 p = self.slots[l]
@@ -198,7 +212,7 @@ class Decoder:
                 p.alpha[s - 1] = [g(al[i], al[i + h], p.left[s - 1][i]) for i in range(h)]
             self.cycles += 2 if h <= 64 else 2 + h // 64 - 1
             self.walk(s - 1, q + h)
-            if self.early:
+            if self.stopped():
                 return
             for l in self.live():
                 p = self.slots[l]
@@ -207,8 +221,22 @@ class Decoder:
                 p.beta[s] = [bl[i] ^ br[i] for i in range(h)] + list(br)
             return
         self.node(s, q, kind)
+        frozen_passed = q + S - self.k
+        fails = self.gate_fails(frozen_passed)
+        self.boundaries.append((frozen_passed, self.offset, fails))
         if self.et_en and all(self.slots[l].failed for l in self.live()):
             self.early = True
+        elif fails:
+            self.gated = True
+
+    def gate_fails(self, frozen_passed):
+        """Check of one boundary: B x 65536 > (16 x icpt + slope x F) x M, when F >= start."""
+        if self.gate is None:
+            return False
+        _, icpt, slope, start = self.gate
+        if frozen_passed < start:
+            return False
+        return self.offset * 65536 > (16 * icpt + slope * frozen_passed) * self.mass
 
     def node(self, s, q, kind):
         S = 1 << s
@@ -297,9 +325,9 @@ class Decoder:
                         continue
                     if best is None or p.metric < self.slots[best].metric:
                         best = l
-            if best is None:
+            if best is None or self.stopped():
                 res.append(None)
             else:
                 res.append((best, min(OFF_MAX, self.offset + self.slots[best].metric), list(self.slots[best].payload)))
-        status = 1 if self.early else 0
+        status = 1 if self.early else 2 if self.gated else 0
         return status, res

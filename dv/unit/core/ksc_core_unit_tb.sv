@@ -6,6 +6,8 @@ module ksc_core_unit_tb;
   import ksc_pkg::*;
 
   localparam int MAX_FRAMES = 512;
+  localparam int OVERHEAD_BASE = 10;
+  localparam int OVERHEAD_MAX = 40;
 
   // ==========================================================================
   // Clock, reset and design under test
@@ -48,6 +50,10 @@ module ksc_core_unit_tb;
     int                     et_en;
     int                     rnti_idx;
     int                     info_words;
+    int                     gate_en;
+    int                     gate_icpt;
+    int                     gate_slope;
+    int                     gate_start;
     logic [15:0]            rnti[NUM_RNTI];
     logic [CODE_DATA_W-1:0] frozen[CODE_FROZEN_WORDS];
     logic [CODE_DATA_W-1:0] info[INFO_WORDS];
@@ -102,8 +108,17 @@ module ksc_core_unit_tb;
           fr.exp_cycles
       ));
       if (tag != "frame") $fatal(1, "frame %0d: bad header tag %s", f, tag);
-      fr.ctx = f % NUM_CTX;
+      fr.ctx        = f % NUM_CTX;
+      fr.gate_en    = 0;
+      fr.gate_icpt  = 0;
+      fr.gate_slope = 0;
+      fr.gate_start = 0;
       void'($fscanf(fd, "%s", tag));
+      if (tag == "gate") begin
+        void'($fscanf(fd, "%d %d %d %d", fr.gate_en, fr.gate_icpt, fr.gate_slope, fr.gate_start));
+        void'($fscanf(fd, "%s", tag));
+      end
+      if (tag != "rnti") $fatal(1, "frame %0d: bad rnti tag %s", f, tag);
       for (int r = 0; r < NUM_RNTI; r++) void'($fscanf(fd, "%h", fr.rnti[r]));
       void'($fscanf(fd, "%s", tag));
       for (int w = 0; w < CODE_FROZEN_WORDS; w++) void'($fscanf(fd, "%h", fr.frozen[w]));
@@ -114,7 +129,9 @@ module ksc_core_unit_tb;
       for (int i = 0; i < (1 << fr.n_log); i++) void'($fscanf(fd, "%h", fr.llr[i]));
       for (int r = 0; r < NUM_RNTI; r++) begin
         int found;
-        void'($fscanf(fd, "%s %d %d %d %h", tag, found, fr.exp_path[r], fr.exp_metric[r], fr.exp_payload[r]));
+        void'($fscanf(
+            fd, "%s %d %d %d %h", tag, found, fr.exp_path[r], fr.exp_metric[r], fr.exp_payload[r]
+        ));
         if (tag != "r") $fatal(1, "frame %0d: bad result tag %s", f, tag);
         fr.exp_found[r] = found[0];
       end
@@ -151,12 +168,16 @@ module ksc_core_unit_tb;
     param.crc_seed  = fr.crc_seed;
 
     for (int r = 0; r < NUM_RNTI; r++) ctx.cfg[fr.ctx].rnti[r] = fr.rnti[r];
-    ctx.cfg[fr.ctx].et_en = fr.et_en[0];
-    frozen_words = ((1 << fr.n_log) + CODE_DATA_W - 1) / CODE_DATA_W;
-    code_total = 0;
-    code_words[code_total] = CODE_DATA_W'(param);
-    code_kinds[code_total] = CODE_PARAM;
-    code_addrs[code_total] = '0;
+    ctx.cfg[fr.ctx].et_en      = fr.et_en[0];
+    ctx.cfg[fr.ctx].gate_en    = fr.gate_en[0];
+    ctx.cfg[fr.ctx].gate_icpt  = GATE_ICPT_W'(fr.gate_icpt);
+    ctx.cfg[fr.ctx].gate_slope = GATE_SLOPE_W'(fr.gate_slope);
+    ctx.cfg[fr.ctx].gate_start = POS_W'(fr.gate_start);
+    frozen_words               = ((1 << fr.n_log) + CODE_DATA_W - 1) / CODE_DATA_W;
+    code_total                 = 0;
+    code_words[code_total]     = CODE_DATA_W'(param);
+    code_kinds[code_total]     = CODE_PARAM;
+    code_addrs[code_total]     = '0;
     code_total++;
     for (int w = 0; w < frozen_words; w++) begin
       code_words[code_total] = fr.frozen[w];
@@ -217,7 +238,8 @@ module ksc_core_unit_tb;
       cancel_latency_max = int'(cycle - cancel_at[index]);
     end
     if ((dec.res_group != fr.group) || (dec.res_status != DEC_CANCELLED)) begin
-      $error("frame %0d: cancelled, seen group %0d status %0d", index, dec.res_group, dec.res_status);
+      $error("frame %0d: cancelled, seen group %0d status %0d", index, dec.res_group,
+             dec.res_status);
       errors++;
     end
     for (int r = 0; r < NUM_RNTI; r++) begin
@@ -234,7 +256,22 @@ module ksc_core_unit_tb;
     bad = 0;
     checked++;
     total_cycles += int'(dec.res_cycles);
-    if (int'(dec.res_cycles) - fr.exp_cycles > overhead_max) overhead_max = int'(dec.res_cycles) - fr.exp_cycles;
+    if (int'(dec.res_cycles) - fr.exp_cycles > overhead_max)
+      overhead_max = int'(dec.res_cycles) - fr.exp_cycles;
+
+    // Fixed overhead of a completed walk, and its bound for a stopped one, when no result waits
+    if ((res_hold_pct == 0) && (fr.exp_status == int'(DEC_DONE)) &&
+        (int'(dec.res_cycles) - fr.exp_cycles != fr.n_log + OVERHEAD_BASE)) begin
+      $error("frame %0d: %0d cycles, expected the walk's %0d plus %0d", index, dec.res_cycles,
+             fr.exp_cycles, fr.n_log + OVERHEAD_BASE);
+      bad++;
+    end
+    if ((res_hold_pct == 0) && (int'(dec.res_cycles) - fr.exp_cycles > OVERHEAD_MAX)) begin
+      $error("frame %0d: %0d cycles, more than %0d above the walk's %0d", index, dec.res_cycles,
+             OVERHEAD_MAX, fr.exp_cycles);
+      bad++;
+    end
+
     if (dec.res_group != fr.group) begin
       $error("frame %0d: group %0d, expected %0d", index, dec.res_group, fr.group);
       bad++;
@@ -247,20 +284,22 @@ module ksc_core_unit_tb;
       rnti_result_t seen;
       seen = dec.res_rnti[r];
       if (seen.found != fr.exp_found[r]) begin
-        $error("frame %0d: RNTI %0d found %0d, expected %0d", index, r, seen.found, fr.exp_found[r]);
+        $error("frame %0d: RNTI %0d found %0d, expected %0d", index, r, seen.found,
+               fr.exp_found[r]);
         bad++;
       end else if (seen.found && ((int'(seen.path) != fr.exp_path[r]) || (int'(seen.metric) != fr.exp_metric[r]))) begin
-        $error("frame %0d: RNTI %0d path %0d metric %0d, expected path %0d metric %0d", index, r, seen.path,
-               seen.metric, fr.exp_path[r], fr.exp_metric[r]);
+        $error("frame %0d: RNTI %0d path %0d metric %0d, expected path %0d metric %0d", index, r,
+               seen.path, seen.metric, fr.exp_path[r], fr.exp_metric[r]);
         bad++;
       end else if (seen.found && (dec.res_payload[seen.path] != fr.exp_payload[r])) begin
-        $error("frame %0d: RNTI %0d payload %h, expected %h", index, r, dec.res_payload[seen.path], fr.exp_payload[r]);
+        $error("frame %0d: RNTI %0d payload %h, expected %h", index, r, dec.res_payload[seen.path],
+               fr.exp_payload[r]);
         bad++;
       end
     end
     if (bad != 0) errors++;
-    $display("frame %0d N=%0d A=%0d status %0d cycles %0d (walk %0d)%s", index, 1 << fr.n_log, fr.a, dec.res_status,
-             dec.res_cycles, fr.exp_cycles, (bad != 0) ? " MISMATCH" : "");
+    $display("frame %0d N=%0d A=%0d status %0d cycles %0d (walk %0d)%s", index, 1 << fr.n_log,
+             fr.a, dec.res_status, dec.res_cycles, fr.exp_cycles, (bad != 0) ? " MISMATCH" : "");
   endtask
 
   initial begin
@@ -349,8 +388,8 @@ module ksc_core_unit_tb;
     if (errors != 0 || checked != frame_count) begin
       $error("FAIL: %0d errors in %0d of %0d frames", errors, checked, frame_count);
     end else begin
-      $display("PASS: %0d frames, %0d decode cycles on average, at most %0d above the walk", checked,
-               total_cycles / checked, overhead_max);
+      $display("PASS: %0d frames, %0d decode cycles on average, at most %0d above the walk",
+               checked, total_cycles / checked, overhead_max);
       $display("cancel to result: at most %0d cycles", cancel_latency_max);
       $display("TEST PASSED");
     end
