@@ -12,7 +12,7 @@ include tools/tools.mk
 export SIM_BUILD
 export PYTHON
 
-.PHONY: all lint lint-verilator lint-slang test test-python test-header test-sim elab clean
+.PHONY: all lint lint-verilator lint-slang test test-python test-header test-sim full elab coverage mutants synth clean
 
 all: lint test elab
 
@@ -52,6 +52,10 @@ test-header:
 test-sim: $(BUILD)/frames
 	dv/run_tests.sh dv/tests.txt "$(TESTS)"
 
+# Full use cases 2 and 3, outside continuous integration
+full: $(BUILD)/frames
+	SIM_BUILD=$(BUILD)/full dv/run_tests.sh dv/tests_full.txt "$(TESTS)"
+
 $(BUILD)/frames:
 	@mkdir -p $@
 	dv/stim/make_frames.sh $@
@@ -65,6 +69,55 @@ elab:
 	  echo "elaborate $$build"; \
 	  $(call elab_cmd,rtl/ksc_$$build.f,$(TOP)) || exit 1; \
 	done
+
+# ============================================================================
+# Coverage in Verilator, the test list of test-sim
+# ============================================================================
+
+coverage: $(BUILD)/frames
+	dv/coverage.sh dv/tests.txt "$(TESTS)"
+
+# ============================================================================
+# Formal proofs, every .sby in dv/formal
+# ============================================================================
+
+FORMAL_PROOFS := $(sort $(wildcard dv/formal/*.sby))
+
+.PHONY: formal
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@failed=""; \
+	for proof in $(FORMAL_PROOFS); do \
+	  name=$$(basename $$proof .sby); \
+	  start=$$(date +%s); \
+	  sby -f -d $(BUILD)/formal/$$name $$proof >$(BUILD)/formal/$$name.log 2>&1; \
+	  status=$$?; \
+	  secs=$$(( $$(date +%s) - start )); \
+	  if [ $$status -eq 0 ] && grep -q "DONE (PASS, rc=0)" $(BUILD)/formal/$$name.log; then \
+	    echo "PASS  $$name ($${secs}s)"; \
+	  else \
+	    echo "FAIL  $$name ($${secs}s) see $(BUILD)/formal/$$name.log"; \
+	    grep -E "failed assertion|unreached cover|DONE" $(BUILD)/formal/$$name.log | sed 's/^/      /'; \
+	    failed="$$failed $$name"; \
+	  fi; \
+	done; \
+	[ -n "$(FORMAL_PROOFS)" ] || { echo "no proof found"; exit 1; }; \
+	[ -z "$$failed" ] || { echo "failed proofs:$$failed"; exit 1; }
+
+# ============================================================================
+# Mutants, each on a copy of the tree, against the test named in its row
+# ============================================================================
+
+mutants: $(BUILD)/frames
+	dv/mutants/run.sh
+
+# ============================================================================
+# Synthesis of the default build with a timing summary
+# ============================================================================
+
+synth:
+	tools/synth.sh $(TOP) rtl/ksc_default.f $(BUILD)/synth
 
 clean:
 	rm -rf $(BUILD)
