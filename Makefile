@@ -12,7 +12,7 @@ include tools/tools.mk
 export SIM_BUILD
 export PYTHON
 
-.PHONY: all lint lint-verilator lint-slang test test-python test-header test-sim full elab coverage mutants synth clean
+.PHONY: all lint lint-verilator lint-slang test test-python test-header test-sim full gate-eval elab coverage mutants synth clean
 
 all: lint test elab
 
@@ -55,6 +55,17 @@ test-sim: $(BUILD)/frames
 # Full use cases 2 and 3, outside continuous integration
 full: $(BUILD)/frames
 	SIM_BUILD=$(BUILD)/full dv/run_tests.sh dv/tests_full.txt "$(TESTS)"
+
+# Gate defaults on 4,000 noise candidates and on every AL and payload at its 1% point
+GATE_FRAMES := $(BUILD)/gate_frames
+
+gate-eval:
+	@mkdir -p $(GATE_FRAMES)
+	$(PYTHON) dv/stim/gen_frames.py --set noise --out $(GATE_FRAMES)/noise.txt
+	$(PYTHON) dv/stim/gen_frames.py --set gate_all --count 19800 --out $(GATE_FRAMES)/gate_all.txt
+	$(PYTHON) dv/stim/gen_frames.py --set uc3_mid --out $(GATE_FRAMES)/uc3_mid.txt
+	$(PYTHON) dv/stim/tune_gate.py --noise $(GATE_FRAMES)/noise.txt --bler $(GATE_FRAMES)/gate_all.txt
+	$(PYTHON) dv/stim/tune_gate.py --noise $(GATE_FRAMES)/noise.txt --bler $(GATE_FRAMES)/uc3_mid.txt
 
 $(BUILD)/frames:
 	@mkdir -p $@
@@ -117,7 +128,7 @@ mutants: $(BUILD)/frames
 # ============================================================================
 
 synth:
-	tools/synth.sh $(TOP) rtl/ksc_default.f $(BUILD)/synth
+	BLACKBOX=ksc_ram_sp tools/synth.sh $(TOP) rtl/ksc_default.f $(BUILD)/synth
 
 clean:
 	rm -rf $(BUILD)
