@@ -4,7 +4,8 @@
 # ----------------------------------------------------------------------------
 # Usage: tools/synth.sh TOP FILELIST OUTDIR [-Gname=value ..]
 # Slow-corner RVT Liberty of the ORFS asap7 platform (ps). SDC defaults to syn/ksc_top.sdc, THREADS
-# to 4, PATHS (endpoints listed) to 20000. Run from the repository root. OUTDIR receives synth.v,
+# to 4, PATHS (endpoints listed) to 20000, BLACKBOX (modules kept as instances, such as RAM
+# macros) to none. Run from the repository root. OUTDIR receives synth.v,
 # the log and timing.rpt (worst slack, failing endpoints, worst paths, cell count).
 set -euo pipefail
 [[ $# -ge 3 ]] || { echo "usage: $0 TOP FILELIST OUTDIR [-Gname=value ..]" >&2; exit 2; }
@@ -13,6 +14,7 @@ shift 3
 sdc=${SDC:-syn/ksc_top.sdc}
 threads=${THREADS:-4}
 paths=${PATHS:-20000}
+blackboxes=${BLACKBOX:-}
 lib_dir=${FLOW_HOME:?FLOW_HOME not set}/platforms/asap7/lib/NLDM
 mkdir -p "$out"
 
@@ -55,7 +57,9 @@ tcl=$out/synth.tcl
   for lib in "${libs[@]}"; do echo "read_liberty $lib"; done
   echo "set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}"
   echo "set_design_rules -same_polarity"
-  echo "read_rtl -top $top ${params[*]} ${files[*]}"
+  boxes=""
+  for box in $blackboxes; do boxes="$boxes -blackbox $box"; done
+  echo "read_rtl -top $top ${params[*]}$boxes ${files[*]}"
   echo "read_sdc $sdc"
   echo "synthesize"
   echo "report_results"
