@@ -10,11 +10,12 @@ cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 waived=dv/mutants/waived.txt
 filter=${1:-.}
+only=${ONLY:-}
 root=$PWD
 killed=0 survived=0 nobuild=0 skipped=0
 while IFS=$'\t' read -r id kind unit file line old new test; do
   [[ "$id" == id ]] && continue
-  if [[ ! "$unit" =~ $filter ]]; then skipped=$((skipped+1)); continue; fi
+  if [[ ! "$unit" =~ $filter ]] || [[ -n "$only" && ! "$id" =~ $only ]]; then skipped=$((skipped+1)); continue; fi
   copy=build/mutants/$id
   rm -rf "$copy"
   mkdir -p "$copy/build"
