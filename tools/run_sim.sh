@@ -11,8 +11,10 @@ shift 5
 out=${SIM_BUILD:-build/sim}
 mkdir -p "$out"
 log="$out/$name.log"
+# The log is cut at 200 MB, because a design that fails every cycle can print without end; the
+# cut ends the run, which then counts as failed.
 poppy sim -f "$filelist" --top "$top" --seed "$seed" \
   --two-state=random:"$seed" --two-state-module "$dut" \
-  --cache "$out/cache/$name" "$@" >"$log" 2>&1
-status=$?
+  --cache "$out/cache/$name" "$@" 2>&1 | head -c 200000000 >"$log"
+status=${PIPESTATUS[0]}
 exit $status
