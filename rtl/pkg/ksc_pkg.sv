@@ -300,6 +300,8 @@ package ksc_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_DEADLINE = 12'h260;
   localparam logic [APB_ADDR_W-1:0] REG_RNTI = 12'h280;
   localparam logic [APB_ADDR_W-1:0] REG_CNT = 12'h300;
+  localparam logic [APB_ADDR_W-1:0] REG_GATE_AL = 12'h2C0;
+  localparam int REG_GATE_AL_STRIDE = 'h8;
 
   localparam logic [31:0] KSC_ID_VALUE = 32'h4B53_4C01;
 
@@ -360,6 +362,24 @@ package ksc_pkg;
   localparam logic [GATE_ICPT_W-1:0] GATE_ICPT_RESET = 16'd600;
   localparam logic [GATE_SLOPE_W-1:0] GATE_SLOPE_RESET = 12'd22;
   localparam logic [POS_W-1:0] GATE_START_RESET = 9'd0;
+
+  // Gate settings of one aggregation level, AL = 2^a for a = 0 to 4. Register GATE_AL[a] holds
+  // bits [31:0] at offset 0 and bits [63:32] at offset 4, and bits past the struct read as 0.
+  localparam int GATE_AL_NUM = AL_LOG_MAX + 1;
+
+  typedef struct packed {
+    logic [POS_W-1:0]       start;
+    logic [GATE_SLOPE_W-1:0] slope;
+    logic [GATE_ICPT_W-1:0] icpt;
+  } gate_al_cfg_t;
+
+  localparam gate_al_cfg_t [GATE_AL_NUM-1:0] GATE_AL_RESET = '{
+      '{start: GATE_START_RESET, slope: GATE_SLOPE_RESET, icpt: GATE_ICPT_RESET},
+      '{start: GATE_START_RESET, slope: GATE_SLOPE_RESET, icpt: GATE_ICPT_RESET},
+      '{start: GATE_START_RESET, slope: GATE_SLOPE_RESET, icpt: GATE_ICPT_RESET},
+      '{start: GATE_START_RESET, slope: GATE_SLOPE_RESET, icpt: GATE_ICPT_RESET},
+      '{start: GATE_START_RESET, slope: GATE_SLOPE_RESET, icpt: GATE_ICPT_RESET}
+  };
 
   // ==========================================================================
   // Slot context

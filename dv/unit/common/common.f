@@ -1,0 +1,2 @@
+dv/unit/common/ksc_unit_tb_pkg.sv
+dv/unit/common/ksc_unit_clock.sv
