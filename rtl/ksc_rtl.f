@@ -15,6 +15,7 @@ rtl/if/ksc_rec_if.sv
 rtl/if/ksc_res_if.sv
 rtl/if/ksc_ring_if.sv
 rtl/if/ksc_sbrd_if.sv
+rtl/lib/macros/fakeram7_256x32.sv
 rtl/lib/ksc_ram_sp.sv
 rtl/core/ksc_core_pkg.sv
 rtl/core/ksc_core_ctl_if.sv

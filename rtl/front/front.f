@@ -1,3 +1,4 @@
+rtl/lib/macros/fakeram7_256x32.sv
 rtl/lib/ksc_ram_sp.sv
 rtl/front/ksc_softbuf.sv
 rtl/front/ksc_rate_recovery_pkg.sv

@@ -18,11 +18,12 @@ module ksc_softbuf
   // Bank geometry
   // ==========================================================================
 
-  localparam int SEG_ADDR_W = 10;
+  // A segment is one row of macros (256 rows), and its depth is a power of two, so every
+  // segment address is legal. The last segment is half used.
+  localparam int SEG_ADDR_W = 8;
   localparam int SEG_ROWS = 1 << SEG_ADDR_W;
   localparam int NUM_SEGS = (BANK_ROWS + SEG_ROWS - 1) / SEG_ROWS;
   localparam int SEG_W = ROW_ADDR_W - SEG_ADDR_W;
-  localparam int LAST_SEG_ROWS = BANK_ROWS - (NUM_SEGS - 1) * SEG_ROWS;
   localparam int REGION_END_W = ROW_ADDR_W + 2;
   localparam int SIZE_LLRS_W = CCE_CNT_W + $clog2(CCE_LLRS);
 
@@ -405,26 +406,27 @@ module ksc_softbuf
   // Bank macros
   // ==========================================================================
 
-  logic [NUM_CTX-1:0][NUM_SEGS-1:0][ROW_W-1:0] seg_rdata;
+  // The segment select spans 16 values and the bank 14 segments, so the two spare entries
+  // read zero and every select value is legal.
+  localparam int SEG_SLOTS = 1 << SEG_W;
+
+  logic [NUM_CTX-1:0][SEG_SLOTS-1:0][ROW_W-1:0] seg_rdata;
 
   for (genvar b = 0; b < NUM_CTX; b++) begin : g_bank
     for (genvar s = 0; s < NUM_SEGS; s++) begin : g_seg
-      localparam int DEPTH = (s == NUM_SEGS - 1) ? LAST_SEG_ROWS : SEG_ROWS;
-      localparam int ADDR_W = $clog2(DEPTH);
-
-      logic              write_here;
-      logic              read_here;
-      logic              en;
-      logic [ADDR_W-1:0] addr;
+      logic                  write_here;
+      logic                  read_here;
+      logic                  en;
+      logic [SEG_ADDR_W-1:0] addr;
 
       assign write_here = s3_we && (s3_bank == CTX_W'(b)) && (s3_row[SEG_ADDR_W+:SEG_W] == SEG_W'(s));
       assign read_here  = rd_fire && (rd.req_bank == CTX_W'(b)) &&
                           (rd.req_row[SEG_ADDR_W+:SEG_W] == SEG_W'(s));
       assign en = write_here || read_here;
-      assign addr = write_here ? s3_row[ADDR_W-1:0] : rd.req_row[ADDR_W-1:0];
+      assign addr = write_here ? s3_row[SEG_ADDR_W-1:0] : rd.req_row[SEG_ADDR_W-1:0];
 
       ksc_ram_sp #(
-          .DEPTH(DEPTH),
+          .DEPTH(SEG_ROWS),
           .WIDTH(ROW_W)
       ) u_ram (
           .clk  (clk),
@@ -434,6 +436,10 @@ module ksc_softbuf
           .wdata(s3_data),
           .rdata(seg_rdata[b][s])
       );
+    end
+
+    for (genvar s = NUM_SEGS; s < SEG_SLOTS; s++) begin : g_spare
+      assign seg_rdata[b][s] = '0;
     end
   end
 
