@@ -267,10 +267,45 @@ The cases below are detected per packet. A dropped beat is counted in CNT_DROPPE
      - Region truncated, fill level frozen, ERR_STATUS.STREAM_TRUNC. The new first beat starts
        its own packet
 
-TREADY is high outside reset. The stream has write priority over the rate-recovery reader, so it
-is never stalled by decoding. Note that the reader of a bank waits while the stream writes that
-bank on every cycle, so candidates of a slot whose stream arrives without gaps are read once the
-stream pauses.
+4.4 Buffer sharing
+------------------
+
+Each bank is built from single-port RAM macros arranged in segments of 256 rows (segment s holds
+rows 256s to 256s + 255), so a bank has 14 segments and the last one is half used. The stream and
+the rate-recovery reader share the banks. A beat accepted in cycle t (TVALID and TREADY high) is
+written to its row in cycle t + 3. A read request of the reader conflicts in a cycle when the
+stream writes a row of the same bank and segment in that cycle. A conflicting request is refused
+and waits, and every other request is accepted. The write is never delayed, so a row counted in
+the fill level is always in the RAM when its read is accepted.
+
+To bound the wait, a refused request takes TREADY low for one cycle, which leaves the bank write
+three cycles later free for the read. The rule is given below for every cycle t outside reset.
+
+* TREADY is low in cycle t + 1 if a request is refused in cycle t because of a conflict and this
+  rule has not taken TREADY low in cycle t - 2, t - 1 or t.
+* TREADY is high in every other cycle, except while ``rst_n`` is low and in the cycle it rises.
+
+The rule gives the following guarantees, which hold for any TVALID pattern, including a demapper
+that never pauses.
+
+.. list-table:: Sharing guarantees
+   :header-rows: 1
+
+   * - Item
+     - Guarantee
+   * - Wait of a read request that is held until accepted
+     - Accepted at the latest in the fifth cycle in which it is presented, counting from the
+       cycle after the one in which ``rst_n`` rises (four cycles of wait)
+   * - TREADY outside reset
+     - Low in at most one cycle of any four consecutive cycles, and only after a refused read
+   * - Stream throughput
+     - At least three beats in any four consecutive cycles while TVALID stays high
+   * - Rate-recovery reader while every request conflicts
+     - One row every six cycles (one row every two cycles without a conflict)
+
+Note that TREADY is therefore no longer always high outside reset, and the demapper must hold a
+beat until TREADY is high. A stream that writes one bank never delays the reading of the other
+bank, and a conflict lasts only while the stream and the reader are in the same segment.
 
 5 Registers
 ===========
