@@ -258,7 +258,8 @@ The cases below are detected per packet. A dropped beat is counted in CNT_DROPPE
    * - First beat for a region that already holds data, is complete or is truncated
      - Packet dropped, ERR_STATUS.STREAM_OVERRUN
    * - Region's last row written
-     - Region complete, with or without TLAST on that beat
+     - Region complete from the cycle its last row is written (section 4.4), with or without TLAST
+       on that beat
    * - Beat past the region's last row
      - Rest of the packet dropped, ERR_STATUS.STREAM_OVERRUN
    * - The context of an open packet closes
@@ -272,18 +273,26 @@ The cases below are detected per packet. A dropped beat is counted in CNT_DROPPE
 
 Each bank is built from single-port RAM macros arranged in segments of 256 rows (segment s holds
 rows 256s to 256s + 255), so a bank has 14 segments and the last one is half used. The stream and
-the rate-recovery reader share the banks. A beat accepted in cycle t (TVALID and TREADY high) is
-written to its row in cycle t + 3. A read request of the reader conflicts in a cycle when the
-stream writes a row of the same bank and segment in that cycle. A conflicting request is refused
-and waits, and every other request is accepted. The write is never delayed, so a row counted in
-the fill level is always in the RAM when its read is accepted.
+the rate-recovery reader share the banks. A beat accepted in cycle t (TVALID and TREADY high) that
+is stored is written to its row in cycle t + 3, and it counts in the fill level from cycle t + 3.
+A read request of the reader conflicts in a cycle when the stream writes a row of the same bank
+and segment in that cycle. A conflicting request is refused and waits, and every other request is
+accepted. The write is never delayed. A read of a row in the cycle its write makes it count is
+therefore refused, and a read of a counted row that is accepted returns the streamed data.
 
 To bound the wait, a refused request takes TREADY low for one cycle, which leaves the bank write
-three cycles later free for the read. The rule is given below for every cycle t outside reset.
+three cycles later free for the read. The rule is given below for every refusal cycle r outside
+reset.
 
-* TREADY is low in cycle t + 1 if a request is refused in cycle t because of a conflict and this
-  rule has not taken TREADY low in cycle t - 2, t - 1 or t.
+* TREADY is low in cycle r + 1 if a request is refused in cycle r because of a conflict and this
+  rule has not taken TREADY low in cycle r - 2, r - 1 or r.
 * TREADY is high in every other cycle, except while ``rst_n`` is low and in the cycle it rises.
+
+TREADY is registered. It is decided from earlier cycles only and never depends on TVALID. Seen at
+the ports, outside reset and the cycle ``rst_n`` rises, TREADY can be low in cycle u only if a beat
+was accepted in cycle u - 4 and TREADY was high in cycles u - 3, u - 2 and u - 1. The demapper
+follows the AXI4-Stream rule: once it raises TVALID, TVALID, TDATA, TUSER and TLAST stay unchanged
+until the beat is accepted, and TVALID does not wait for TREADY.
 
 The rule gives the following guarantees, which hold for any TVALID pattern, including a demapper
 that never pauses.
@@ -301,11 +310,15 @@ that never pauses.
    * - Stream throughput
      - At least three beats in any four consecutive cycles while TVALID stays high
    * - Rate-recovery reader while every request conflicts
-     - One row every six cycles (one row every two cycles without a conflict)
+     - At least one row every six cycles (one row every two cycles without a conflict)
+   * - Stream while every request of the rate-recovery reader conflicts
+     - Five beats in six cycles
 
-Note that TREADY is therefore no longer always high outside reset, and the demapper must hold a
-beat until TREADY is high. A stream that writes one bank never delays the reading of the other
-bank, and a conflict lasts only while the stream and the reader are in the same segment.
+The rate-recovery reader presents its next request two cycles after an acceptance, which gives the
+figures of the last two rows. A reader that requests again in the cycle after an acceptance gets
+one row every five cycles, and the stream then gets four beats in five. A stream that writes one
+bank never delays the reading of the other bank, and a conflict lasts only while the stream and
+the reader are in the same segment.
 
 5 Registers
 ===========
@@ -983,8 +996,9 @@ The outcome wherever two requests meet on one address or resource is given below
      - The first cancel reported wins. In the same cycle the abort wins
    * - Cancel and hand-off of a finished result in the same cycle
      - The cancel code is reported
-   * - Stream write and rate-recovery read of one bank
-     - The stream writes, the read waits
+   * - Stream write and rate-recovery read of one segment of a bank
+     - The stream writes, and the read waits for at most four cycles with TREADY low for one
+       cycle (section 4.4). A read of another segment or bank is accepted
    * - Two cores finish in the same cycle
      - Core 0's result is retired first
    * - COMMIT and context close in the same cycle

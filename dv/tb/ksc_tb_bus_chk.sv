@@ -29,6 +29,7 @@ module ksc_tb_bus_chk (
     input logic [15:0]  m_axi_wstrb,
     input logic         m_axi_wlast,
     input logic         m_axi_bready,
+    input logic         s_axis_tvalid,
     input logic         s_axis_tready,
     input logic         irq
 );
@@ -72,9 +73,13 @@ module ksc_tb_bus_chk (
     ($past(rst_n) && reset_seen) |-> apb_pready)
   else ksc_tb_pkg::ksc_tb_log::error("PREADY low outside reset");
 
-  a_tready: assert property (@(posedge clk) disable iff (!rst_n)
-    ($past(rst_n) && reset_seen) |-> s_axis_tready)
-  else ksc_tb_pkg::ksc_tb_log::error("TREADY low outside reset");
+  // TREADY low outside reset only four cycles after an accepted beat, and never twice in four
+  // cycles (buffer sharing rule of the interface specification)
+  a_tready_share: assert property (@(posedge clk) disable iff (!rst_n)
+    ($past(rst_n) && reset_seen && !s_axis_tready) |->
+      ($past(s_axis_tvalid && s_axis_tready, 4) && $past(s_axis_tready, 1) && $past(s_axis_tready, 2) &&
+       $past(s_axis_tready, 3)))
+  else ksc_tb_pkg::ksc_tb_log::error("TREADY low outside the buffer sharing rule");
 
   // ==========================================================================
   // Handshake stability

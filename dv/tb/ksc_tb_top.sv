@@ -105,6 +105,7 @@ module ksc_tb_top #(
       .m_axi_wstrb  (axi.wstrb),
       .m_axi_wlast  (axi.wlast),
       .m_axi_bready (axi.bready),
+      .s_axis_tvalid(axis.tvalid),
       .s_axis_tready(axis.tready),
       .irq          (sys.irq)
   );

@@ -27,7 +27,8 @@ bind ksc_softbuf ksc_softbuf_chk u_softbuf_chk (
     .wr_bank    (wr_bank),
     .wr_row     (wr_row),
     .s3_we      (s3_we),
-    .s3_bank    (s3_bank)
+    .s3_bank    (s3_bank),
+    .s3_row     (s3_row)
 );
 
 bind ksc_rate_recovery ksc_rate_recovery_chk u_rate_recovery_chk (

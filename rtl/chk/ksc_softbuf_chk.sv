@@ -29,10 +29,13 @@ module ksc_softbuf_chk
     input logic     [     CTX_W-1:0]                                   wr_bank,
     input logic     [ROW_ADDR_W-1:0]                                   wr_row,
     input logic                                                        s3_we,
-    input logic     [     CTX_W-1:0]                                   s3_bank
+    input logic     [     CTX_W-1:0]                                   s3_bank,
+    input logic     [ROW_ADDR_W-1:0]                                   s3_row
 );
 
   localparam int SUM_W = ROW_ADDR_W + 6;
+  localparam int SEG_ADDR_W = 8;
+  localparam int MAX_READ_WAIT = 4;
 
   // Both helpers read the region fields of the context only.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -48,11 +51,14 @@ module ksc_softbuf_chk
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic                                                   rd_fire;
+  logic                                                   same_segment;
   logic [CARRIER_W-1:0]                                   wr_carrier;
   logic [    SUM_W-1:0]                                   wr_base;
   logic [    SUM_W-1:0]                                   wr_end;
   logic                                                   write_in_region;
   logic                                                   rst_past;
+  logic                                                   refused_past;
+  logic [          2:0]                                   tready_past;
   logic [  NUM_CTX-1:0]                                   open_past;
   logic [  NUM_CTX-1:0][NUM_CARRIERS-1:0][ROW_ADDR_W-1:0] rows_past;
   logic [  NUM_CTX-1:0][NUM_CARRIERS-1:0]                 rows_step;
@@ -60,7 +66,9 @@ module ksc_softbuf_chk
   logic [  NUM_CTX-1:0][NUM_CARRIERS-1:0]                 rows_in_region;
   logic [  NUM_CTX-1:0][NUM_CARRIERS-1:0]                 rows_full;
 
-  assign rd_fire    = req_valid && req_ready;
+  assign rd_fire      = req_valid && req_ready;
+  assign same_segment = s3_we && (req_bank == s3_bank) &&
+      (req_row[ROW_ADDR_W-1:SEG_ADDR_W] == s3_row[ROW_ADDR_W-1:SEG_ADDR_W]);
   assign wr_carrier = s2_first ? s2_carrier : pkt_carrier;
 
   always_comb begin
@@ -78,9 +86,11 @@ module ksc_softbuf_chk
   end
 
   always_ff @(posedge clk) begin
-    rst_past  <= rst_n;
-    open_past <= open;
-    rows_past <= rows;
+    rst_past     <= rst_n;
+    open_past    <= open;
+    rows_past    <= rows;
+    refused_past <= req_valid && !req_ready;
+    tready_past  <= {tready_past[1:0], tready};
   end
 
   // ==========================================================================
@@ -93,17 +103,29 @@ module ksc_softbuf_chk
   assert property (@(posedge clk) !rst_n |-> !req_ready);
   a_tready_rising :
   assert property (@(posedge clk) !$past(rst_n) |-> !tready);
-  a_tready_high :
-  assert property (@(posedge clk) rst_n && $past(rst_n) |-> tready);
+
+  // ==========================================================================
+  // Buffer sharing
+  // ==========================================================================
+
+  a_tready_low_for_read :
+  assert property (@(posedge clk) rst_n && rst_past && !tready |-> refused_past && tready_past[0] &&
+                   tready_past[1] && tready_past[2]);
+  a_tready_low_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_past && req_valid && !req_ready && tready && tready_past[0] && tready_past[1] |=> !tready);
+  a_read_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && !req_ready |-> ##[1:MAX_READ_WAIT] req_ready);
 
   // ==========================================================================
   // Read port
   // ==========================================================================
 
   a_read_write_clash :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_fire && s3_we |-> req_bank != s3_bank);
-  a_read_refused :
-  assert property (@(posedge clk) disable iff (!rst_n) s3_we && (req_bank == s3_bank) |-> !req_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_fire |-> !same_segment);
+  a_read_refused_only_on_clash :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && !req_ready |-> same_segment);
   a_read_row_range :
   assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> req_row < ROW_ADDR_W'(BANK_ROWS));
   a_rsp_latency :

@@ -47,10 +47,13 @@ module ksc_softbuf
   // Port ready
   // ==========================================================================
 
-  // Ready rises one cycle after reset is released and then stays high, because no stage ever
-  // stalls. Holding it low in the cycle reset rises keeps the stream and the reader quiet
-  // until every stage has left reset.
-  logic out_of_reset_q;
+  // Ready rises one cycle after reset is released. Holding it low in the cycle reset rises
+  // keeps the stream and the reader quiet until every stage has left reset. After that it
+  // drops only for a cycle that a waiting read claims (see the read port).
+  localparam int WRITE_LATENCY = 3;
+
+  logic                     out_of_reset_q;
+  logic [WRITE_LATENCY-1:0] yield_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -60,7 +63,7 @@ module ksc_softbuf
     end
   end
 
-  assign axis.tready = out_of_reset_q && rst_n;
+  assign axis.tready = out_of_reset_q && rst_n && !yield_q[0];
 
   // ==========================================================================
   // Stage 1: accepted beat
@@ -374,7 +377,12 @@ module ksc_softbuf
   // Read port
   // ==========================================================================
 
-  // The stream owns a bank in the cycle it writes it, so a read of that bank waits.
+  // The stream owns a segment in the cycle it writes it, so a read of that segment waits.
+  // A waiting read holds TREADY low for one cycle, which empties the write stage three
+  // cycles later. While such a gap is on its way (yield_q not zero) no further one is taken,
+  // so the stream keeps at least three cycles in four and a read waits at most four cycles.
+  logic             read_clash;
+  logic             yield_now;
   logic             rd_fire;
   logic             r1_valid;
   logic [CTX_W-1:0] r1_bank;
@@ -382,8 +390,19 @@ module ksc_softbuf
   logic             rsp_valid_q;
   logic [ROW_W-1:0] rsp_data_q;
 
-  assign rd.req_ready = out_of_reset_q && rst_n && !(s3_we && (s3_bank == rd.req_bank));
-  assign rd_fire      = rd.req_valid && rd.req_ready;
+  assign read_clash = s3_we && (s3_bank == rd.req_bank) &&
+                      (s3_row[SEG_ADDR_W+:SEG_W] == rd.req_row[SEG_ADDR_W+:SEG_W]);
+  assign yield_now = rd.req_valid && read_clash && (yield_q == '0);
+  assign rd.req_ready = out_of_reset_q && rst_n && !read_clash;
+  assign rd_fire = rd.req_valid && rd.req_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      yield_q <= '0;
+    end else begin
+      yield_q <= {yield_q[WRITE_LATENCY-2:0], yield_now};
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
