@@ -5,16 +5,27 @@
 module tb_ksc_front;
   import ksc_pkg::*;
   import ksc_front_ref_pkg::*;
+  import ksc_unit_tb_pkg::*;
 
   // ==========================================================================
   // Clock, reset and units
   // ==========================================================================
 
   // The testbench drives one time unit after a rising edge and samples at the falling edge.
-  logic clk = 1'b0;
-  logic rst_n;
+  // A normal run takes about 14,000 cycles.
+  localparam longint MAX_CYCLES = 25_000;
+  localparam int MAX_READ_WAIT = 4;
 
-  always #5 clk = !clk;
+  logic   clk;
+  longint cycle;
+  logic   rst_n;
+
+  ksc_unit_clock #(
+      .MAX_CYCLES(MAX_CYCLES)
+  ) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   ksc_axis_if axis ();
   ksc_ctx_if ctx ();
@@ -43,20 +54,20 @@ module tb_ksc_front;
       .chan (chan)
   );
 
-  int unsigned seed;
-  int          cycle;
-  int          errors;
-
-  always @(posedge clk) cycle++;
+  ksc_unit_report report = new("tb_ksc_front");
+  int unsigned    seed;
 
   task automatic tick();
     @(posedge clk);
     #1;
   endtask
 
+  function automatic void check(input bit ok, input string what);
+    report.check(ok, what, cycle);
+  endfunction
+
   function automatic void fail(input string what);
-    errors++;
-    $error("[%0d] %s", cycle, what);
+    check(1'b0, what);
   endfunction
 
   // ==========================================================================
@@ -67,10 +78,28 @@ module tb_ksc_front;
   int region_cces[NUM_CTX][NUM_CARRIERS];
   int beats_sent;
   int refusals;
+  int tready_lows;
+  int read_wait;
+  int max_read_wait;
+  bit rst_past;
 
+  // Every read is taken within the wait of the buffer sharing rule.
   always @(negedge clk) begin
-    if (rst_n && rd.req_valid && !rd.req_ready) refusals++;
-    if (rst_n && (evt.err != '0)) fail("stream error flagged");
+    if (!rst_n) begin
+      read_wait = 0;
+    end else begin
+      if (!axis.tready && rst_past) tready_lows++;
+      if (rd.req_valid && !rd.req_ready) begin
+        refusals++;
+        read_wait++;
+      end else begin
+        read_wait = 0;
+      end
+      check(read_wait <= MAX_READ_WAIT, $sformatf("read waited %0d cycles", read_wait));
+      if (read_wait > max_read_wait) max_read_wait = read_wait;
+      check(evt.err == '0, "stream error flagged");
+    end
+    rst_past = rst_n;
   end
 
   // One complete packet of a region, LLRs of the whole 8-bit range
@@ -136,17 +165,15 @@ module tb_ksc_front;
         fail("channel row without a job");
       end else begin
         for (int i = 0; i < CHAN_ROW_LLRS; i++) begin
-          if (chan.data[i] !== LLR_W'(expect_queue[0].llr[out_row*CHAN_ROW_LLRS+i])) begin
-            fail($sformatf(
-                 "N %0d position %0d: %0d, expected %0d",
-                 expect_queue[0].n,
-                 out_row * CHAN_ROW_LLRS + i,
-                 $signed(
-                     chan.data[i]
-                 ),
-                 expect_queue[0].llr[out_row*CHAN_ROW_LLRS+i]
-                 ));
-          end
+          check(chan.data[i] === LLR_W'(expect_queue[0].llr[out_row*CHAN_ROW_LLRS+i]), $sformatf(
+                "N %0d position %0d: %0d, expected %0d",
+                expect_queue[0].n,
+                out_row * CHAN_ROW_LLRS + i,
+                $signed(
+                    chan.data[i]
+                ),
+                expect_queue[0].llr[out_row*CHAN_ROW_LLRS+i]
+                ));
         end
         if (int'(chan.row) != out_row || int'(chan.core) != expect_queue[0].core)
           fail("channel row or core");
@@ -182,12 +209,12 @@ module tb_ksc_front;
     job.valid = 1'b0;
   endtask
 
-  // A random candidate inside one of the complete regions 0 .. 5
+  // A random candidate inside one of the complete regions 0 .. 6
   task automatic random_job();
     int x, c, al, cce;
     bit pbch;
     x    = $urandom_range(NUM_CTX - 1);
-    c    = $urandom_range(5);
+    c    = $urandom_range(6);
     pbch = ($urandom_range(9) == 0);
     al   = pbch ? 3 : $urandom_range(AL_LOG_MAX);
     cce  = $urandom_range(region_cces[x][c] - (1 << al));
@@ -213,10 +240,11 @@ module tb_ksc_front;
     real per_job;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    errors         = 0;
-    cycle          = 0;
     beats_sent     = 0;
     refusals       = 0;
+    tready_lows    = 0;
+    read_wait      = 0;
+    max_read_wait  = 0;
     out_row        = 0;
     codewords_done = 0;
     rst_n          = 1'b0;
@@ -242,16 +270,21 @@ module tb_ksc_front;
     job.rnti_mask  = '0;
     job.cancel     = '0;
 
-    // two contexts, eight regions each, sizes not multiples of 4 CCEs
+    // Two contexts, eight regions each, sizes not multiples of 4 CCEs. Region 6 starts between
+    // rows 128 and 200 of a 256-row segment, so the last 128 rows of region 5 and the first 56
+    // rows of region 6 share a segment.
     for (int x = 0; x < NUM_CTX; x++) begin
-      base = 0;
       ctx.cfg[x].slot = SLOT_W'(10 + x);
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
-        region_cces[x][c] = $urandom_range(16, 60);
-        ctx.cfg[x].region_base[c] = REGION_BASE_W'(base);
-        ctx.cfg[x].region_size[c] = CCE_CNT_W'(region_cces[x][c]);
-        base += (region_cces[x][c] + 3) / 4;
-      end
+      do begin
+        base = 0;
+        for (int c = 0; c < NUM_CARRIERS; c++) begin
+          region_cces[x][c] = $urandom_range(16, 60);
+          ctx.cfg[x].region_base[c] = REGION_BASE_W'(base);
+          ctx.cfg[x].region_size[c] = CCE_CNT_W'(region_cces[x][c]);
+          base += (region_cces[x][c] + 3) / 4;
+        end
+      end while ((int'(ctx.cfg[x].region_base[6]) * REGION_UNIT_ROWS) % 256 < 128 ||
+                 (int'(ctx.cfg[x].region_base[6]) * REGION_UNIT_ROWS) % 256 > 200);
     end
     repeat (4) tick();
     rst_n = 1'b1;
@@ -268,16 +301,27 @@ module tb_ksc_front;
     repeat (5) tick();
     for (int x = 0; x < NUM_CTX; x++) begin
       for (int c = 0; c < 6; c++) begin
-        if (!fill.complete[x][c]) fail($sformatf("region %0d of context %0d not complete", c, x));
+        check(fill.complete[x][c], $sformatf("region %0d of context %0d not complete", c, x));
       end
     end
+    check(tready_lows == 0, "TREADY low without a read");
 
-    // jobs while regions 6 and 7 of both banks stream at full rate
+    // An AL16 job on the tail of region 5 while region 6 of the same bank starts to stream
+    // without a gap, so that the reader and the stream meet in one segment
+    for (int x = 0; x < NUM_CTX; x++) begin
+      fork
+        send_job(x, 5, region_cces[x][5] - 16, 0, 4, 40);
+        begin
+          repeat (10) tick();
+          stream_region(x, 6, 0);
+        end
+      join
+    end
+
+    // random jobs while region 7 of both banks streams without a gap
     fork
-      for (int j = 0; j < 60; j++) random_job();
-      for (int x = 0; x < NUM_CTX; x++) begin
-        for (int c = 6; c < NUM_CARRIERS; c++) stream_region(x, c, 0);
-      end
+      for (int j = 0; j < 58; j++) random_job();
+      for (int x = 0; x < NUM_CTX; x++) stream_region(x, 7, 0);
     join
     wait_idle(50000);
 
@@ -291,26 +335,15 @@ module tb_ksc_front;
     wait_idle(10000);
     per_job = real'(last_cycles[11] - last_cycles[1]) / 10.0;
 
-    $display("front: %0d beats, %0d codewords, %0d refused reads, AL16 %0.1f cycles per job",
-             beats_sent, codewords_done, refusals, per_job);
-    if (codewords_done != 72) fail($sformatf("%0d codewords, expected 72", codewords_done));
-    if (refusals == 0) fail("no read was refused, the stream never met the reader");
-    if (per_job > 230.0) fail($sformatf("AL16 jobs take %0.1f cycles each", per_job));
-    if (errors == 0) begin
-      $display("tb_ksc_front: 1 passed, 0 failed");
-      $display("TEST PASSED");
-    end else begin
-      $display("tb_ksc_front: 0 passed, 1 failed (%0d errors)", errors);
-      $display("TEST FAILED");
-      $error("tb_ksc_front failed");
-    end
-    $finish;
-  end
-
-  initial begin
-    repeat (200000) @(posedge clk);
-    $error("tb_ksc_front: time-out");
-    $finish;
+    $display("front: %0d beats, %0d codewords, %0d refused reads, %0d TREADY lows", beats_sent,
+             codewords_done, refusals, tready_lows);
+    $display("front: longest read wait %0d cycles, AL16 %0.1f cycles per job", max_read_wait,
+             per_job);
+    check(codewords_done == 72, $sformatf("%0d codewords, expected 72", codewords_done));
+    check(refusals > 0 && tready_lows > 0, "no read was refused, the stream never met the reader");
+    check(per_job <= 230.0, $sformatf("AL16 jobs take %0.1f cycles each", per_job));
+    $display("front: %0d cycles", cycle);
+    report.finish();
   end
 
 endmodule

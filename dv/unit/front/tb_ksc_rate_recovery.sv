@@ -5,16 +5,26 @@
 module tb_ksc_rate_recovery;
   import ksc_pkg::*;
   import ksc_front_ref_pkg::*;
+  import ksc_unit_tb_pkg::*;
 
   // ==========================================================================
   // Clock, reset and interfaces
   // ==========================================================================
 
   // The testbench drives one time unit after a rising edge and samples at the falling edge.
-  logic clk = 1'b0;
-  logic rst_n;
+  // A normal run takes about 51,000 cycles.
+  localparam longint MAX_CYCLES = 75_000;
 
-  always #5 clk = !clk;
+  logic   clk;
+  longint cycle;
+  logic   rst_n;
+
+  ksc_unit_clock #(
+      .MAX_CYCLES(MAX_CYCLES)
+  ) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   ksc_job_if job ();
   ksc_ctx_if ctx ();
@@ -30,20 +40,20 @@ module tb_ksc_rate_recovery;
       .chan (chan)
   );
 
-  int unsigned seed;
-  int          cycle;
-  int          errors;
-
-  always @(posedge clk) cycle++;
+  ksc_unit_report report = new("tb_ksc_rate_recovery");
+  int unsigned    seed;
 
   task automatic tick();
     @(posedge clk);
     #1;
   endtask
 
+  function automatic void check(input bit ok, input string what);
+    report.check(ok, what, cycle);
+  endfunction
+
   function automatic void fail(input string what);
-    errors++;
-    $error("[%0d] %s", cycle, what);
+    check(1'b0, what);
   endfunction
 
   // ==========================================================================
@@ -164,18 +174,16 @@ module tb_ksc_rate_recovery;
         if (int'(chan.core) != word.core)
           fail($sformatf("channel core %0d, expected %0d", chan.core, word.core));
         for (int i = 0; i < CHAN_ROW_LLRS; i++) begin
-          if (chan.data[i] !== LLR_W'(word.llr[out_row*CHAN_ROW_LLRS+i])) begin
-            fail($sformatf(
-                 "N %0d mode %0d position %0d: %0d, expected %0d",
-                 word.n,
-                 word.mode,
-                 out_row * CHAN_ROW_LLRS + i,
-                 $signed(
-                     chan.data[i]
-                 ),
-                 word.llr[out_row*CHAN_ROW_LLRS+i]
-                 ));
-          end
+          check(chan.data[i] === LLR_W'(word.llr[out_row*CHAN_ROW_LLRS+i]), $sformatf(
+                "N %0d mode %0d position %0d: %0d, expected %0d",
+                word.n,
+                word.mode,
+                out_row * CHAN_ROW_LLRS + i,
+                $signed(
+                    chan.data[i]
+                ),
+                word.llr[out_row*CHAN_ROW_LLRS+i]
+                ));
         end
         if (chan.last != (out_row == word.n / CHAN_ROW_LLRS - 1)) begin
           fail($sformatf("last %0b on row %0d of N %0d", chan.last, out_row, word.n));
@@ -431,8 +439,6 @@ module tb_ksc_rate_recovery;
     string vector_path;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    errors         = 0;
-    cycle          = 0;
     rst_n          = 1'b0;
     codewords_done = 0;
     jobs_accepted  = 0;
@@ -493,23 +499,9 @@ module tb_ksc_rate_recovery;
     for (int p = 0; p < 4; p++)
     if (phase_count[p] < 10) fail($sformatf("CCE phase %0d rarely covered", p));
     if (n_count.size() != 3) fail("not every reachable N covered");
-    if (per_job > 230.0)
-      fail($sformatf("AL16 throughput %0.1f cycles per job exceeds 230", per_job));
-    if (errors == 0) begin
-      $display("tb_ksc_rate_recovery: 1 passed, 0 failed");
-      $display("TEST PASSED");
-    end else begin
-      $display("tb_ksc_rate_recovery: 0 passed, 1 failed (%0d errors)", errors);
-      $display("TEST FAILED");
-      $error("tb_ksc_rate_recovery failed");
-    end
-    $finish;
-  end
-
-  initial begin
-    repeat (1000000) @(posedge clk);
-    $error("tb_ksc_rate_recovery: time-out");
-    $finish;
+    check(per_job <= 230.0, $sformatf("AL16 throughput %0.1f cycles per job exceeds 230", per_job));
+    $display("rate recovery: %0d cycles", cycle);
+    report.finish();
   end
 
 endmodule

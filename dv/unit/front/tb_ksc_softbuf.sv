@@ -1235,6 +1235,7 @@ module tb_ksc_softbuf;
              seen_err_over, seen_err_trunc, seen_dropped);
     check(reads_checked >= 1000, "too few reads compared");
     check(one_beat_packets >= 4 && commits_in_write >= 2, "coverage items not reached");
+    $display("softbuf: %0d cycles", cycle);
     report.finish();
   end
 
