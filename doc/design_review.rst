@@ -133,3 +133,15 @@ The findings and their coverage are listed below.
      - Serious
      - The host accepts an entry only when its sequence number equals the producer index
      - writer_seed1 (two failed writes to one entry two laps apart), top_rec_write_err
+   * - R3-1
+     - A demapper that streams without gaps writes the bank of its slot in every cycle. The
+       reader of that bank waits until the stream pauses, and the slot's decoding stops.
+     - Serious
+     - Each bank is split into segments of 256 rows, one row of RAM macros. A read waits only for
+       a write to its own segment, and a waiting read takes TREADY low for one cycle, at most one
+       cycle in four, which bounds its wait to four cycles (Kouvola-SCL Interface Specification,
+       section 4.4). A review of the rule added its port-level TREADY property, the cycle from
+       which a row counts in the fill level and the figures for a reader that requests in every
+       cycle.
+     - front_softbuf (gapless demapper, reset in mid-traffic, first cycle after reset),
+       front_integration, ksc_tb_bus_chk in every top-level test
