@@ -47,9 +47,6 @@
 /* shadow slot set */
 #define KSC_REG_SLOT_NUM        0x200u
 #define KSC_REG_SLOT_CTRL       0x204u
-#define KSC_REG_GATE_ICPT       0x208u
-#define KSC_REG_GATE_SLOPE      0x20Cu
-#define KSC_REG_GATE_START      0x210u
 #define KSC_REG_COMMIT          0x214u
 #define KSC_REG_CTX_STATUS      0x218u
 #define KSC_REG_REGION_BASE     0x240u
@@ -58,6 +55,13 @@
 #define KSC_REG_REGION(c)       (KSC_REG_REGION_BASE + 4u * (uint32_t)(c))
 #define KSC_REG_DEADLINE(c)     (KSC_REG_DEADLINE_BASE + 4u * (uint32_t)(c))
 #define KSC_REG_RNTI(i)         (KSC_REG_RNTI_BASE + 4u * (uint32_t)(i))
+
+/* gate settings of AL = 2^a, a = 0 .. 4, bits 31:0 in LO and 63:32 in HI */
+#define KSC_REG_GATE_AL_BASE    0x2C0u
+#define KSC_REG_GATE_AL_STRIDE  0x008u
+#define KSC_GATE_AL_NUM         5u
+#define KSC_REG_GATE_AL_LO(a)   (KSC_REG_GATE_AL_BASE + KSC_REG_GATE_AL_STRIDE * (uint32_t)(a))
+#define KSC_REG_GATE_AL_HI(a)   (KSC_REG_GATE_AL_LO(a) + 4u)
 
 /* counters */
 #define KSC_REG_CNT_BASE        0x300u
@@ -151,11 +155,6 @@
 /* SLOT_CTRL */
 #define KSC_SLOT_CTRL_ET_EN         (1u << 0)
 #define KSC_SLOT_CTRL_GATE_EN       (1u << 1)
-
-/* GATE_ICPT, GATE_SLOPE, GATE_START */
-#define KSC_GATE_ICPT_MASK          0x0000FFFFu
-#define KSC_GATE_SLOPE_MASK         0x00000FFFu
-#define KSC_GATE_START_MASK         0x000001FFu
 
 /* COMMIT */
 #define KSC_COMMIT_GO               (1u << 0)

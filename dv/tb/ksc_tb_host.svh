@@ -99,9 +99,17 @@ class ksc_tb_host;
   task commit(ksc_tb_ctx ctx, bit expect_reject = 0);
     apb.write(A_SLOT_NUM, 32'(ctx.slot));
     apb.write(A_SLOT_CTRL, {30'h0, ctx.gate_en, ctx.et_en});
-    apb.write(A_GATE_ICPT, 32'(ctx.gate_icpt));
-    apb.write(A_GATE_SLOPE, 32'(ctx.gate_slope));
-    apb.write(A_GATE_START, 32'(ctx.gate_start));
+    for (int a = 0; a < ksc_pkg::GATE_AL_NUM; a++) begin
+      ksc_pkg::gate_al_cfg_t gate;
+      bit [63:0]             bits;
+      gate       = '0;
+      gate.icpt  = ctx.gate_icpt;
+      gate.slope = ctx.gate_slope;
+      gate.start = ctx.gate_start;
+      bits       = 64'(gate);
+      apb.write(A_GATE_AL + 12'(8 * a), bits[31:0]);
+      apb.write(A_GATE_AL + 12'(8 * a + 4), bits[63:32]);
+    end
     for (int c = 0; c < 8; c++) begin
       apb.write(A_REGION + 12'(4 * c), {6'h0, 10'(ctx.region_size[c]), 9'h0, 7'(ctx.region_base[c])});
       apb.write(A_DEADLINE + 12'(4 * c), 32'(ctx.deadline[c]));

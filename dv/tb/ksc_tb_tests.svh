@@ -105,9 +105,17 @@ class ksc_tb_tests;
     check_reset(A_CARRIER_CAP, 8, "CARRIER_CAP");
     check_reset(A_COAL_COUNT, 1, "COAL_COUNT");
     check_reset(A_SLOT_CTRL, 3, "SLOT_CTRL");
-    check_reset(A_GATE_ICPT, 600, "GATE_ICPT");
-    check_reset(A_GATE_SLOPE, 22, "GATE_SLOPE");
-    check_reset(A_GATE_START, 0, "GATE_START");
+    for (int a = 0; a < ksc_pkg::GATE_AL_NUM; a++) begin
+      ksc_pkg::gate_al_cfg_t gate;
+      bit [63:0]             bits;
+      gate       = '0;
+      gate.icpt  = 600;
+      gate.slope = 22;
+      gate.start = 0;
+      bits       = 64'(gate);
+      check_reset(A_GATE_AL + 12'(8 * a), bits[31:0], $sformatf("GATE_AL[%0d] LO", a));
+      check_reset(A_GATE_AL + 12'(8 * a + 4), bits[63:32], $sformatf("GATE_AL[%0d] HI", a));
+    end
     check_reset(A_CTX_STATUS, 0, "CTX_STATUS");
     check_reset(A_RES_PROD, 0, "RES_PROD");
 

@@ -77,14 +77,12 @@ localparam bit [11:0] A_COAL_TIMER  = 12'h058;
 localparam bit [11:0] A_RING        = 12'h100;
 localparam bit [11:0] A_SLOT_NUM    = 12'h200;
 localparam bit [11:0] A_SLOT_CTRL   = 12'h204;
-localparam bit [11:0] A_GATE_ICPT   = 12'h208;
-localparam bit [11:0] A_GATE_SLOPE  = 12'h20C;
-localparam bit [11:0] A_GATE_START  = 12'h210;
 localparam bit [11:0] A_COMMIT      = 12'h214;
 localparam bit [11:0] A_CTX_STATUS  = 12'h218;
 localparam bit [11:0] A_REGION      = 12'h240;
 localparam bit [11:0] A_DEADLINE    = 12'h260;
 localparam bit [11:0] A_RNTI        = 12'h280;
+localparam bit [11:0] A_GATE_AL     = 12'h2C0;
 localparam bit [11:0] A_CNT         = 12'h300;
 
 function automatic bit [11:0] ring_reg(int carrier, int offset);

@@ -54,10 +54,7 @@ module ksc_regs
     SEL_RING_PROD,
     SEL_RING_CONS,
     SEL_SLOT_NUM,
-    SEL_SLOT_CTRL,
-    SEL_GATE_ICPT,
-    SEL_GATE_SLOPE,
-    SEL_GATE_START
+    SEL_SLOT_CTRL
   } reg_sel_e;
 
   // Second decode group, kept apart so that each enum fits five bits
@@ -68,7 +65,8 @@ module ksc_regs
     ARR_REGION,
     ARR_DEADLINE,
     ARR_RNTI,
-    ARR_CNT
+    ARR_CNT,
+    ARR_GATE_AL
   } reg_arr_e;
 
   typedef struct packed {
@@ -125,9 +123,6 @@ module ksc_regs
         REG_COAL_TIMER:  hit.sel = SEL_COAL_TIMER;
         REG_SLOT_NUM:    hit.sel = SEL_SLOT_NUM;
         REG_SLOT_CTRL:   hit.sel = SEL_SLOT_CTRL;
-        REG_GATE_ICPT:   hit.sel = SEL_GATE_ICPT;
-        REG_GATE_SLOPE:  hit.sel = SEL_GATE_SLOPE;
-        REG_GATE_START:  hit.sel = SEL_GATE_START;
         REG_COMMIT:      hit.arr = ARR_COMMIT;
         REG_CTX_STATUS:  hit.arr = ARR_CTX_STATUS;
         default:         ;
@@ -163,6 +158,10 @@ module ksc_regs
       if (in_array(addr, REG_CNT, NUM_CNT, REG_BYTES)) begin
         hit.arr   = ARR_CNT;
         hit.index = word_index(addr, REG_CNT);
+      end
+      if (in_array(addr, REG_GATE_AL, GATE_AL_NUM, REG_GATE_AL_STRIDE)) begin
+        hit.arr   = ARR_GATE_AL;
+        hit.index = word_index(addr, REG_GATE_AL);
       end
     end
     return hit;
@@ -269,6 +268,48 @@ module ksc_regs
   always_comb begin
     ring_sel  = NUM_CARRIERS'(1) << access_hit.index[CARRIER_W-1:0];
     entry_sel = NUM_RNTI'(1) << access_hit.index;
+  end
+
+  // ==========================================================================
+  // Gate settings per aggregation level
+  // ==========================================================================
+
+  // GATE_AL[a] maps gate_al_cfg_t onto two words from bit 0 up, whatever its
+  // fields, and the bits past the struct read 0.
+  localparam int GATE_AL_W = $bits(gate_al_cfg_t);
+  localparam int GATE_AL_WORDS = REG_GATE_AL_STRIDE / REG_BYTES;
+  localparam int GATE_AL_WORD_W = $clog2(GATE_AL_WORDS);
+
+  typedef logic [GATE_AL_WORDS*APB_DATA_W-1:0] gate_al_bits_t;
+
+  if (GATE_AL_W > GATE_AL_WORDS * APB_DATA_W) begin : g_gate_al_width
+    $error("gate_al_cfg_t does not fit the GATE_AL register pair");
+  end
+
+  function automatic logic [APB_DATA_W-1:0] gate_al_read(input gate_al_cfg_t value,
+                                                         input logic [GATE_AL_WORD_W-1:0] word);
+    gate_al_bits_t bits;
+    bits = gate_al_bits_t'(value);
+    return bits[word*APB_DATA_W+:APB_DATA_W];
+  endfunction
+
+  function automatic gate_al_cfg_t gate_al_merge(input gate_al_cfg_t value,
+                                                 input logic [GATE_AL_WORD_W-1:0] word,
+                                                 input logic [APB_DATA_W-1:0] data);
+    gate_al_cfg_t merged;
+    merged = value;
+    for (int i = 0; i < GATE_AL_W; i++) begin
+      if (i / APB_DATA_W == int'(word)) merged[i] = data[i%APB_DATA_W];
+    end
+    return merged;
+  endfunction
+
+  logic [GATE_AL_WORD_W-1:0] gate_al_word;
+  logic [GATE_AL_NUM-1:0] gate_al_sel;
+
+  always_comb begin
+    gate_al_word = access_hit.index[GATE_AL_WORD_W-1:0];
+    gate_al_sel  = GATE_AL_NUM'(1) << (access_hit.index >> GATE_AL_WORD_W);
   end
 
   // size writes outside 0 .. RING_LOG_MAX are ignored
@@ -378,21 +419,21 @@ module ksc_regs
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      shadow_q            <= '0;
-      shadow_q.et_en      <= 1'b1;
-      shadow_q.gate_en    <= 1'b1;
-      shadow_q.gate_icpt  <= GATE_ICPT_RESET;
-      shadow_q.gate_slope <= GATE_SLOPE_RESET;
-      shadow_q.gate_start <= GATE_START_RESET;
+      shadow_q         <= '0;
+      shadow_q.et_en   <= 1'b1;
+      shadow_q.gate_en <= 1'b1;
+      shadow_q.gate_al <= GATE_AL_RESET;
     end else begin
       if (wr_sel(SEL_SLOT_NUM)) shadow_q.slot <= wdata[SLOT_W-1:0];
       if (wr_sel(SEL_SLOT_CTRL)) begin
         shadow_q.et_en   <= wdata[SLOT_CTRL_ET_BIT];
         shadow_q.gate_en <= wdata[SLOT_CTRL_GATE_BIT];
       end
-      if (wr_sel(SEL_GATE_ICPT)) shadow_q.gate_icpt <= wdata[GATE_ICPT_W-1:0];
-      if (wr_sel(SEL_GATE_SLOPE)) shadow_q.gate_slope <= wdata[GATE_SLOPE_W-1:0];
-      if (wr_sel(SEL_GATE_START)) shadow_q.gate_start <= wdata[POS_W-1:0];
+      for (int a = 0; a < GATE_AL_NUM; a++) begin
+        if (wr_arr(ARR_GATE_AL) && gate_al_sel[a]) begin
+          shadow_q.gate_al[a] <= gate_al_merge(shadow_q.gate_al[a], gate_al_word, wdata);
+        end
+      end
       for (int c = 0; c < NUM_CARRIERS; c++) begin
         if (wr_arr(ARR_REGION) && ring_sel[c]) begin
           shadow_q.region_base[c] <= wdata[REGION_BASE_LSB+:REGION_BASE_W];
@@ -637,9 +678,6 @@ module ksc_regs
         read_value[SLOT_CTRL_ET_BIT]   = shadow_q.et_en;
         read_value[SLOT_CTRL_GATE_BIT] = shadow_q.gate_en;
       end
-      SEL_GATE_ICPT:    read_value[GATE_ICPT_W-1:0] = shadow_q.gate_icpt;
-      SEL_GATE_SLOPE:   read_value[GATE_SLOPE_W-1:0] = shadow_q.gate_slope;
-      SEL_GATE_START:   read_value[POS_W-1:0] = shadow_q.gate_start;
       default:          ;
     endcase
 
@@ -657,6 +695,11 @@ module ksc_regs
       ARR_DEADLINE: read_value[DEADLINE_W-1:0] = shadow_q.deadline[read_ring];
       ARR_RNTI:     read_value[RNTI_W-1:0] = shadow_q.rnti[access_hit.index];
       ARR_CNT:      read_value = cnt_q[access_hit.index[2:0]];
+      ARR_GATE_AL: begin
+        for (int a = 0; a < GATE_AL_NUM; a++) begin
+          if (gate_al_sel[a]) read_value = gate_al_read(shadow_q.gate_al[a], gate_al_word);
+        end
+      end
       default:      ;
     endcase
   end

@@ -170,9 +170,11 @@ module ksc_core_unit_tb;
     for (int r = 0; r < NUM_RNTI; r++) ctx.cfg[fr.ctx].rnti[r] = fr.rnti[r];
     ctx.cfg[fr.ctx].et_en      = fr.et_en[0];
     ctx.cfg[fr.ctx].gate_en    = fr.gate_en[0];
-    ctx.cfg[fr.ctx].gate_icpt  = GATE_ICPT_W'(fr.gate_icpt);
-    ctx.cfg[fr.ctx].gate_slope = GATE_SLOPE_W'(fr.gate_slope);
-    ctx.cfg[fr.ctx].gate_start = POS_W'(fr.gate_start);
+    for (int a = 0; a < GATE_AL_NUM; a++) begin
+      ctx.cfg[fr.ctx].gate_al[a].icpt  = GATE_ICPT_W'(fr.gate_icpt);
+      ctx.cfg[fr.ctx].gate_al[a].slope = GATE_SLOPE_W'(fr.gate_slope);
+      ctx.cfg[fr.ctx].gate_al[a].start = POS_W'(fr.gate_start);
+    end
     frozen_words               = ((1 << fr.n_log) + CODE_DATA_W - 1) / CODE_DATA_W;
     code_total                 = 0;
     code_words[code_total]     = CODE_DATA_W'(param);

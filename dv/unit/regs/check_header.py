@@ -17,6 +17,7 @@ SOURCE = ROOT / "dv/unit/regs/header_check.c"
 BUILD = ROOT / "build/regs"
 
 LITERAL = re.compile(r"^(?:\d+)?'([hdb])([0-9a-fA-F_]+)$|^(\d+)$")
+SUM = re.compile(r"^(\w+)\s*([+-])\s*(\S+)$")
 
 
 def literal(text):
@@ -34,6 +35,13 @@ def package_values():
     text = PKG.read_text()
     for name, value in re.findall(r"localparam\b[^=;]*?\b(\w+)\s*=\s*([^;]+);", text):
         number = literal(value)
+        # a sum of an earlier constant and a literal, as in GATE_AL_NUM
+        sum_match = SUM.match(value.strip())
+        if number is None and sum_match and sum_match.group(1) in values:
+            addend = literal(sum_match.group(3))
+            if addend is not None:
+                sign = 1 if sum_match.group(2) == "+" else -1
+                number = values[sum_match.group(1)] + sign * addend
         if number is not None:
             values[name] = number
     for body in re.findall(r"typedef enum[^{]*\{([^}]*)\}", text):

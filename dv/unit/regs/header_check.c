@@ -26,6 +26,8 @@ _Static_assert(KSC_REG_REGION(7) == 0x25Cu, "REGION[7]");
 _Static_assert(KSC_REG_DEADLINE(0) == 0x260u, "DEADLINE[0]");
 _Static_assert(KSC_REG_RNTI(15) == 0x2BCu, "RNTI[15]");
 _Static_assert(KSC_REG_CNT(KSC_CNT_DROPPED) == 0x31Cu, "CNT_DROPPED");
+_Static_assert(KSC_REG_GATE_AL_LO(0) == 0x2C0u, "GATE_AL[0] LO");
+_Static_assert(KSC_REG_GATE_AL_HI(4) == 0x2E4u, "GATE_AL[4] HI");
 _Static_assert(KSC_ID_VALUE == 0x4B534C01u, "ID value");
 _Static_assert(KSC_IRQ_ERROR == 0x8u, "IRQ ERROR bit");
 _Static_assert(KSC_ERR_DESC_INVALID == 0x80u, "ERR DESC_INVALID bit");
@@ -80,15 +82,15 @@ static const struct named_value values[] = {
     {"RING_CONS", KSC_RING_CONS},
     {"REG_SLOT_NUM", KSC_REG_SLOT_NUM},
     {"REG_SLOT_CTRL", KSC_REG_SLOT_CTRL},
-    {"REG_GATE_ICPT", KSC_REG_GATE_ICPT},
-    {"REG_GATE_SLOPE", KSC_REG_GATE_SLOPE},
-    {"REG_GATE_START", KSC_REG_GATE_START},
     {"REG_COMMIT", KSC_REG_COMMIT},
     {"REG_CTX_STATUS", KSC_REG_CTX_STATUS},
     {"REG_REGION", KSC_REG_REGION_BASE},
     {"REG_DEADLINE", KSC_REG_DEADLINE_BASE},
     {"REG_RNTI", KSC_REG_RNTI_BASE},
     {"REG_CNT", KSC_REG_CNT_BASE},
+    {"REG_GATE_AL", KSC_REG_GATE_AL_BASE},
+    {"REG_GATE_AL_STRIDE", KSC_REG_GATE_AL_STRIDE},
+    {"GATE_AL_NUM", KSC_GATE_AL_NUM},
     {"KSC_ID_VALUE", KSC_ID_VALUE},
     {"NUM_CARRIERS", KSC_NUM_CARRIERS},
     {"NUM_CTX", KSC_NUM_CTX},

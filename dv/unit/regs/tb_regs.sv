@@ -26,9 +26,10 @@ module tb_regs #(
   localparam logic [31:0] CARRIER_CAP_RST = 32'd8;
   localparam logic [31:0] COAL_COUNT_RST = 32'd1;
   localparam logic [31:0] SLOT_CTRL_RST = 32'd3;
-  localparam logic [31:0] GATE_ICPT_RST = 32'd600;
-  localparam logic [31:0] GATE_SLOPE_RST = 32'd22;
-  localparam logic [31:0] GATE_START_RST = 32'd0;
+
+  // GATE_AL[a] holds gate_al_cfg_t from bit 0 up, whatever its fields
+  localparam int GATE_AL_W = $bits(gate_al_cfg_t);
+  localparam logic [63:0] GATE_AL_MASK = (64'(1) << GATE_AL_W) - 64'(1);
   localparam logic [31:0] BUILD_VALUE = 32'(NUM_CORES) | (32'(PBCH_EN) << 4) | (32'(GATE_EN) << 5);
 
   typedef enum {
@@ -223,6 +224,10 @@ module tb_regs #(
     bus_free_at = $time;
   endtask
 
+  function automatic logic [11:0] gate_al_reg(input int a, input int word);
+    return REG_GATE_AL + 12'(a * REG_GATE_AL_STRIDE) + 12'(4 * word);
+  endfunction
+
   function automatic logic [11:0] ring_reg(input int c, input logic [11:0] offset);
     return REG_RING_BASE + 12'(c * REG_RING_STRIDE) + offset;
   endfunction
@@ -272,9 +277,6 @@ module tb_regs #(
     end
     add_reg(12'h200, "SLOT_NUM", ACC_RW, 32'h0000_00FF, '0);
     add_reg(12'h204, "SLOT_CTRL", ACC_RW, 32'h0000_0003, SLOT_CTRL_RST);
-    add_reg(12'h208, "GATE_ICPT", ACC_RW, 32'h0000_FFFF, GATE_ICPT_RST);
-    add_reg(12'h20C, "GATE_SLOPE", ACC_RW, 32'h0000_0FFF, GATE_SLOPE_RST);
-    add_reg(12'h210, "GATE_START", ACC_RW, 32'h0000_01FF, GATE_START_RST);
     add_reg(12'h218, "CTX_STATUS", ACC_RO, '1, '0);
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       add_reg(12'h240 + 12'(4 * c), $sformatf("REGION[%0d]", c), ACC_RW, 32'h03FF_007F, '0);
@@ -282,6 +284,14 @@ module tb_regs #(
     end
     for (int i = 0; i < NUM_RNTI; i++) begin
       add_reg(12'h280 + 12'(4 * i), $sformatf("RNTI[%0d]", i), ACC_RW, 32'h0000_FFFF, '0);
+    end
+    for (int a = 0; a < GATE_AL_NUM; a++) begin
+      logic [63:0] reset;
+      reset = 64'(GATE_AL_RESET[a]);
+      for (int word = 0; word < 2; word++) begin
+        add_reg(gate_al_reg(a, word), $sformatf("GATE_AL[%0d] word %0d", a, word), ACC_RW,
+                GATE_AL_MASK[32*word+:32], reset[32*word+:32]);
+      end
     end
   endfunction
 
@@ -387,10 +397,13 @@ module tb_regs #(
         12'h11C,
         12'h1F4,
         12'h1FC,
+        12'h208,
+        12'h20C,
+        12'h210,
         12'h21C,
         12'h220,
         12'h23C,
-        12'h2C0,
+        12'h2E8,
         12'h2FC,
         12'h320,
         12'h3FC,
@@ -749,14 +762,15 @@ module tb_regs #(
     shadow_model.slot       = slot;
     shadow_model.et_en      = 1'($urandom);
     shadow_model.gate_en    = 1'($urandom);
-    shadow_model.gate_icpt  = 16'($urandom);
-    shadow_model.gate_slope = 12'($urandom);
-    shadow_model.gate_start = 9'($urandom);
     wr(12'h200, 32'(slot) | ($urandom & 32'hFFFF_FF00));
     wr(12'h204, {30'($urandom), shadow_model.gate_en, shadow_model.et_en});
-    wr(12'h208, {16'($urandom), shadow_model.gate_icpt});
-    wr(12'h20C, {20'($urandom), shadow_model.gate_slope});
-    wr(12'h210, {23'($urandom), shadow_model.gate_start});
+    for (int a = 0; a < GATE_AL_NUM; a++) begin
+      logic [63:0] value;
+      value                   = {$urandom, $urandom};
+      shadow_model.gate_al[a] = gate_al_cfg_t'(value[GATE_AL_W-1:0]);
+      wr(gate_al_reg(a, 0), value[31:0]);
+      wr(gate_al_reg(a, 1), value[63:32]);
+    end
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       shadow_model.region_base[c] = 7'($urandom);
       shadow_model.region_size[c] = 10'($urandom_range(0, 512));
@@ -778,9 +792,7 @@ module tb_regs #(
     check(seen.slot == expected.slot, $sformatf("ctx %0d slot", x));
     check(seen.et_en == expected.et_en, $sformatf("ctx %0d et_en", x));
     check(seen.gate_en == expected.gate_en, $sformatf("ctx %0d gate_en", x));
-    check(seen.gate_icpt == expected.gate_icpt, $sformatf("ctx %0d gate_icpt", x));
-    check(seen.gate_slope == expected.gate_slope, $sformatf("ctx %0d gate_slope", x));
-    check(seen.gate_start == expected.gate_start, $sformatf("ctx %0d gate_start", x));
+    check(seen.gate_al == expected.gate_al, $sformatf("ctx %0d gate_al", x));
     check(seen.region_base == expected.region_base, $sformatf("ctx %0d region_base", x));
     check(seen.region_size == expected.region_size, $sformatf("ctx %0d region_size", x));
     check(seen.deadline == expected.deadline, $sformatf("ctx %0d deadline", x));
