@@ -278,7 +278,10 @@ stream pauses.
 5.1 Access
 ----------
 
-Registers are 32 bits wide at word-aligned byte addresses. Accesses complete without wait states.
+Registers are 32 bits wide at word-aligned byte addresses. Every access, RING_PROD writes
+included, completes without wait states: PREADY is high in the first cycle of the access phase, so
+a transfer takes exactly two cycles. A read returns the register value of the setup-phase cycle,
+and a write takes effect at the end of the access-phase cycle.
 An access to an unmapped or unaligned address returns PSLVERR with read data 0 and has no effect. Writes to
 read-only fields are ignored. Reserved bits read 0. Access types are RW (read and write), RO (read
 only), WO (write only, reads 0) and W1C (write 1 to clear). An event that sets a W1C bit in the

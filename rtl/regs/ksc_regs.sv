@@ -230,6 +230,7 @@ module ksc_regs
   cnt_t        [     NUM_CNT-1:0] cnt_q;
 
   // setup-phase capture
+  reg_hit_t                       hit_q;
   logic        [  APB_DATA_W-1:0] rdata_q;
   logic                           slverr_q;
   ring_space_t                    prod_step_q;
@@ -238,16 +239,28 @@ module ksc_regs
   // APB phases
   // ==========================================================================
 
+  // The address is decoded in the setup phase and registered, so every write
+  // in the access phase starts from a flop rather than from PADDR.
+  reg_hit_t                       setup_hit;
   reg_hit_t                       access_hit;
   logic                           capture;
   logic                           write_done;
   logic        [  APB_DATA_W-1:0] wdata;
 
   always_comb begin
-    access_hit = reg_decode(apb.paddr);
+    setup_hit  = reg_decode(apb.paddr);
+    access_hit = hit_q;
     capture    = apb.psel && !(apb.penable && pready_q);
     write_done = apb.psel && apb.penable && pready_q && apb.pwrite;
     wdata      = apb.pwdata;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hit_q <= '{sel: SEL_NONE, arr: ARR_NONE, index: '0};
+    end else if (capture) begin
+      hit_q <= setup_hit;
+    end
   end
 
   function automatic logic wr_sel(input reg_sel_e sel);
@@ -329,15 +342,21 @@ module ksc_regs
 
   // The step (new - old) is formed in the setup phase and the free space is
   // registered every cycle, so the access cycle only compares. RING_CONS only
-  // rises, so the free space of the previous cycle is never too large.
-  logic      prod_write;
-  logic      prod_accept;
-  ring_idx_t prod_old;
+  // rises, so the free space of the previous cycle is never too large. The
+  // setup phase takes the ring from the address bits alone, without the full
+  // decode, because any address outside the rings leaves the step unused.
+  logic      [APB_ADDR_W-1:0] setup_offset;
+  logic      [ CARRIER_W-1:0] setup_ring;
+  logic                       prod_write;
+  logic                       prod_accept;
+  ring_idx_t                  prod_old;
 
   always_comb begin
-    prod_old    = ring_prod_q[access_hit.index[CARRIER_W-1:0]];
-    prod_write  = wr_sel(SEL_RING_PROD);
-    prod_accept = prod_step_q <= ring_free_q[access_hit.index[CARRIER_W-1:0]];
+    setup_offset = apb.paddr - REG_RING_BASE;
+    setup_ring   = CARRIER_W'(setup_offset >> $clog2(REG_RING_STRIDE));
+    prod_old     = ring_prod_q[setup_ring];
+    prod_write   = wr_sel(SEL_RING_PROD);
+    prod_accept  = prod_step_q <= ring_free_q[access_hit.index[CARRIER_W-1:0]];
   end
 
   always_ff @(posedge clk) begin
@@ -630,15 +649,31 @@ module ksc_regs
 
   // Read data and the error response are formed in the setup phase and held
   // for the access phase, which keeps the read mux off the bus output path.
-  logic      [APB_DATA_W-1:0] read_value;
-  logic      [ CARRIER_W-1:0] read_ring;
-  axi_addr_t                  read_base;
+  // Each array takes its index straight from the address bits, so that only
+  // the register select waits for the full decode.
+  logic      [    APB_DATA_W-1:0] read_value;
+  logic      [     CARRIER_W-1:0] read_ring;
+  logic      [     CARRIER_W-1:0] read_region;
+  logic      [     CARRIER_W-1:0] read_deadline;
+  logic      [               3:0] read_rnti;
+  logic      [               2:0] read_cnt;
+  logic      [               3:0] read_gate_al_index;
+  logic      [GATE_AL_WORD_W-1:0] read_gate_al_word;
+  logic      [   GATE_AL_NUM-1:0] read_gate_al_sel;
+  axi_addr_t                      read_base;
 
   always_comb begin
-    read_ring  = access_hit.index[CARRIER_W-1:0];
-    read_base  = {ring_base_q[read_ring], RING_BASE_LSB'(0)};
-    read_value = '0;
-    unique case (access_hit.sel)
+    read_ring          = setup_ring;
+    read_region        = CARRIER_W'(word_index(apb.paddr, REG_REGION));
+    read_deadline      = CARRIER_W'(word_index(apb.paddr, REG_DEADLINE));
+    read_rnti          = word_index(apb.paddr, REG_RNTI);
+    read_cnt           = 3'(word_index(apb.paddr, REG_CNT));
+    read_gate_al_index = word_index(apb.paddr, REG_GATE_AL);
+    read_gate_al_word  = read_gate_al_index[GATE_AL_WORD_W-1:0];
+    read_gate_al_sel   = GATE_AL_NUM'(1) << (read_gate_al_index >> GATE_AL_WORD_W);
+    read_base          = {ring_base_q[read_ring], RING_BASE_LSB'(0)};
+    read_value         = '0;
+    unique case (setup_hit.sel)
       SEL_ID:           read_value = KSC_ID_VALUE;
       SEL_BUILD: begin
         read_value[BUILD_CORES_LSB+:BUILD_CORES_W] = BUILD_CORES_W'(NUM_CORES);
@@ -681,7 +716,7 @@ module ksc_regs
       default:          ;
     endcase
 
-    unique case (access_hit.arr)
+    unique case (setup_hit.arr)
       ARR_CTX_STATUS: begin
         read_value[NUM_CTX-1:0] = ctx_valid_q;
         for (int x = 0; x < NUM_CTX; x++) begin
@@ -689,15 +724,17 @@ module ksc_regs
         end
       end
       ARR_REGION: begin
-        read_value[REGION_BASE_LSB+:REGION_BASE_W] = shadow_q.region_base[read_ring];
-        read_value[REGION_SIZE_LSB+:CCE_CNT_W]     = shadow_q.region_size[read_ring];
+        read_value[REGION_BASE_LSB+:REGION_BASE_W] = shadow_q.region_base[read_region];
+        read_value[REGION_SIZE_LSB+:CCE_CNT_W]     = shadow_q.region_size[read_region];
       end
-      ARR_DEADLINE: read_value[DEADLINE_W-1:0] = shadow_q.deadline[read_ring];
-      ARR_RNTI:     read_value[RNTI_W-1:0] = shadow_q.rnti[access_hit.index];
-      ARR_CNT:      read_value = cnt_q[access_hit.index[2:0]];
+      ARR_DEADLINE: read_value[DEADLINE_W-1:0] = shadow_q.deadline[read_deadline];
+      ARR_RNTI:     read_value[RNTI_W-1:0] = shadow_q.rnti[read_rnti];
+      ARR_CNT:      read_value = cnt_q[read_cnt];
       ARR_GATE_AL: begin
         for (int a = 0; a < GATE_AL_NUM; a++) begin
-          if (gate_al_sel[a]) read_value = gate_al_read(shadow_q.gate_al[a], gate_al_word);
+          if (read_gate_al_sel[a]) begin
+            read_value = gate_al_read(shadow_q.gate_al[a], read_gate_al_word);
+          end
         end
       end
       default:      ;
@@ -707,7 +744,7 @@ module ksc_regs
   always_ff @(posedge clk) begin
     if (capture) begin
       rdata_q  <= apb.pwrite ? '0 : read_value;
-      slverr_q <= (access_hit.sel == SEL_NONE) && (access_hit.arr == ARR_NONE);
+      slverr_q <= (setup_hit.sel == SEL_NONE) && (setup_hit.arr == ARR_NONE);
     end
   end
 

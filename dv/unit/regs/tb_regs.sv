@@ -1067,6 +1067,20 @@ module tb_regs #(
     wr(12'h018, 32'hFF);
     wr(12'h010, 32'hF);
 
+    // back-to-back writes to one ring, where the second sees the first's index
+    wr(ring_reg(5, 12'h08), 32'h3);
+    idle(2);
+    wr(ring_reg(5, 12'h0C), 32'd4);
+    wr(ring_reg(5, 12'h0C), 32'd9);
+    rd_check(ring_reg(5, 12'h0C), 32'd4, "back-to-back overfill ignored");
+    rd_check(12'h034, 32'h20, "PROD_OVF[5] after a back-to-back overfill");
+    wr(ring_reg(5, 12'h0C), 32'd6);
+    wr(ring_reg(5, 12'h0C), 32'd8);
+    rd_check(ring_reg(5, 12'h0C), 32'd8, "back-to-back fill to capacity accepted");
+    wr(12'h034, 32'hFF);
+    wr(12'h018, 32'hFF);
+    wr(12'h010, 32'hF);
+
     // random over all rings and sizes, across the 16-bit wrap
     accepted = 0;
     rejected = 0;
