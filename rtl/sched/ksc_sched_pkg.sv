@@ -124,8 +124,29 @@ package ksc_sched_pkg;
     return idx;
   endfunction
 
+  // Lowest set bit in two levels, groups of PICK_GROUP entries and then the group, which keeps
+  // the carry chain of v & -v off the allocation path.
+  localparam int PICK_GROUP = (TABLE_DEPTH % 8 == 0) ? 8 : TABLE_DEPTH;
+  localparam int PICK_GROUPS = TABLE_DEPTH / PICK_GROUP;
+
   function automatic entry_vec_t lowest_set(input entry_vec_t v);
-    return v & (~v + 1'b1);
+    logic       [PICK_GROUPS-1:0] group_any;
+    logic       [PICK_GROUPS-1:0] group_below;
+    entry_vec_t                   pick;
+    for (int g = 0; g < PICK_GROUPS; g++) begin
+      group_any[g]   = |v[g*PICK_GROUP+:PICK_GROUP];
+      group_below[g] = 1'b0;
+      for (int h = 0; h < g; h++) group_below[g] |= group_any[h];
+    end
+    for (int g = 0; g < PICK_GROUPS; g++) begin
+      for (int i = 0; i < PICK_GROUP; i++) begin
+        logic lower;
+        lower = 1'b0;
+        for (int k = 0; k < i; k++) lower |= v[g*PICK_GROUP+k];
+        pick[g*PICK_GROUP+i] = v[g*PICK_GROUP+i] && !lower && !group_below[g];
+      end
+    end
+    return pick;
   endfunction
 
 endpackage
