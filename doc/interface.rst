@@ -742,7 +742,10 @@ is decoded once and every member retires with its own record (Decoder Algorithm,
 A group is ready when its region's fill level covers its last LLR. Ready groups are dispatched
 oldest first, by the arrival of their first member, to a core whose input buffer is free. Rate
 recovery is shared by the cores and code construction runs beside it. A region that becomes
-truncated before covering a waiting group retires that group's members as TRUNCATED.
+truncated before covering a waiting group retires that group's members as TRUNCATED. The members
+of a group stop waiting in the same cycle, so a candidate that joins a group in the cycle its
+region becomes truncated also retires as TRUNCATED, and no member ever waits without its group's
+first member.
 
 8.3 Deadlines
 -------------

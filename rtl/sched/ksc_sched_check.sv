@@ -163,7 +163,6 @@ module ksc_sched_check
   assign ins.has_ctx   = b1_has_ctx_q;
   assign ins.need_rows = need_rows;
   assign ins.covered   = covered;
-  assign ins.truncated = truncated;
   assign ins.mark      = b1_mark_q;
 
   // ==========================================================================

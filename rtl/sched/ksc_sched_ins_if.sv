@@ -13,9 +13,8 @@ interface ksc_sched_ins_if;
   logic                        has_ctx;
   logic    [REGION_ROWS_W-1:0] need_rows;
   logic                        covered;
-  logic                        truncated;
   logic                        mark;
 
-  modport check(output valid, cand, code, has_ctx, need_rows, covered, truncated, mark);
-  modport store(input valid, cand, code, has_ctx, need_rows, covered, truncated, mark);
+  modport check(output valid, cand, code, has_ctx, need_rows, covered, mark);
+  modport store(input valid, cand, code, has_ctx, need_rows, covered, mark);
 endinterface

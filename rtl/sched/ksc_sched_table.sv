@@ -89,7 +89,6 @@ module ksc_sched_table
   logic                           i_has_ctx_q;
   logic       [REGION_ROWS_W-1:0] i_need_q;
   logic                           i_covered_q;
-  logic                           i_trunc_q;
   logic                           i_mark_q;
   entry_vec_t                     i_match_q;
   logic                           i_fwd_q;
@@ -124,7 +123,6 @@ module ksc_sched_table
       i_has_ctx_q <= ins.has_ctx;
       i_need_q    <= ins.need_rows;
       i_covered_q <= ins.covered;
-      i_trunc_q   <= ins.truncated;
       i_mark_q    <= ins.mark;
       i_match_q   <= (ins.code == RES_NONE) ? key_match : '0;
       i_fwd_q     <= (ins.code == RES_NONE) && fwd_match;
@@ -388,12 +386,23 @@ module ksc_sched_table
   // Fill level per entry
   // ==========================================================================
 
-  // A fresh entry takes the check stage's view, which can only be behind: rows only grow
+  // A fresh entry samples the fill level in its insert cycle, as the entries already in the
+  // table do, rather than keep the check stage's older view. A member that joins in the cycle
+  // its region becomes truncated then leaves WAIT together with its leader.
+  logic i_covered_now;
+  logic i_trunc_now;
+
+  always_comb begin
+    i_covered_now = (fill.rows[i_cand_q.ctx][i_cand_q.carrier] >= i_need_q) ||
+        fill.complete[i_cand_q.ctx][i_cand_q.carrier];
+    i_trunc_now = fill.truncated[i_cand_q.ctx][i_cand_q.carrier];
+  end
+
   always_ff @(posedge clk) begin
     for (int e = 0; e < TABLE_DEPTH; e++) begin
       if (i_alloc && alloc_vec_q[e]) begin
-        covered_q[e] <= i_covered_q;
-        trunc_q[e]   <= i_trunc_q;
+        covered_q[e] <= i_covered_now;
+        trunc_q[e]   <= i_trunc_now;
       end else begin
         covered_q[e] <= (fill.rows[cand_q[e].ctx][cand_q[e].carrier] >= need_q[e]) ||
             fill.complete[cand_q[e].ctx][cand_q[e].carrier];
