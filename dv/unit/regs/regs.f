@@ -1,3 +1,4 @@
+-f dv/unit/common/common.f
 rtl/pkg/ksc_pkg.sv
 rtl/if/ksc_apb_if.sv
 rtl/if/ksc_ctx_if.sv

@@ -10,6 +10,7 @@ module tb_regs #(
     parameter bit GATE_EN   = 1
 );
   import ksc_pkg::*;
+  import ksc_unit_tb_pkg::*;
 
   // ==========================================================================
   // Settings
@@ -19,6 +20,7 @@ module tb_regs #(
   localparam int ERROR_PRINTS = 30;
   localparam int PROD_RANDOM_WRITES = 400;
   localparam int ACCESS_ROUNDS = 3;
+  localparam longint WATCHDOG_CYCLES = 20_000;
 
   // expected reset values, from the register tables of the specification
   localparam logic [31:0] ID_RESET = 32'h4B53_4C01;
@@ -80,28 +82,24 @@ module tb_regs #(
       .irq        (irq)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #CLOCK_HALF clk = ~clk;
-  end
-
   longint cycle;
-  initial cycle = 0;
-  always @(posedge clk) cycle <= cycle + 1;
+
+  ksc_unit_clock #(
+      .HALF_PERIOD(CLOCK_HALF),
+      .MAX_CYCLES (WATCHDOG_CYCLES)
+  ) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   // ==========================================================================
   // Error reporting
   // ==========================================================================
 
-  int errors;
-  int checks;
+  ksc_unit_report report = new("regs", ERROR_PRINTS);
 
   function automatic void check(bit ok, string message);
-    checks++;
-    if (!ok) begin
-      errors++;
-      if (errors <= ERROR_PRINTS) $display("ERROR at cycle %0d: %s", cycle, message);
-    end
+    report.check(ok, message, cycle);
   endfunction
 
   function automatic void check_eq(logic [31:0] seen, logic [31:0] expected, string what);
@@ -113,11 +111,18 @@ module tb_regs #(
   // ==========================================================================
 
   // The scheduler clears a ring's consumer index in the cycle after its reset
-  // pulse and raises abort pending in the cycle after an abort request.
+  // pulse and raises abort pending in the cycle after an abort request. It
+  // shares the block's reset, so a request seen in reset, which comes from the
+  // random start state, sets nothing.
   always @(posedge clk) begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
-      if (ring.ring_reset[c]) ring.cons[c] <= '0;
-      if (ring.abort_req[c]) ring.abort_pending[c] <= 1'b1;
+      if (!rst_n) begin
+        ring.cons[c]          <= '0;
+        ring.abort_pending[c] <= 1'b0;
+      end else begin
+        if (ring.ring_reset[c]) ring.cons[c] <= '0;
+        if (ring.abort_req[c]) ring.abort_pending[c] <= 1'b1;
+      end
     end
   end
 
@@ -759,9 +764,9 @@ module tb_regs #(
   ctx_cfg_t shadow_model;
 
   task automatic program_shadow(input logic [7:0] slot);
-    shadow_model.slot       = slot;
-    shadow_model.et_en      = 1'($urandom);
-    shadow_model.gate_en    = 1'($urandom);
+    shadow_model.slot    = slot;
+    shadow_model.et_en   = 1'($urandom);
+    shadow_model.gate_en = 1'($urandom);
     wr(12'h200, 32'(slot) | ($urandom & 32'hFFFF_FF00));
     wr(12'h204, {30'($urandom), shadow_model.gate_en, shadow_model.et_en});
     for (int a = 0; a < GATE_AL_NUM; a++) begin
@@ -1219,8 +1224,6 @@ module tb_regs #(
   // ==========================================================================
 
   initial begin
-    errors = 0;
-    checks = 0;
     rst_n  = 1'b0;
     apb.psel    = 1'b0;
     apb.penable = 1'b0;
@@ -1250,15 +1253,8 @@ module tb_regs #(
     test_abort();
     test_outputs();
 
-    $display("regs: %0d checks, %0d errors", checks, errors);
-    if (errors != 0) $fatal(1, "regs: FAIL, %0d errors", errors);
-    $display("TEST PASSED");
-    $finish;
-  end
-
-  initial begin
-    #(CLOCK_HALF * 2 * 200000);
-    $fatal(1, "regs: time-out");
+    $display("regs: %0d cycles", cycle);
+    report.finish();
   end
 
 endmodule

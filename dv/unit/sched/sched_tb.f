@@ -1,4 +1,5 @@
 -f rtl/sched/sched.f
+-f dv/unit/common/common.f
 rtl/chk/ksc_sched_chk.sv
 rtl/chk/ksc_sched_bind.sv
 rtl/chk/ksc_pbch_mib_chk.sv

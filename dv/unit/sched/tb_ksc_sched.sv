@@ -6,6 +6,7 @@ module tb_ksc_sched #(
     parameter bit PBCH_EN = 1'b1
 );
   import ksc_pkg::*;
+  import ksc_unit_tb_pkg::*;
   import tb_sched_pkg::*;
 
   // ==========================================================================
@@ -13,7 +14,8 @@ module tb_ksc_sched #(
   // ==========================================================================
 
   localparam int NUM_CORES = 2;
-  localparam int TIMEOUT = 400_000;
+  localparam int TIMEOUT = 40_000;
+  localparam longint WATCHDOG_CYCLES = 50_000;
   localparam longint RING_REGION = 64'h10_0000;
   localparam int REGION_CCES = 64;
 
@@ -23,10 +25,16 @@ module tb_ksc_sched #(
 
   logic   clk;
   logic   rst_n;
+  longint cycle;
   longint now;
 
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
+  ksc_unit_clock #(
+      .HALF_PERIOD(1),
+      .MAX_CYCLES (WATCHDOG_CYCLES)
+  ) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) now <= 0;
@@ -62,34 +70,33 @@ module tb_ksc_sched #(
   // Knobs
   // ==========================================================================
 
-  int                    lat_min = 2;
-  int                    lat_max = 20;
-  int                    p_arready = 70;
-  int                    p_rgap = 20;
-  int                    p_rec_ready = 80;
-  int                    p_job_ready = 60;
-  int                    prep_min = 4;
-  int                    prep_max = 40;
-  int                    dec_min = 20;
-  int                    dec_max = 120;
-  bit                    rec_block = 1'b0;
-  bit                    dec_block = 1'b0;
-  int                    errors = 0;
+  int                              lat_min = 2;
+  int                              lat_max = 20;
+  int                              p_arready = 70;
+  int                              p_rgap = 20;
+  int                              p_rec_ready = 80;
+  int                              p_job_ready = 60;
+  int                              prep_min = 4;
+  int                              prep_max = 40;
+  int                              dec_min = 20;
+  int                              dec_max = 120;
+  bit                              rec_block = 1'b0;
+  bit                              dec_block = 1'b0;
+  ksc_unit_report                  report = new("tb_ksc_sched");
 
   // ==========================================================================
   // Shared model state
   // ==========================================================================
 
-  logic [AXI_DATA_W-1:0] mem              [longint];
-  logic [           1:0] errmap           [longint];
-  int                    rows             [NUM_CTX] [NUM_CARRIERS];
-  bit                    comp             [NUM_CTX] [NUM_CARRIERS];
-  bit                    trunc            [NUM_CTX] [NUM_CARRIERS];
+  logic           [AXI_DATA_W-1:0] mem                          [longint];
+  logic           [           1:0] errmap                       [longint];
+  int                              rows                         [NUM_CTX] [NUM_CARRIERS];
+  bit                              comp                         [NUM_CTX] [NUM_CARRIERS];
+  bit                              trunc                        [NUM_CTX] [NUM_CARRIERS];
 
-  task automatic fail(input string msg);
-    errors++;
-    $error("%0t: %s", $time, msg);
-  endtask
+  function automatic void fail(input string msg);
+    report.check(1'b0, msg, now);
+  endfunction
 
   // ==========================================================================
   // PBCH vectors
@@ -364,15 +371,13 @@ module tb_ksc_sched #(
     retired++;
     records_of[r.carrier]++;
     code_cnt[r.code]++;
-    if (!e.allowed[r.code]) begin
-      fail($sformatf(
-           "ring %0d index %0d: code %0h not allowed (set %h)",
-           r.carrier,
-           r.ring_idx,
-           r.code,
-           e.allowed
-           ));
-    end
+    report.check(e.allowed[r.code], $sformatf(
+                 "ring %0d index %0d: code %0h not allowed (set %h)",
+                 r.carrier,
+                 r.ring_idx,
+                 r.code,
+                 e.allowed
+                 ), now);
     exp_a = (r.code == RES_MIB_FOUND) ? PBCH_A : e.a;
     if (r.code == RES_BUS_ERROR) begin
       if ((r.cand_id != 0) || (r.slot != 0) || (r.a != 0)) fail("BUS_ERROR record not zeroed");

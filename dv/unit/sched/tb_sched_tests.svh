@@ -110,7 +110,8 @@ task automatic final_checks();
   int invalid;
   int waited;
   wait_cycles(20);
-  if (retired != posted) fail($sformatf("%0d records for %0d descriptors", retired, posted));
+  report.check(retired == posted, $sformatf("%0d records for %0d descriptors", retired, posted),
+               now);
   foreach (sb[k])
     if (!sb[k].retired) fail($sformatf("ring %0d index %0d never retired", k >> 16, k & 16'hFFFF));
   errcodes = 0;
@@ -943,7 +944,6 @@ initial begin
     default:         fail($sformatf("unknown test %s", name));
   endcase
   final_checks();
-  if (errors == 0) $display("TEST PASSED %s", name);
-  else $display("TEST FAILED %s: %0d errors", name, errors);
-  $finish;
+  $display("%s: %0d cycles", name, cycle);
+  report.finish();
 end

@@ -6,6 +6,7 @@
 
 module tb_writer;
   import ksc_pkg::*;
+  import ksc_unit_tb_pkg::*;
 
   // ==========================================================================
   // Settings
@@ -13,10 +14,11 @@ module tb_writer;
 
   localparam int CLOCK_HALF = 5;
   localparam int ERROR_PRINTS = 30;
-  localparam int DRAIN_LIMIT = 20000;
+  localparam int DRAIN_LIMIT = 5_000;
   localparam int STALL_CYCLES = 200;
   localparam int RANDOM_RECORDS = 400;
   localparam int REC_W = 2 * AXI_DATA_W;
+  localparam longint WATCHDOG_CYCLES = 15_000;
 
   // ==========================================================================
   // Design under test
@@ -39,28 +41,24 @@ module tb_writer;
       .evt  (evt)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #CLOCK_HALF clk = ~clk;
-  end
-
   longint cycle;
-  initial cycle = 0;
-  always @(posedge clk) cycle <= cycle + 1;
+
+  ksc_unit_clock #(
+      .HALF_PERIOD(CLOCK_HALF),
+      .MAX_CYCLES (WATCHDOG_CYCLES)
+  ) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   // ==========================================================================
   // Error reporting
   // ==========================================================================
 
-  int errors;
-  int checks;
+  ksc_unit_report report = new("writer", ERROR_PRINTS);
 
   function automatic void check(bit ok, string message);
-    checks++;
-    if (!ok) begin
-      errors++;
-      if (errors <= ERROR_PRINTS) $display("ERROR at cycle %0d: %s", cycle, message);
-    end
+    report.check(ok, message, cycle);
   endfunction
 
   // ==========================================================================
@@ -657,8 +655,6 @@ module tb_writer;
   // ==========================================================================
 
   initial begin
-    errors         = 0;
-    checks         = 0;
     epoch          = 0;
     rst_n          = 1'b0;
     host_hold      = 1'b0;
@@ -688,15 +684,8 @@ module tb_writer;
         w_ahead_of_aw, buffer_stalls, stall_cycles);
     check(w_ahead_of_aw > 0, "some W burst completed ahead of its AW");
     check(buffer_stalls > 0, "the writer stalled on 4 outstanding writes");
-    $display("writer: %0d checks, %0d errors", checks, errors);
-    if (errors != 0) $fatal(1, "writer: FAIL, %0d errors", errors);
-    $display("TEST PASSED");
-    $finish;
-  end
-
-  initial begin
-    #(CLOCK_HALF * 2 * 400000);
-    $fatal(1, "writer: time-out");
+    $display("writer: %0d cycles", cycle);
+    report.finish();
   end
 
 endmodule
