@@ -735,6 +735,23 @@ module tb_regs #(
     wr(12'h308, 32'h0);
     rd_check(12'h308, 32'h0, "CNT_RECORD cleared by a write");
     rd_check(12'h30C, 32'(expected[3]), "CNT_DCI untouched by the clear of CNT_RECORD");
+
+    // Counters wrap rather than saturate. Counting up to 2^32 is out of reach,
+    // so every counter is forced two events short of it.
+    @(negedge clk);
+    force u_dut.cnt_q = {NUM_CNT{32'hFFFF_FFFE}};
+    @(negedge clk);
+    release u_dut.cnt_q;
+    evt_sched.cnt   = '1;
+    evt_softbuf.cnt = '1;
+    @(negedge clk);
+    evt_softbuf.cnt = '0;
+    @(negedge clk);
+    evt_sched.cnt = '0;
+    for (int n = 0; n < NUM_CNT; n++) begin
+      rd_check(12'h300 + 12'(4 * n), 32'h1, $sformatf("CNT[%0d] wraps past 2^32 - 1", n));
+    end
+    for (int n = 0; n < NUM_CNT; n++) wr(12'h300 + 12'(4 * n), 32'h0);
   endtask
 
   // STATUS follows the idle, full, context and abort inputs.

@@ -615,6 +615,56 @@ module tb_writer;
     check(coal_pending == 0, "no record left unsignalled after the timer");
   endtask
 
+  // The elapsed count of the timer stops at its maximum, so a timer enabled
+  // long after the first unsignalled completion fires at once. Counting there
+  // takes 2^24 cycles, so the count is forced close to its end and the model's
+  // first completion is moved back by as much.
+  task automatic phase_timer_saturation();
+    int timer_before;
+    $display("phase: coalescing timer saturation");
+    configure({8'h07, 32'h0000_0000}, 3, 200, 0);
+    traffic(100, 100, 0, 0, 100);
+    send(1);
+    drain();
+    check(coal_pending == 1, "one completion waits for its interrupt");
+    @(negedge clk);
+    force u_dut.coal_elapsed_q = '1 - COAL_TIMER_W'(2);
+    coal_first = cycle - (longint'(1) << COAL_TIMER_W);
+    @(negedge clk);
+    release u_dut.coal_elapsed_q;
+    repeat (10) @(negedge clk);
+    check(coal_pending == 1, "no interrupt while the timer is disabled");
+    timer_before   = timer_pulses;
+    res.coal_timer = COAL_TIMER_W'(1000);
+    repeat (3) @(negedge clk);
+    check(timer_pulses - timer_before == 1, "timer enabled after saturation fires at once");
+    res.coal_timer = '0;
+  endtask
+
+  // A record held on a full ring may change to a cancel code, as the
+  // scheduler's record does on an abort, and the code written is the one at
+  // the hand-off.
+  task automatic phase_stalled_abort();
+    rec_t held;
+    $display("phase: abort of a stalled record");
+    configure({8'h06, 32'h0000_2000}, 1, 1, 0);
+    traffic(100, 100, 0, 0, 100);
+    host_hold = 1'b1;
+    send(3);
+    repeat (40) @(negedge clk);
+    check(epoch_handoffs == 2 && rec.valid && !rec.ready, "third record held on a full ring");
+    rec.rec.code = 5'(RES_ABORTED);
+    held         = rec.rec;
+    repeat (10) @(negedge clk);
+    check(rec.valid && !rec.ready && rec.rec == held, "aborted record still held");
+    res.cons  = 16'd2;
+    host_cons = 2;
+    host_hold = 1'b0;
+    drain();
+    check(epoch_handoffs == 3 && sent[sent.size()-1].r.code == 5'(RES_ABORTED),
+          "the held record is written with ABORTED");
+  endtask
+
   // A ring reset with writes in flight: those writes finish on the bus but
   // do not move the new producer index.
   task automatic phase_ring_reset();
@@ -670,8 +720,10 @@ module tb_writer;
 
     phase_laps();
     phase_full();
+    phase_stalled_abort();
     phase_errors();
     phase_coalescing();
+    phase_timer_saturation();
     phase_ring_reset();
     phase_random();
     phase_reset();
