@@ -497,6 +497,9 @@ module ksc_path_mgr
   assign path.copy_parent = new_parent;
   assign path.live = commit ? new_live : live_q;
 
-  assign node.idle         = !node.valid && !c1_sched_q && !commit && !zero_sum_q && !zero_add_q && !offset_wait_q && !a_valid_q && !b_valid_q;
+  // The offset of a rate-0 node's rebasing lands at the end of the idle cycle, and the survivor
+  // choice reads it no earlier than the cycle after, so the drain after a final rate-0 node takes
+  // no more cycles than after any other node.
+  assign node.idle = !node.valid && !c1_sched_q && !commit && !zero_sum_q && !zero_add_q && !a_valid_q && !b_valid_q;
 
 endmodule

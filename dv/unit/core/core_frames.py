@@ -1,10 +1,13 @@
 # ----------------------------------------------------------------------------
 # core_frames.py : frame files with expected results for the core test
 # ----------------------------------------------------------------------------
-"""Usage: core_frames.py MODE SEED COUNT > FILE, MODE one of clean, awgn, noise, pbch, small, gate.
+"""Usage: core_frames.py MODE SEED COUNT > FILE, MODE one of clean, awgn, noise, pbch, small, shorten,
+gate.
 
 Each frame holds the code tables, the channel LLRs and, per RNTI index, the result of
 core_model.py. Clean frames are also checked against the transmitted payload at metric 0.
+Shortened frames (AL 1 and 2) end their walk with a rate-0 node, whose rebasing is the last
+metric update.
 Gate frames add a line with the slot context's gate settings (enable, GATE_ICPT, GATE_SLOPE,
 GATE_START); frames without it run with the gate disabled.
 """
@@ -205,6 +208,11 @@ if __name__ == '__main__':
             kind = 'clean' if f % 3 == 0 else 'awgn'
             frames.append(frame_lines(a, 1, rntis, idx, mask, rng, group=f % 64, et_en=et, kind=kind,
                                       snr=float(rng.uniform(-2.0, 3.0)), n_small=n))
+        elif mode == 'shorten':
+            a, al = [(24, 1), (40, 1), (57, 1), (84, 1), (71, 2), (100, 2), (140, 2)][f % 7]
+            kind = 'clean' if f % 3 == 0 else 'awgn'
+            frames.append(frame_lines(a, al, rntis, idx, mask, rng, group=f % 64, et_en=et, kind=kind,
+                                      snr=float(rng.uniform(0.0, 3.0))))
         elif mode == 'noise':
             kind = ['noise', 'big', 'zero'][f % 3]
             frames.append(frame_lines(a, al, rntis, idx, mask, rng, group=f % 64, et_en=et, kind=kind, snr=float(rng.uniform(2, 60))))
