@@ -287,6 +287,32 @@ E = 108 x AL for DCI and 864 for PBCH.
 The reliability sequence, the interleaver pattern and the CRC polynomial are the constant tables of
 the package ksc_tables_pkg, generated from py3gpp 0.6.0.
 
+The code of one decode reaches its core as 128-bit code-table words: one parameter word, the
+frozen words (bit p of the mask is 1 when u position p is frozen, 128 positions per word) and
+ceil(K / 3) info words. Info word w holds the entries of information bits 3w, 3w + 1 and 3w + 2
+in decoding order, entry e in bits 33e to 33e + 32. Entries past K and the bits above the third
+entry are zero. The fields of an entry are listed below.
+
+.. list-table:: Info entry
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Payload bit a_i
+     - CRC bit p_j
+   * - 32
+     - is_crc
+     - 0
+     - 1
+   * - 31:24
+     - index
+     - i
+     - A + j
+   * - 23:0
+     - value
+     - column x^(24 + A - 1 - i) mod g(x)
+     - j
+
 10 Rate Recovery
 ================
 

@@ -25,7 +25,6 @@ module ksc_llr_array_formal
     // decode fields
     input logic                            init_in,
     input logic [ N_LOG_W-1:0]             n_log_in,
-    input logic [     A_W-1:0]             a_in,
     input logic                            pbch_in,
     input logic [NUM_RNTI-1:0]             rnti_mask_in,
     input logic [   CRC_W-1:0]             crc_seed_in,
@@ -102,7 +101,6 @@ module ksc_llr_array_formal
 
     ctl.init         = init_in;
     ctl.n_log        = n_log_in;
-    ctl.a            = a_in;
     ctl.pbch         = pbch_in;
     ctl.rnti_mask    = rnti_mask_in;
     ctl.crc_seed     = crc_seed_in;

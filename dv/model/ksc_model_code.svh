@@ -123,7 +123,8 @@ class ksc_model_code;
     end
     for (int j = 0; j < k; j++) begin
       int source = interleave[j];
-      entry[j] = '0;
+      entry[j]       = '0;
+      entry[j].index = K_W'(source);
       if (source < a) begin
         entry[j].is_crc = 1'b0;
         entry[j].value  = CRC24C_XPOW[a+CRC_W-1-source];

@@ -52,6 +52,8 @@ module ksc_code_build_chk
   logic        [CODE_FROZEN_WORDS-1:0] frozen_seen_now;
   logic        [       INFO_WORDS-1:0] info_seen_now;
   logic        [            N_MAX-1:0] frozen_now;
+  logic        [            K_MAX-1:0] index_seen_q;
+  logic        [            K_MAX-1:0] index_seen_now;
 
   assign accept = job_valid && job_rr_ready && job_cb_ready;
   assign ending = code_valid && code_last;
@@ -63,6 +65,7 @@ module ksc_code_build_chk
       param_seen_q  <= 1'b0;
       frozen_seen_q <= '0;
       info_seen_q   <= '0;
+      index_seen_q  <= '0;
     end else begin
       if (busy_q) begin
         age_q <= age_q + 1'b1;
@@ -70,6 +73,7 @@ module ksc_code_build_chk
       param_seen_q  <= param_seen_now;
       frozen_seen_q <= frozen_seen_now;
       info_seen_q   <= info_seen_now;
+      index_seen_q  <= index_seen_now;
       if (ending) begin
         busy_q <= 1'b0;
       end
@@ -79,6 +83,7 @@ module ksc_code_build_chk
         param_seen_q  <= 1'b0;
         frozen_seen_q <= '0;
         info_seen_q   <= '0;
+        index_seen_q  <= '0;
       end
     end
   end
@@ -177,6 +182,48 @@ module ksc_code_build_chk
                    job_a >= A_W'(A_MIN) && job_a <= A_W'(A_MAX) &&
                    job_al_log <= AL_LOG_W'(AL_LOG_MAX) &&
                    (E_W'(job_a) + E_W'(CRC_W)) <= (E_W'(CCE_LLRS) << job_al_log));
+
+  // ==========================================================================
+  // Info entries
+  // ==========================================================================
+
+  // Every entry below K names a distinct position of c, with the role that position has, and
+  // the entries past K are zero
+  logic entries_ok;
+
+  always_comb begin
+    info_entry_t entry;
+    int          position;
+    entries_ok     = 1'b1;
+    index_seen_now = index_seen_q;
+    if (code_valid && (code_kind == CODE_INFO)) begin
+      for (int slot = 0; slot < INFO_PER_WORD; slot++) begin
+        entry    = code_data[INFO_ENTRY_W*slot+:INFO_ENTRY_W];
+        position = INFO_PER_WORD * int'(code_addr) + slot;
+        if (position < int'(param_now.k)) begin
+          if ((entry.index >= param_now.k) || index_seen_now[entry.index] ||
+              (entry.is_crc != (entry.index >= K_W'(param_now.a))) ||
+              (entry.is_crc && (entry.value != CRC_W'(entry.index - K_W'(param_now.a))))) begin
+            entries_ok = 1'b0;
+          end
+          if (entry.index < K_W'(K_MAX)) index_seen_now[entry.index] = 1'b1;
+        end else if (entry != '0) begin
+          entries_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_info_after_param :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   code_valid && code_kind == CODE_INFO |-> param_seen_q);
+
+  a_info_entries :
+  assert property (@(posedge clk) disable iff (!rst_n) entries_ok);
+
+  a_end_info_indices :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ending |-> index_seen_now == K_MAX'((K_MAX + 1)'(1) << param_now.k) - K_MAX'(1));
 
   // ==========================================================================
   // Write count and addresses

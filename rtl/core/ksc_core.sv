@@ -29,7 +29,7 @@ module ksc_core
   // Code tables
   // ==========================================================================
 
-  typedef node_info_t [INFO_ROWS-1:0][NODE_BITS-1:0] info_table_t;
+  typedef info_entry_t [INFO_ROWS-1:0][NODE_BITS-1:0] info_table_t;
 
   logic                          code_valid_q;
   code_kind_e                    code_kind_q;
@@ -45,13 +45,11 @@ module ksc_core
   logic        [            1:0] dtype_next_q;
   logic        [      CTX_W-1:0] ctx_next_q;
   logic        [    N_LOG_W-1:0] n_log_next_q;
-  logic        [        A_W-1:0] a_next_q;
   logic        [   NUM_RNTI-1:0] rnti_mask_next_q;
   logic        [      CRC_W-1:0] crc_seed_next_q;
   logic        [      N_MAX-1:0] frozen_next_q;
   info_table_t                   info_next_q;
   logic        [    N_LOG_W-1:0] n_log_q;
-  logic        [        A_W-1:0] a_q;
   logic                          pbch_q;
   logic        [      CTX_W-1:0] ctx_q;
   logic        [   NUM_RNTI-1:0] rnti_mask_q;
@@ -77,23 +75,7 @@ module ksc_core
     code_data_q <= code.data;
   end
 
-  // Payload index of a CRC column: a payload bit a_i adds x^(24 + m) with m = A - 1 - i
-  function automatic node_info_t info_resolve(input info_entry_t entry);
-    node_info_t resolved;
-    resolved.is_crc  = entry.is_crc;
-    resolved.value   = entry.value;
-    resolved.pay_ok  = 1'b0;
-    resolved.pay_exp = '0;
-    for (int m = 0; m < A_MAX; m++) begin
-      if (!entry.is_crc && (entry.value == ksc_tables_pkg::CRC24C_XPOW[CRC_W+m])) begin
-        resolved.pay_ok  = 1'b1;
-        resolved.pay_exp = A_W'(m);
-      end
-    end
-    return resolved;
-  endfunction
-
-  // K is implied by the frozen mask, so the core keeps no copy of it
+  // K is implied by the frozen mask and A by the info entries, so the core keeps neither
   assign code_param = code_data_q[$bits(code_param_t)-1:0];
 
   always_ff @(posedge clk) begin
@@ -104,7 +86,6 @@ module ksc_core
           dtype_next_q     <= code_param.dtype;
           ctx_next_q       <= code_param.ctx;
           n_log_next_q     <= code_param.n_log;
-          a_next_q         <= code_param.a;
           rnti_mask_next_q <= code_param.rnti_mask;
           crc_seed_next_q  <= code_param.crc_seed;
           // The last row has entries beyond K_MAX, which no info word writes
@@ -122,7 +103,7 @@ module ksc_core
             for (int w = 0; w < INFO_WORDS; w++) begin
               if (code_addr_q == 8'(w)) begin
                 info_next_q[(INFO_PER_WORD*w+e)/NODE_BITS][(INFO_PER_WORD*w+e)%NODE_BITS] <=
-                    info_resolve(code_data_q[INFO_ENTRY_W*e+:INFO_ENTRY_W]);
+                    code_data_q[INFO_ENTRY_W*e+:INFO_ENTRY_W];
               end
             end
           end
@@ -180,7 +161,6 @@ module ksc_core
   always_ff @(posedge clk) begin
     if (start) begin
       n_log_q     <= n_log_next_q;
-      a_q         <= a_next_q;
       pbch_q      <= dtype_next_q == 2'(DESC_PBCH);
       ctx_q       <= ctx_next_q;
       rnti_mask_q <= rnti_mask_next_q;
@@ -308,7 +288,6 @@ module ksc_core
 
   assign ctl.init        = state_q == CORE_INIT;
   assign ctl.n_log       = n_log_q;
-  assign ctl.a           = a_q;
   assign ctl.pbch        = pbch_q;
   assign ctl.rnti_mask   = rnti_mask_q;
   assign ctl.crc_seed    = crc_seed_q;
@@ -318,7 +297,7 @@ module ksc_core
 
   // Information roles of the node being issued. Bank b holds the entries k with k mod 8 = b,
   // so eight consecutive entries are one row per bank followed by a rotation.
-  node_info_t [NODE_BITS-1:0] bank_entry;
+  info_entry_t [NODE_BITS-1:0] bank_entry;
 
   always_comb begin
     logic [K_W-4:0] row;

@@ -9,7 +9,6 @@ interface ksc_core_ctl_if;
 
   logic                            init;
   logic [ N_LOG_W-1:0]             n_log;
-  logic [     A_W-1:0]             a;
   logic                            pbch;
   logic [NUM_RNTI-1:0]             rnti_mask;
   logic [   CRC_W-1:0]             crc_seed;
@@ -17,6 +16,6 @@ interface ksc_core_ctl_if;
   logic                            et_en;
   logic [   N_MAX-1:0]             frozen;
 
-  modport core(output init, n_log, a, pbch, rnti_mask, crc_seed, rnti, et_en, frozen);
-  modport unit(input init, n_log, a, pbch, rnti_mask, crc_seed, rnti, et_en, frozen);
+  modport core(output init, n_log, pbch, rnti_mask, crc_seed, rnti, et_en, frozen);
+  modport unit(input init, n_log, pbch, rnti_mask, crc_seed, rnti, et_en, frozen);
 endinterface

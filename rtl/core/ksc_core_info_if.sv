@@ -8,7 +8,7 @@ interface ksc_core_info_if;
   import ksc_pkg::*;
   import ksc_core_pkg::*;
 
-  node_info_t [NODE_BITS-1:0] entry;
+  info_entry_t [NODE_BITS-1:0] entry;
 
   modport core(output entry);
   modport unit(input entry);

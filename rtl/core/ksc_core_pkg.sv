@@ -21,14 +21,6 @@ package ksc_core_pkg;
 
   typedef logic [ABS_W-1:0] llr_abs_t;
 
-  // Information-bit role with the payload index resolved from the CRC column
-  typedef struct packed {
-    logic             is_crc;
-    logic [CRC_W-1:0] value;
-    logic             pay_ok;
-    logic [A_W-1:0]   pay_exp;
-  } node_info_t;
-
   // ==========================================================================
   // Arithmetic
   // ==========================================================================

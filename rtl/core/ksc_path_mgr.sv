@@ -426,16 +426,16 @@ module ksc_path_mgr
   assign bits.metric   = metric_q;
   assign bits.offset   = offset_q;
 
-  // Payload bits, placed by their index A - 1 - m where m is the column's exponent offset
+  // Payload bits, placed by the index that the code table carries
   logic [NODE_BITS-1:0][A_MAX-1:0] pay_hit;
   logic [LIST_SIZE-1:0][A_MAX-1:0] payload_q;
 
   always_comb begin
     for (int e = 0; e < NODE_BITS; e++) begin
       pay_hit[e] = '0;
-      if (b_end_q && (e < int'(b_count_q)) && !info.entry[e].is_crc && info.entry[e].pay_ok) begin
+      if (b_end_q && (e < int'(b_count_q)) && !info.entry[e].is_crc) begin
         for (int i = 0; i < A_MAX; i++) begin
-          pay_hit[e][i] = A_W'(i) == ctl.a - A_W'(1) - info.entry[e].pay_exp;
+          pay_hit[e][i] = info.entry[e].index == K_W'(i);
         end
       end
     end

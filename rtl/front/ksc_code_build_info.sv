@@ -21,15 +21,16 @@ module ksc_code_build_info
   // ==========================================================================
 
   localparam int PACK_LANES = INFO_PER_WORD;
-  localparam int BEATS = IL_PATTERN_LEN / PACK_LANES;
+  localparam int BEATS = (IL_PATTERN_LEN + PACK_LANES - 1) / PACK_LANES;
   localparam int BEAT_W = $clog2(BEATS);
   localparam int HOLD = PACK_LANES - 1;
   localparam int PACK_SLOTS = HOLD + PACK_LANES;
   localparam int PACK_SLOT_W = $clog2(PACK_SLOTS + 1);
   localparam int PAYLOAD_LIMIT = K_MAX - CRC_W;
 
-  // Tables padded to a power of two, so a beat index past the pattern reads a defined zero.
-  // The functions run at elaboration only, so line coverage leaves them out.
+  // Tables padded to a power of two, so a beat index past the pattern reads a defined entry,
+  // and the padding is never kept. The functions run at elaboration only, so line coverage
+  // leaves them out.
   localparam int TABLE_LEN = PACK_LANES << BEAT_W;
 
   // verilator coverage_off
@@ -41,21 +42,32 @@ module ksc_code_build_info
     end
     return values;
   endfunction
+
+  function automatic logic [TABLE_LEN-1:0] pattern_present();
+    logic [TABLE_LEN-1:0] present;
+    present = '0;
+    for (int t = 0; t < IL_PATTERN_LEN; t++) begin
+      present[t] = 1'b1;
+    end
+    return present;
+  endfunction
   // verilator coverage_on
 
   // Role of each pattern entry. With K = A + 24, entry p stands for c_{p - 140 + A}, so its
-  // payload column x^(163 - p) and its CRC index p - 140 do not depend on A.
+  // payload column x^(163 - p) and its CRC index p - 140 do not depend on A. The index field
+  // is filled in per job.
   // verilator coverage_off
-  function automatic logic [TABLE_LEN-1:0][INFO_ENTRY_W-1:0] pattern_roles();
-    logic [TABLE_LEN-1:0][INFO_ENTRY_W-1:0] roles;
+  function automatic info_entry_t [TABLE_LEN-1:0] pattern_roles();
+    info_entry_t [TABLE_LEN-1:0] roles;
     roles = '0;
     for (int t = 0; t < IL_PATTERN_LEN; t++) begin
       int p;
       p = int'(IL_PATTERN_MAX[t]);
       if (p < PAYLOAD_LIMIT) begin
-        roles[t] = {1'b0, CRC24C_XPOW[K_MAX-1-p]};
+        roles[t].value = CRC24C_XPOW[K_MAX-1-p];
       end else begin
-        roles[t] = {1'b1, CRC_W'(p - PAYLOAD_LIMIT)};
+        roles[t].is_crc = 1'b1;
+        roles[t].value  = CRC_W'(p - PAYLOAD_LIMIT);
       end
     end
     return roles;
@@ -63,7 +75,8 @@ module ksc_code_build_info
   // verilator coverage_on
 
   localparam logic [TABLE_LEN-1:0][K_W-1:0] PATTERN_VALUES = pattern_values();
-  localparam logic [TABLE_LEN-1:0][INFO_ENTRY_W-1:0] PATTERN_ROLES = pattern_roles();
+  localparam logic [TABLE_LEN-1:0] PATTERN_PRESENT = pattern_present();
+  localparam info_entry_t [TABLE_LEN-1:0] PATTERN_ROLES = pattern_roles();
 
   // ==========================================================================
   // Beat counter
@@ -114,10 +127,16 @@ module ksc_code_build_info
     end
   end
 
+  // The kept entry p is c_(p - lower)
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < PACK_LANES; lane++) begin
-      read_keep_q[lane] <= PATTERN_VALUES[PACK_LANES*int'(beat_q)+lane] >= lower_q;
-      read_role_q[lane] <= PATTERN_ROLES[PACK_LANES*int'(beat_q)+lane];
+      int          t;
+      info_entry_t role;
+      t                 = PACK_LANES * int'(beat_q) + lane;
+      role              = PATTERN_ROLES[t];
+      role.index        = PATTERN_VALUES[t] - lower_q;
+      read_keep_q[lane] <= PATTERN_PRESENT[t] && (PATTERN_VALUES[t] >= lower_q);
+      read_role_q[lane] <= role;
     end
   end
 

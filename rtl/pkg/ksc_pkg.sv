@@ -423,15 +423,18 @@ package ksc_pkg;
 
   localparam int CODE_DATA_W = 128;
   localparam int CODE_FROZEN_WORDS = N_MAX / CODE_DATA_W;
-  localparam int INFO_PER_WORD = 4;
-  localparam int INFO_ENTRY_W = 25;
+  localparam int INFO_PER_WORD = 3;
   localparam int INFO_WORDS = (K_MAX + INFO_PER_WORD - 1) / INFO_PER_WORD;
 
-  // One decoded bit's role: a payload bit carries its CRC column, a CRC bit its index
+  // One decoded bit's role. index is the bit's position in c_0 .. c_(K-1), which for a payload
+  // bit is its payload index. value is a payload bit's CRC column or a CRC bit's index j.
   typedef struct packed {
     logic              is_crc;
+    logic [K_W-1:0]    index;
     logic [CRC_W-1:0]  value;
   } info_entry_t;
+
+  localparam int INFO_ENTRY_W = $bits(info_entry_t);
 
   // Decode parameters, written once per decode as the CODE_PARAM word
   typedef struct packed {

@@ -15,6 +15,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 import ksc_polar as kp  # noqa: E402
 
 CRC_LENGTH = 24
+INDEX_BITS = 8
 FROZEN_WORD_BITS = 128
 FROZEN_WORDS = 4
 N_MAX = 512
@@ -115,13 +116,14 @@ def construct(dtype, a, e, columns):
             value |= int(frozen[w * FROZEN_WORD_BITS + b]) << b
         words.append(value)
 
+    # Entry fields from the top: CRC flag, position p in c, CRC column or CRC index
     pattern = np.asarray(polar_precode_interleave(k), dtype=int)
     entries = []
     for p in pattern:
         if p < a:
-            entries.append(columns.column(a, int(p)))
+            entries.append((int(p) << CRC_LENGTH) | columns.column(a, int(p)))
         else:
-            entries.append((1 << CRC_LENGTH) | int(p - a))
+            entries.append((1 << (INDEX_BITS + CRC_LENGTH)) | (int(p) << CRC_LENGTH) | int(p - a))
 
     seed = columns.seed(a) if dtype == DTYPE_DCI else 0
     n_log = n.bit_length() - 1
@@ -155,7 +157,7 @@ def render(rng):
         k, n_log, seed, words, entries = construct(dtype, a, e, columns)
         lines.append(f"J {dtype} {a} {al_log} {k} {n_log} {e} {seed:06x}")
         lines.append("F " + " ".join(f"{w:032x}" for w in words))
-        lines.append("I " + " ".join(f"{v:07x}" for v in entries))
+        lines.append("I " + " ".join(f"{v:09x}" for v in entries))
     return "\n".join(lines) + "\n", len(lines) // 3
 
 

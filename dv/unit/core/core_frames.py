@@ -74,17 +74,18 @@ def frame_lines(a, al, rntis, rnti_idx, mask, rng, group=1, et_en=0, kind='clean
     for kk in range(code.k):
         ci = int(code.interleaver[kk])
         if ci < a:
-            ent.append(int(XPOW[a + 23 - ci]))
+            ent.append((ci << 24) | int(XPOW[a + 23 - ci]))
             model_ent.append((False, int(XPOW[a + 23 - ci]), ci))
         else:
-            ent.append((1 << 24) | (ci - a))
+            ent.append((1 << 32) | (ci << 24) | (ci - a))
             model_ent.append((True, ci - a, None))
+    # Three 33-bit entries per word: CRC flag, position in c, CRC column or CRC index
     words = []
-    for w in range((code.k + 3) // 4):
+    for w in range((code.k + 2) // 3):
         v = 0
-        for e in range(4):
-            if 4 * w + e < code.k:
-                v |= ent[4 * w + e] << (25 * e)
+        for e in range(3):
+            if 3 * w + e < code.k:
+                v |= ent[3 * w + e] << (33 * e)
         words.append(v)
     def decode(gate_settings):
         d = Decoder([int(v) for v in llr], frozen, model_ent, a, seed, mask, rntis, pbch, et_en, gate_settings)
