@@ -101,23 +101,20 @@ module ksc_code_build_frozen
   // Beat counter
   // ==========================================================================
 
-  logic              issue_q;
-  logic [BEAT_W-1:0] beat_q;
+  logic              issue;
+  logic [BEAT_W-1:0] beat;
+  logic              beat_last;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      issue_q <= 1'b0;
-      beat_q  <= '0;
-    end else if (start) begin
-      issue_q <= 1'b1;
-      beat_q  <= '0;
-    end else if (issue_q) begin
-      beat_q <= beat_q + 1'b1;
-      if (beat_q == BEAT_W'(BEATS - 1)) begin
-        issue_q <= 1'b0;
-      end
-    end
-  end
+  ksc_code_build_beat #(
+      .BEATS(BEATS)
+  ) u_beat (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(start),
+      .issue(issue),
+      .beat (beat),
+      .last (beat_last)
+  );
 
   // ==========================================================================
   // Stage 1: read eight positions, most reliable first
@@ -132,14 +129,14 @@ module ksc_code_build_frozen
       read_valid_q <= 1'b0;
       read_last_q  <= 1'b0;
     end else begin
-      read_valid_q <= issue_q;
-      read_last_q  <= issue_q && (beat_q == BEAT_W'(BEATS - 1));
+      read_valid_q <= issue;
+      read_last_q  <= beat_last;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < STREAM_LANES; lane++) begin
-      read_pos_q[lane] <= RELIABILITY_512[RELIABILITY_LEN-1-STREAM_LANES*int'(beat_q)-lane];
+      read_pos_q[lane] <= RELIABILITY_512[RELIABILITY_LEN-1-STREAM_LANES*int'(beat)-lane];
     end
   end
 

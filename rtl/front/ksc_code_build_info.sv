@@ -82,24 +82,21 @@ module ksc_code_build_info
   // Beat counter
   // ==========================================================================
 
-  logic              issue_q;
-  logic [BEAT_W-1:0] beat_q;
+  logic              issue;
+  logic [BEAT_W-1:0] beat;
+  logic              beat_last;
   logic [   K_W-1:0] lower_q;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      issue_q <= 1'b0;
-      beat_q  <= '0;
-    end else if (start) begin
-      issue_q <= 1'b1;
-      beat_q  <= '0;
-    end else if (issue_q) begin
-      beat_q <= beat_q + 1'b1;
-      if (beat_q == BEAT_W'(BEATS - 1)) begin
-        issue_q <= 1'b0;
-      end
-    end
-  end
+  ksc_code_build_beat #(
+      .BEATS(BEATS)
+  ) u_beat (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(start),
+      .issue(issue),
+      .beat (beat),
+      .last (beat_last)
+  );
 
   // Entries below 164 - K belong to longer codes
   always_ff @(posedge clk) begin
@@ -109,7 +106,7 @@ module ksc_code_build_info
   end
 
   // ==========================================================================
-  // Stage 1: read four pattern entries
+  // Stage 1: read one word's worth of pattern entries
   // ==========================================================================
 
   logic                                    read_valid_q;
@@ -122,8 +119,8 @@ module ksc_code_build_info
       read_valid_q <= 1'b0;
       read_last_q  <= 1'b0;
     end else begin
-      read_valid_q <= issue_q;
-      read_last_q  <= issue_q && (beat_q == BEAT_W'(BEATS - 1));
+      read_valid_q <= issue;
+      read_last_q  <= beat_last;
     end
   end
 
@@ -132,7 +129,7 @@ module ksc_code_build_info
     for (int lane = 0; lane < PACK_LANES; lane++) begin
       int          t;
       info_entry_t role;
-      t                 = PACK_LANES * int'(beat_q) + lane;
+      t                 = PACK_LANES * int'(beat) + lane;
       role              = PATTERN_ROLES[t];
       role.index        = PATTERN_VALUES[t] - lower_q;
       read_keep_q[lane] <= PATTERN_PRESENT[t] && (PATTERN_VALUES[t] >= lower_q);
