@@ -288,11 +288,12 @@ reset.
   rule has not taken TREADY low in cycle r - 2, r - 1 or r.
 * TREADY is high in every other cycle, except while ``rst_n`` is low and in the cycle it rises.
 
-TREADY is registered. It is decided from earlier cycles only and never depends on TVALID. Seen at
-the ports, outside reset and the cycle ``rst_n`` rises, TREADY can be low in cycle u only if a beat
-was accepted in cycle u - 4 and TREADY was high in cycles u - 3, u - 2 and u - 1. The demapper
-follows the AXI4-Stream rule: once it raises TVALID, TVALID, TDATA, TUSER and TLAST stay unchanged
-until the beat is accepted, and TVALID does not wait for TREADY.
+TREADY is driven from registers and ``rst_n`` only, so it never depends on TVALID or on a read
+request of the same cycle. Seen at the ports, outside reset and the cycle ``rst_n`` rises, TREADY
+can be low in cycle u only if a beat was accepted in cycle u - 4 and TREADY was high in cycles
+u - 3, u - 2 and u - 1. The demapper follows the AXI4-Stream rule: once it raises TVALID, TVALID,
+TDATA, TUSER and TLAST stay unchanged until the beat is accepted, and TVALID does not wait for
+TREADY.
 
 The rule gives the following guarantees, which hold for any TVALID pattern, including a demapper
 that never pauses.
