@@ -384,6 +384,7 @@ module ksc_softbuf
   logic             read_clash;
   logic             yield_now;
   logic             rd_fire;
+  logic             rd_take;
   logic             r1_valid;
   logic [CTX_W-1:0] r1_bank;
   logic [SEG_W-1:0] r1_seg;
@@ -395,6 +396,10 @@ module ksc_softbuf
   assign yield_now = rd.req_valid && read_clash && (yield_q == '0);
   assign rd.req_ready = out_of_reset_q && rst_n && !read_clash;
   assign rd_fire = rd.req_valid && rd.req_ready;
+
+  // The RAM enable leaves out rst_n, which has no buffer tree until layout. A read that
+  // reaches a RAM in the first reset cycle changes nothing, because its response is dropped.
+  assign rd_take = rd.req_valid && out_of_reset_q && !read_clash;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -439,7 +444,7 @@ module ksc_softbuf
       logic [SEG_ADDR_W-1:0] addr;
 
       assign write_here = s3_we && (s3_bank == CTX_W'(b)) && (s3_row[SEG_ADDR_W+:SEG_W] == SEG_W'(s));
-      assign read_here  = rd_fire && (rd.req_bank == CTX_W'(b)) &&
+      assign read_here  = rd_take && (rd.req_bank == CTX_W'(b)) &&
                           (rd.req_row[SEG_ADDR_W+:SEG_W] == SEG_W'(s));
       assign en = write_here || read_here;
       assign addr = write_here ? s3_row[SEG_ADDR_W-1:0] : rd.req_row[SEG_ADDR_W-1:0];
