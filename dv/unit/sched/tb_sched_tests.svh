@@ -31,6 +31,19 @@ always @(posedge clk) begin
   end
 end
 
+// Nothing is outstanding after a reset until a producer index moves, so the scheduler reports
+// idle in every cycle until then.
+bit quiet_q;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    quiet_q <= 1'b1;
+  end else begin
+    if (quiet_q && !ring.idle) fail("not idle after reset with no descriptor posted");
+    if (ring.prod != '0) quiet_q <= 1'b0;
+  end
+end
+
 // ==========================================================================
 // Set-up
 // ==========================================================================

@@ -605,6 +605,12 @@ module tb_writer;
     drain();
     check(count_pulses - count_before == 10, $sformatf(
           "30 records at COAL_COUNT 3 gave %0d pulses", count_pulses - count_before));
+    count_before = count_pulses;
+    configure({8'h02, 32'h0000_4000}, 5, 0, 0);
+    send(6);
+    drain();
+    check(count_pulses - count_before == 6, $sformatf(
+          "6 records at COAL_COUNT 0 gave %0d pulses", count_pulses - count_before));
     timer_before = timer_pulses;
     configure({8'h02, 32'h0000_0000}, 5, 200, 25);
     traffic(100, 100, 2, 95, 100);
