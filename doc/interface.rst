@@ -753,9 +753,12 @@ first member.
 When carrier c of context x expires, its expired flag stays set until the context closes, and every
 table entry of that context and carrier is cancelled. A member that has not been dispatched retires
 as UNDERRUN if its region did not cover it in the cycle before the expiry and as DEADLINE
-otherwise. A dispatched member retires
-as DEADLINE: its decode is dropped or stopped within a few cycles, and a finished result that has
-not been handed to the result writer is replaced. A descriptor that arrives later for an expired
+otherwise. A dispatched member retires as DEADLINE. Its decode is dropped or stopped within the
+core's cancel latency (Decoder Algorithm, section 8), and a finished result that has not been
+handed to the result writer is replaced. A cancel does not stop rate recovery, so a group whose
+input is still in rate recovery is dropped only after its rate recovery has ended. A candidate that
+has passed the descriptor checks but is not yet in the table when the expiry or an abort occurs is
+cancelled as a table entry. A descriptor that arrives later for an expired
 context and carrier retires at once by the same rule.
 
 8.4 Host abort

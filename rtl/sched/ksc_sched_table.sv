@@ -134,16 +134,33 @@ module ksc_sched_table
   // Insert
   // ==========================================================================
 
-  logic       i_hit_abort;
-  logic       i_hit_expire;
-  logic       i_cancel;
-  result_e    i_code;
-  entry_vec_t i_target_vec;
-  logic       i_join;
-  entry_vec_t commit_vec;
+  logic                            i_hit_abort;
+  logic                            i_hit_expire;
+  logic                            i_cancel;
+  result_e                         i_code;
+  entry_vec_t                      i_target_vec;
+  logic                            i_join;
+  entry_vec_t                      commit_vec;
 
-  assign i_hit_abort = cancel.abort_evt[i_cand_q.carrier];
-  assign i_hit_expire = i_has_ctx_q && cancel.expire_evt[i_cand_q.ctx][i_cand_q.carrier];
+  // A candidate that sat in the check stage's register while a cancel event pulsed passed the
+  // checks before the event and was not yet in the table, so the insert stage also takes the
+  // events of the previous cycle. Without them that candidate would escape the cancel.
+  logic         [NUM_CARRIERS-1:0] abort_evt_q;
+  ctx_carrier_t                    expire_evt_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_evt_q  <= '0;
+      expire_evt_q <= '0;
+    end else begin
+      abort_evt_q  <= cancel.abort_evt;
+      expire_evt_q <= cancel.expire_evt;
+    end
+  end
+
+  assign i_hit_abort = cancel.abort_evt[i_cand_q.carrier] || abort_evt_q[i_cand_q.carrier];
+  assign i_hit_expire = i_has_ctx_q && (cancel.expire_evt[i_cand_q.ctx][i_cand_q.carrier] ||
+                                        expire_evt_q[i_cand_q.ctx][i_cand_q.carrier]);
   assign i_cancel = (i_code_q == RES_NONE) && (i_hit_abort || i_hit_expire);
   assign i_code = i_cancel ? cancel_code(i_hit_abort, 1'b0, i_covered_q) : i_code_q;
   assign i_wait = (i_code_q == RES_NONE) && !i_cancel;
