@@ -1,0 +1,23 @@
+# ----------------------------------------------------------------------------
+# sched_prove_table.sby : unbounded insert properties, 4-entry table
+# ----------------------------------------------------------------------------
+
+[options]
+mode prove
+multiclock off
+timeout 900
+
+[engines]
+abc pdr
+
+[script]
+exec -- sed -i -e "s/TABLE_DEPTH = 64;/TABLE_DEPTH = 4;/" -e "s/GROUP_W = 6;/GROUP_W = 2;/" rtl/pkg/ksc_pkg.sv
+exec -expect-return 0 -- grep -q "TABLE_DEPTH = 4;" rtl/pkg/ksc_pkg.sv
+exec -expect-return 0 -- grep -q "GROUP_W = 2;" rtl/pkg/ksc_pkg.sv
+read_slang -D FORMAL --unroll-limit 100000 -f dv/formal/ksc_sched_formal.f --top ksc_sched_formal -G RESET_CYCLES=2
+prep -top ksc_sched_formal
+chformal -assert -remove t:$check c:*a_beat_inserted* c:*a_insert_free_entry* %u %d
+
+[files]
+rtl rtl
+dv/formal dv/formal
