@@ -962,13 +962,88 @@ The outcome wherever two requests meet on one address or resource is given below
 13 Reliability Gate
 ===================
 
-The gate ends a DCI decode early when the best path's metric grows faster than that of a received
-codeword. It is present when GATE_EN is 1 and acts on a decode when SLOT_CTRL.GATE_EN of the
-candidate's slot context is 1. PBCH decodes are never gated. The threshold scales with the
-candidate's total channel reliability, so that one setting serves every aggregation level,
-although the metric of an AL16 codeword grows with its repetitions.
+The gate ends a DCI decode early when the best path's metric exceeds a threshold that is fixed for
+the decode. The threshold is the channel reliability of the candidate times the share of it that a
+received codeword of this code is expected to stay below. That share grows with the number of
+frozen positions that carry channel energy, and the growth differs between aggregation levels, so
+each aggregation level has its own settings. The gate is present when GATE_EN is 1 and acts on a
+decode when SLOT_CTRL.GATE_EN of the candidate's slot context is 1. PBCH decodes are never gated.
 
-13.1 Threshold
+13.1 Settings
+-------------
+
+Register GATE_AL[a] holds the settings of aggregation level 2^a, a = 0 to 4. The decode uses the
+settings of its candidates' aggregation level, taken from the slot context when the decode starts.
+The fields are listed below, with bits counted over the 64-bit register (word 0 holds bits 31:0,
+word 1 bits 63:32). Bits 63:57 read as 0 and ignore writes.
+
+.. list-table:: GATE_AL[a] fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Unit
+     - Meaning
+   * - 15:0
+     - BASE
+     - 2^-16 M
+     - Threshold at D = 0
+   * - 31:16
+     - SLOPE
+     - 2^-24 M
+     - Threshold added per unit of D
+   * - 47:32
+     - CURVE
+     - 2^-30 M
+     - Threshold added per unit of D^2
+   * - 56:48
+     - ORIGIN
+     - positions
+     - Value of min(N, E) - K at which D starts
+
+The reset values, found with ``make gate-eval`` (dv/stim/README.rst), are listed below.
+
+.. list-table:: GATE_AL[a] reset values
+   :header-rows: 1
+
+   * - a
+     - AL
+     - BASE
+     - SLOPE
+     - CURVE
+     - ORIGIN
+   * - 0
+     - 1
+     - 1519
+     - 1024
+     - 25600
+     - 8
+   * - 1
+     - 2
+     - 1557
+     - 0
+     - 12288
+     - 48
+   * - 2
+     - 4
+     - 5829
+     - 256
+     - 8192
+     - 232
+   * - 3
+     - 8
+     - 7012
+     - 1280
+     - 6144
+     - 296
+   * - 4
+     - 16
+     - 2650
+     - 256
+     - 3072
+     - 184
+
+13.2 Threshold
 --------------
 
 The channel reliability M is the sum of abs(y) over the N channel LLRs y that rate recovery writes
@@ -976,31 +1051,41 @@ for the decode (Decoder Algorithm, section 10), where a value of magnitude 127 c
 Magnitude 127 marks a shortened position, because de-repetition adds at most four values of
 magnitude 31. M is therefore below 2^16.
 
-With B the best path's absolute metric (the offset of Decoder Algorithm, section 5.4) and F the
-number of frozen positions passed, a check fails when
+The code enters through R = min(N, E) - K, where E = 108 x 2^a is the candidate's rate-matching
+output length. R counts the frozen positions that are neither punctured nor shortened, which are
+the frozen positions whose leaves carry channel energy. With the settings of the decode,
 
 .. code-block:: text
 
-   B x 65536  >  (16 x GATE_ICPT + GATE_SLOPE x F) x M
+   D = max(R - ORIGIN, 0)
+   Q = 16384 x BASE + 64 x SLOPE x D + CURVE x D^2
+   T = floor(Q x M / 2^30)
 
-in exact integer arithmetic. This is B > T with T = (GATE_ICPT + GATE_SLOPE x F / 16) x M / 4096
-rounded down once, with no intermediate rounding. For example, GATE_ICPT = 512, GATE_SLOPE = 32,
-F = 100 and M = 10,000 give T = floor(113,920,000 / 65,536) = 1,738, so B = 1,738 passes and
-B = 1,739 fails.
+in exact integer arithmetic. Q is below 2^35 and T below 2^21. T is computed once per decode.
 
-13.2 Check points
------------------
+For example, the AL4 candidate with A = 40 has K = 64, E = 432 and N = 512, so R = 368. With
+BASE = 5829, SLOPE = 256, CURVE = 8192 and ORIGIN = 232, D = 136 and
+Q = 95,502,336 + 2,228,224 + 151,519,232 = 249,249,792. For M = 5,000,
+Q x M = 1,246,248,960,000 and T = 1,160.
+
+13.3 Checks
+-----------
 
 A node boundary follows every node operation of the walk (rate-0, rate-1, repetition and SPC
 nodes, single leaves included, Decoder Algorithm section 4), once the node's last split and
-rebasing are done. The last node of the walk also ends at a boundary. F at a boundary counts the
-frozen positions among u_0 up to the node's last leaf. A boundary is checked when F is at least
-GATE_START, and the first failed check ends the decode. Every member of the group then retires as
-GATE_REJECT, and CNT_GATE counts the decode once.
+rebasing are done. The last node of the walk also ends at a boundary. Every boundary of a gated
+decode is checked. With B the best path's absolute metric at the boundary (the offset of Decoder
+Algorithm, section 5.4), a check fails when B > T, which is B x 2^30 > Q x M. In the example of
+section 13.2, B = 1,160 passes and B = 1,161 fails. The first failed check ends the decode. Every
+member of the group then retires as GATE_REJECT, and CNT_GATE counts the decode once.
 
-With early termination enabled, the first boundary at which either event occurs ends the decode.
-When every path has failed at a boundary whose check also fails, the result is CRC_EARLY_STOP. A
-cancel takes precedence over both (section 8.5).
+B never falls along the walk, so the decode fails at the first boundary where B exceeds T. A
+decode that fails only at its last boundary also retires as GATE_REJECT, although it was not ended
+early.
+
+With early termination enabled, the first boundary at which either event occurs ends the decode,
+and early termination wins a tie. When every path has failed at a boundary whose check also
+fails, the result is CRC_EARLY_STOP. A cancel takes precedence over both (section 8.5).
 
 14 PBCH
 =======

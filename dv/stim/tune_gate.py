@@ -26,9 +26,11 @@ REP_MAX = 32
 SPC_MIN = 4
 SPC_MAX = 8
 
-ICPT_MAX = (1 << 16) - 1
-SLOPE_MAX = (1 << 12) - 1
-START_MAX = (1 << 9) - 1
+BASE_MAX = (1 << 16) - 1
+SLOPE_MAX = (1 << 16) - 1
+CURVE_MAX = (1 << 16) - 1
+ORIGIN_MAX = (1 << 9) - 1
+AL_LOGS = (0, 1, 2, 3, 4)
 
 # Requirement targets: use case 2 and use case 3 of the requirements. The added-error
 # limit of 5 in 2,000 frames applies as a share to each aggregation level on its own.
@@ -305,7 +307,8 @@ class FixedListDecoder:
 class Group:
     """Boundaries of the decodes of one code: F per node, last-node flags, B and M per frame."""
 
-    def __init__(self, al, a, frozen, last, offset, mass, correct):
+    def __init__(self, code, al, a, frozen, last, offset, mass, correct):
+        self.code = code
         self.al, self.a = al, a
         self.frozen, self.last, self.offset = frozen, last, offset
         self.mass, self.correct = mass, correct
@@ -328,118 +331,168 @@ def decode_set(path, kinds):
             truth = np.stack([kp.dci_crc_attach(f.payload, f.rnti) for f in frames])
             decoded, found = decoder.choose(rnti)
             correct = found & np.all(decoded == truth, axis=1)
-        result.append(Group(al, a, frozen, last, offset, reliability_sum(channel), correct))
+        result.append(Group(code, al, a, frozen, last, offset, reliability_sum(channel), correct))
     return result
 
 
 # ----------------------------------------------------------------------------
-# Gate rule (interface specification, section 13.1)
+# Gate rule (interface specification, section 13)
 # ----------------------------------------------------------------------------
 
-def first_reject(group, icpt, slope, start):
-    """Index of the first failed boundary per frame, or -1."""
-    frozen = group.frozen[None, :]
-    mass = group.mass[:, None]
-    fails = (group.frozen >= start)[None, :] & (group.offset * 65536 > (16 * icpt + slope * frozen) * mass)
+def distance(code, origin):
+    """D = max(min(N, E) - K - ORIGIN, 0)."""
+    return max(min(code.n, code.e) - code.k - origin, 0)
+
+
+def threshold(setting, code, mass):
+    """T = floor(Q M / 2^30) with Q = 2^14 BASE + 2^6 SLOPE D + CURVE D^2, per frame."""
+    base, slope, curve, origin = setting
+    d = distance(code, origin)
+    q = (base << 14) + ((slope * d) << 6) + curve * d * d
+    return (q * np.asarray(mass, dtype=np.int64)) >> 30
+
+
+def first_reject(group, setting):
+    """Index of the first boundary with B > T per frame, or -1."""
+    limit = threshold(setting, group.code, group.mass)
+    fails = group.offset > limit[:, None]
     return np.where(fails.any(axis=1), fails.argmax(axis=1), -1)
-
-
-def critical_icpt(group, slope, starts, before_last):
-    """Per frame and GATE_START, the smallest GATE_ICPT at which no checked boundary fails.
-
-    F never falls along the walk, so the boundaries checked for a start are a suffix of the walk
-    and the result is a running maximum taken from the last boundary backwards.
-    """
-    frozen = group.frozen[None, :]
-    mass = group.mass[:, None]
-    excess = group.offset * 65536 - slope * frozen * mass
-    scale = 16 * mass
-    needed = np.where(excess > 0, (excess - 1) // np.maximum(scale, 1) + 1, 0)
-    needed = np.where((excess > 0) & (scale == 0), ICPT_MAX + 1, needed)
-    if before_last:
-        needed = np.where(group.last[None, :], 0, needed)
-    suffix = np.maximum.accumulate(needed[:, ::-1], axis=1)[:, ::-1]
-    suffix = np.concatenate([suffix, np.zeros((len(needed), 1), dtype=suffix.dtype)], axis=1)
-    first = np.searchsorted(group.frozen, np.asarray(starts), side="left")
-    return suffix[:, first]
 
 
 def allowed_errors(correct, share):
     return int(np.floor(share * correct + 1e-9))
 
 
-def evaluate(noise, bler, icpt, slope, start):
-    """Noise share ended before the last leaf, walk share used, and per aggregation level the
-    added errors, base errors, frames and correct frames."""
-    ended = walked = total = 0
+def evaluate(noise, bler, settings):
+    """Per aggregation level: noise ended before the last leaf, noise frames, mean share of the
+    walk's boundaries passed, and the added errors, errors without the gate, frames and correct
+    frames of the DCI set."""
+    levels = {}
     for group in noise:
-        first = first_reject(group, icpt, slope, start)
+        setting = settings[AL_LOGS[group.al.bit_length() - 1]]
+        first = first_reject(group, setting)
         nodes = len(group.frozen)
         early = (first >= 0) & ~group.last[np.maximum(first, 0)]
-        ended += int(early.sum())
-        walked += float(np.where(first >= 0, first + 1, nodes).sum()) / nodes
-        total += len(first)
-    levels = {}
+        row = levels.setdefault(group.al, {"ended": 0, "noise": 0, "walk": 0.0, "dci": np.zeros(4, int)})
+        row["ended"] += int(early.sum())
+        row["noise"] += len(first)
+        row["walk"] += float(np.where(first >= 0, first + 1, nodes).sum()) / nodes
     for group in bler:
-        first = first_reject(group, icpt, slope, start)
-        row = levels.setdefault(group.al, np.zeros(4, dtype=int))
-        row += [int((group.correct & (first >= 0)).sum()), int((~group.correct).sum()),
-                len(first), int(group.correct.sum())]
-    return ended / total, walked / total, total, levels
+        setting = settings[AL_LOGS[group.al.bit_length() - 1]]
+        first = first_reject(group, setting)
+        row = levels.setdefault(group.al, {"ended": 0, "noise": 0, "walk": 0.0, "dci": np.zeros(4, int)})
+        row["dci"] += [int((group.correct & (first >= 0)).sum()), int((~group.correct).sum()),
+                       len(first), int(group.correct.sum())]
+    return levels
 
 
-def sweep(noise, bler, slopes, starts, noise_goal, added_share):
-    """Per slope and start, the smallest GATE_ICPT that keeps every aggregation level within
-    added_share, with the noise share it ends early, and the largest GATE_ICPT that ends
-    noise_goal of the noise early, with the worst level's added share there."""
-    levels = sorted({g.al for g in bler})
-    rows = []
-    for slope in slopes:
-        noise_need = np.concatenate([critical_icpt(g, slope, starts, True) for g in noise])
-        keep = {al: np.concatenate([critical_icpt(g, slope, starts, False)[g.correct]
-                                    for g in bler if g.al == al]) for al in levels}
-        for column, start in enumerate(starts):
-            need = np.sort(noise_need[:, column])
-            icpt_low = 0
-            for al in levels:
-                values = np.sort(keep[al][:, column])[::-1]
-                allowed = allowed_errors(len(values), added_share)
-                if len(values) > allowed:
-                    icpt_low = max(icpt_low, int(values[allowed]))
-            share_low = float((need > icpt_low).mean())
-            icpt_high = int(need[int(np.floor((1.0 - noise_goal) * len(need)))]) - 1
-            worst_high = max(float((keep[al][:, column] > icpt_high).mean()) for al in levels)
-            rows.append((slope, start, icpt_low, share_low, icpt_high, worst_high))
-    return rows
+# ----------------------------------------------------------------------------
+# Tuning
+# ----------------------------------------------------------------------------
+
+def needed_q(group, noise):
+    """Per frame, the smallest Q with Q M >= B 2^30, where B is the metric that decides the frame.
+
+    A codeword passes every boundary when Q reaches it (B is largest at the last boundary). A
+    noise frame ends before the last leaf when Q stays below it, taken at the last boundary before
+    the last leaf. With M = 0 the threshold is 0 whatever Q, so only B decides.
+    """
+    if noise:
+        inner = np.nonzero(~group.last)[0]
+        if len(inner) == 0:
+            return np.zeros(len(group.mass), dtype=np.int64)
+        metric = group.offset[:, inner[-1]].astype(np.int64)
+    else:
+        metric = group.offset[:, -1].astype(np.int64)
+    mass = group.mass.astype(np.int64)
+    need = -((-(metric << 30)) // np.maximum(mass, 1))
+    never = np.int64(1) << 40
+    return np.where(mass == 0, np.where(metric > 0, never, 0), need)
+
+
+def base_limits(need, rest):
+    """Smallest BASE with 2^14 BASE + rest >= need, per frame (rows) and setting (columns)."""
+    return np.maximum(-((rest[None, :] - need[:, None]) >> 14), 0)
+
+
+def tune_level(noise, bler, added_share, grid):
+    """Setting of one aggregation level that ends the most noise early while its DCIs lose at
+    most added_share of the correct frames. Returns (share, setting)."""
+    origins, slopes, curves = grid
+    slopes = np.asarray(slopes, dtype=np.int64)
+    keep = [(g, needed_q(g, False)[g.correct]) for g in bler]
+    ends = [(g, needed_q(g, True)) for g in noise]
+    allowed = allowed_errors(sum(len(n) for _, n in keep), added_share)
+    smallest = min(min(g.code.n, g.code.e) - g.code.k for g in bler + noise)
+    best = None
+    for origin in [o for o in origins if o <= smallest]:
+        for curve in curves:
+            def rest(g):
+                d = distance(g.code, origin)
+                return ((slopes * d) << 6) + curve * d * d
+            base_keep = np.concatenate([base_limits(n, rest(g)) for g, n in keep])
+            base = -np.sort(-base_keep, axis=0)[allowed]
+            base_end = np.concatenate([base_limits(n, rest(g)) for g, n in ends])
+            share = np.where(base <= BASE_MAX, (base[None, :] < base_end).mean(axis=0), -1.0)
+            column = int(np.argmax(share))
+            if best is None or share[column] > best[0]:
+                best = (float(share[column]), (int(base[column]), int(slopes[column]), int(curve), int(origin)))
+    return best
 
 
 # ----------------------------------------------------------------------------
 # Main
 # ----------------------------------------------------------------------------
 
+# Reset values of GATE_AL[0] .. GATE_AL[4] (BASE, SLOPE, CURVE, ORIGIN), as in the RTL package
+DEFAULTS = (
+    (1519, 1024, 25600, 8),
+    (1557, 0, 12288, 48),
+    (5829, 256, 8192, 232),
+    (7012, 1280, 6144, 296),
+    (2650, 256, 3072, 184),
+)
+
+# Sweep grid: ORIGIN, SLOPE and CURVE values tried per aggregation level
+GRID = (range(0, 512, 8), range(0, 16384, 256), range(0, 65536, 1024))
+
+
+def report(levels, added_share):
+    ended = frames = 0
+    print("# AL | noise ended before the last leaf | walk used | DCI: added errors, errors without "
+          "the gate, frames, correct frames")
+    for al, row in sorted(levels.items()):
+        added, errors, total, correct = row["dci"]
+        over = " over the limit" if added > allowed_errors(correct, added_share) else ""
+        share = row["ended"] / max(row["noise"], 1)
+        print(f"AL{al} | {row['ended']} of {row['noise']} ({share:.4f}) | "
+              f"{row['walk'] / max(row['noise'], 1):.3f} | {added} {errors} {total} {correct}{over}")
+        ended += row["ended"]
+        frames += row["noise"]
+    print(f"# all: {ended} of {frames} noise candidates ended before the last leaf "
+          f"({ended / max(frames, 1):.4f})")
+    return ended / max(frames, 1)
+
+
 def main():
     parser = argparse.ArgumentParser(description="Gate settings against noise and 1% BLER frames.")
     parser.add_argument("--noise", required=True, help="frame file of noise candidates")
     parser.add_argument("--bler", required=True, nargs="+",
                         help="frame files of DCI frames at their 1% points")
-    parser.add_argument("--icpt", type=int, nargs="+", default=[600])
-    parser.add_argument("--slope", type=int, nargs="+", default=[22])
-    parser.add_argument("--start", type=int, nargs="+", default=[0])
+    parser.add_argument("--setting", nargs=5, type=int, action="append", default=[],
+                        metavar=("AL_LOG", "BASE", "SLOPE", "CURVE", "ORIGIN"),
+                        help="replace one aggregation level's default setting")
     parser.add_argument("--sweep", action="store_true",
-                        help="list the GATE_ICPT range per slope and start that meets the goals")
-    parser.add_argument("--noise-goal", type=float, default=NOISE_TARGET)
+                        help="search each aggregation level's setting over the grid")
     parser.add_argument("--added-share", type=float, default=ADDED_SHARE_TARGET,
                         help="largest share of correct frames of one AL that the gate may reject")
     args = parser.parse_args()
-    for value in args.icpt:
-        if not 0 <= value <= ICPT_MAX:
-            parser.error(f"GATE_ICPT {value} outside 0 .. {ICPT_MAX}")
-    for value in args.slope:
-        if not 0 <= value <= SLOPE_MAX:
-            parser.error(f"GATE_SLOPE {value} outside 0 .. {SLOPE_MAX}")
-    for value in args.start:
-        if not 0 <= value <= START_MAX:
-            parser.error(f"GATE_START {value} outside 0 .. {START_MAX}")
+    settings = list(DEFAULTS)
+    for al_log, *setting in args.setting:
+        limits = (BASE_MAX, SLOPE_MAX, CURVE_MAX, ORIGIN_MAX)
+        if al_log not in AL_LOGS or any(not 0 <= v <= m for v, m in zip(setting, limits)):
+            parser.error(f"setting {al_log} {setting} out of range")
+        settings[al_log] = tuple(setting)
 
     noise = decode_set(args.noise, ("noise",))
     bler = [group for path in args.bler for group in decode_set(path, ("dci",))]
@@ -448,37 +501,20 @@ def main():
         return 2
 
     if args.sweep:
-        print(f"# GATE_SLOPE GATE_START | smallest GATE_ICPT adding <= {args.added_share:.4f} "
-              "errors per correct frame at every AL, noise share ended early there | largest "
-              f"GATE_ICPT ending >= {args.noise_goal:.2f} of the noise early, worst AL's added "
-              "share there")
-        rows = sweep(noise, bler, args.slope, sorted(args.start), args.noise_goal, args.added_share)
-        for slope, start, low, share, high, worst in rows:
-            high_text = f"{high} {worst:.4f}" if high >= 0 else "none -"
-            meets = "meets both" if low <= high else "conflict"
-            print(f"{slope} {start} | {low} {share:.4f} | {high_text} | {meets}")
-        usable = [row for row in rows if row[2] <= ICPT_MAX]
-        best = max(usable, key=lambda row: row[3], default=None)
-        if best is None:
-            print("# best: no setting keeps GATE_ICPT in range")
-            return 1
-        print(f"# best: GATE_ICPT {best[2]} GATE_SLOPE {best[0]} GATE_START {best[1]} "
-              f"noise ended early {best[3]:.4f}")
-        return 0
+        for al_log in AL_LOGS:
+            level_noise = [g for g in noise if g.al == 1 << al_log]
+            level_bler = [g for g in bler if g.al == 1 << al_log]
+            if not level_noise or not level_bler:
+                continue
+            share, setting = tune_level(level_noise, level_bler, args.added_share, GRID)
+            settings[al_log] = setting
+            print(f"# AL{1 << al_log}: BASE {setting[0]} SLOPE {setting[1]} CURVE {setting[2]} "
+                  f"ORIGIN {setting[3]} ends {share:.4f} of its noise early", flush=True)
 
-    print("# GATE_ICPT GATE_SLOPE GATE_START noise_ended_early walk_used noise_frames | "
-          "per AL: added_errors errors_without_gate frames correct_frames, over the limit")
-    for icpt in args.icpt:
-        for slope in args.slope:
-            for start in args.start:
-                share, walk, total, levels = evaluate(noise, bler, icpt, slope, start)
-                parts = []
-                for al, (added, errors, frames, correct) in sorted(levels.items()):
-                    over = " over" if added > allowed_errors(correct, args.added_share) else ""
-                    parts.append(f"AL{al} {added} {errors} {frames} {correct}{over}")
-                setting = f"{icpt} {slope} {start} {share:.4f} {walk:.3f} {total}"
-                print(setting + " | " + " | ".join(parts))
-    return 0
+    share = report(evaluate(noise, bler, settings), args.added_share)
+    if args.sweep:
+        return 0
+    return 0 if share >= NOISE_TARGET else 1
 
 
 if __name__ == "__main__":
