@@ -66,6 +66,7 @@ module ksc_code_build
   logic   [   CTX_W-1:0] ctx_q;
   logic   [NUM_RNTI-1:0] rnti_mask_q;
   logic   [     A_W-1:0] a_q;
+  logic   [AL_LOG_W-1:0] al_log_q;
   logic   [     K_W-1:0] k_q;
   logic   [     E_W-1:0] e_q;
   logic   [ N_LOG_W-1:0] n_log_q;
@@ -84,6 +85,7 @@ module ksc_code_build
       ctx_q       <= job.ctx;
       rnti_mask_q <= pbch ? PBCH_RNTI_MASK : job.rnti_mask;
       a_q         <= pbch ? A_W'(PBCH_A) : job.a;
+      al_log_q    <= job.al_log;
       k_q         <= (pbch ? K_W'(PBCH_A) : K_W'(job.a)) + K_W'(CRC_W);
       e_q         <= pbch ? E_W'(PBCH_E) : E_W'(CCE_LLRS) << job.al_log;
     end
@@ -192,6 +194,7 @@ module ksc_code_build
     param.n_log     = n_log_q;
     param.k         = k_q;
     param.a         = a_q;
+    param.al_log    = al_log_q;
     param.rnti_mask = rnti_mask_q;
     param.crc_seed  = seed_q;
   end

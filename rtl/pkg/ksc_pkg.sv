@@ -366,19 +366,25 @@ package ksc_pkg;
   // Gate settings of one aggregation level, AL = 2^a for a = 0 to 4. Register GATE_AL[a] holds
   // bits [31:0] at offset 0 and bits [63:32] at offset 4, and bits past the struct read as 0.
   localparam int GATE_AL_NUM = AL_LOG_MAX + 1;
+  localparam int GATE_BASE_W = 16;
+  localparam int GATE_AL_SLOPE_W = 16;
+  localparam int GATE_CURVE_W = 16;
+  localparam int GATE_ORIGIN_W = 9;
 
   typedef struct packed {
-    logic [POS_W-1:0]       start;
-    logic [GATE_SLOPE_W-1:0] slope;
-    logic [GATE_ICPT_W-1:0] icpt;
+    logic [GATE_ORIGIN_W-1:0]   origin;
+    logic [GATE_CURVE_W-1:0]    curve;
+    logic [GATE_AL_SLOPE_W-1:0] slope;
+    logic [GATE_BASE_W-1:0]     base;
   } gate_al_cfg_t;
 
+  // Tuned defaults, index a = log2(AL)
   localparam gate_al_cfg_t [GATE_AL_NUM-1:0] GATE_AL_RESET = '{
-      '{start: GATE_START_RESET, slope: GATE_SLOPE_RESET, icpt: GATE_ICPT_RESET},
-      '{start: GATE_START_RESET, slope: GATE_SLOPE_RESET, icpt: GATE_ICPT_RESET},
-      '{start: GATE_START_RESET, slope: GATE_SLOPE_RESET, icpt: GATE_ICPT_RESET},
-      '{start: GATE_START_RESET, slope: GATE_SLOPE_RESET, icpt: GATE_ICPT_RESET},
-      '{start: GATE_START_RESET, slope: GATE_SLOPE_RESET, icpt: GATE_ICPT_RESET}
+      '{origin: 9'd184, curve: 16'd3072, slope: 16'd256, base: 16'd2650},
+      '{origin: 9'd296, curve: 16'd6144, slope: 16'd1280, base: 16'd7012},
+      '{origin: 9'd232, curve: 16'd8192, slope: 16'd256, base: 16'd5829},
+      '{origin: 9'd48, curve: 16'd12288, slope: 16'd0, base: 16'd1557},
+      '{origin: 9'd8, curve: 16'd25600, slope: 16'd1024, base: 16'd1519}
   };
 
   // ==========================================================================
@@ -435,6 +441,7 @@ package ksc_pkg;
 
   // Decode parameters, written once per decode as the CODE_PARAM word
   typedef struct packed {
+    logic [AL_LOG_W-1:0]   al_log;
     logic [GROUP_W-1:0]    group;
     logic [1:0]            dtype;
     logic [CTX_W-1:0]      ctx;
