@@ -15,7 +15,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "stim"))
 import ksc_polar as kp  # noqa: E402
-from core_model import Decoder  # noqa: E402
+from core_model import Decoder, gate_threshold  # noqa: E402
 
 XPOW = []
 st = 1
@@ -83,8 +83,12 @@ def frame_lines(a, al, rntis, rnti_idx, mask, rng, group=1, et_en=0, kind='clean
             if 4 * w + e < code.k:
                 v |= ent[4 * w + e] << (25 * e)
         words.append(v)
+    al_log = al.bit_length() - 1
+
     def decode(gate_settings):
-        d = Decoder([int(v) for v in llr], frozen, model_ent, a, seed, mask, rntis, pbch, et_en, gate_settings)
+        full = None if gate_settings is None else (gate_settings[0], al_log) + tuple(gate_settings[1:])
+        d = Decoder([int(v) for v in llr], frozen, model_ent, a, seed, mask, rntis, pbch, et_en, full)
+        d.gate_al_log = al_log
         return d, d.run(mask)
 
     if gate_plan is not None:
@@ -98,7 +102,7 @@ def frame_lines(a, al, rntis, rnti_idx, mask, rng, group=1, et_en=0, kind='clean
     out = []
     out.append(f"frame {nlog} {a} {code.k} {int(pbch)} {mask:x} {seed:x} {group:x} 0 {et_en} {rnti_idx} {len(words)} {status} {dec.cycles}")
     if gate is not None:
-        out.append("gate " + " ".join(str(int(v)) for v in gate))
+        out.append(f"gate {int(gate[0])} {al_log} " + " ".join(str(int(v)) for v in gate[1:]))
     out.append("rnti " + " ".join(f"{r:x}" for r in rntis))
     out.append("frozen " + " ".join(f"{v:x}" for v in fw))
     out.append("info " + " ".join(f"{v:x}" for v in words))
@@ -115,48 +119,55 @@ def frame_lines(a, al, rntis, rnti_idx, mask, rng, group=1, et_en=0, kind='clean
 
 OUTCOMES = {}
 PLANNED = {}
-# The gate registers' reset values. Any settings would do, because each frame carries its own.
-GATE_DEFAULT = (1, 17, 42, 0)
+# Gate settings (enable, BASE, SLOPE, CURVE, ORIGIN). Any values would do, because each frame
+# carries its own.
+GATE_DEFAULT = (1, 1500, 512, 8192, 40)
+BASE_MAX = 65535
 
 
-def gate_for_threshold(threshold, frozen, mass):
-    """(enable, icpt, slope, start) with start = frozen whose threshold at F = frozen is exactly
-    threshold: X = 16 icpt + slope F with floor(X M / 65536) = threshold, or None."""
-    if threshold < 0 or mass == 0:
+def gate_for_threshold(threshold, dec, slope, curve, origin):
+    """Settings with the given SLOPE, CURVE and ORIGIN whose T is exactly threshold, or None.
+
+    T = floor(Q M / 2^30) equals t for t 2^30 <= Q M < (t + 1) 2^30, and the BASE steps of
+    2^14 in Q are narrower than that range while M < 2^16."""
+    if threshold < 0 or dec.mass == 0:
         return None
-    first = -(-threshold * 65536 // mass)
-    last = -(-(threshold + 1) * 65536 // mass) - 1
-    for x in range(first, min(last, first + 4096) + 1):
-        for slope in range(0, 4096):
-            rest = x - slope * frozen
-            if rest < 0:
-                break
-            if rest % 16 == 0 and rest // 16 < 65536:
-                return (1, rest // 16, slope, frozen)
-            if frozen == 0:
-                break
-    return None
-
-
-def gate_for_boundary(marks, mass, at):
-    """Gate settings whose first failing check is boundary at, by a margin of one metric unit.
-
-    start = F there skips every boundary of smaller F. Boundaries of the same F before it (rate-1
-    nodes add no frozen position) must pass, so their best metrics must lie below the target's."""
-    frozen_here, metric_here, _ = marks[at]
-    if any(m >= metric_here for f, m, _ in marks[:at] if f == frozen_here):
+    e = 108 << dec.gate_al_log
+    k = dec.N - sum(dec.frozen)
+    d = max(min(dec.N, e) - k - origin, 0)
+    rest = ((slope * d) << 6) + curve * d * d
+    first = -(-(threshold << 30) // dec.mass)
+    base = max(-(-(first - rest) // (1 << 14)), 0)
+    gate = (1, base, slope, curve, origin)
+    if base > BASE_MAX or gate_threshold(gate[1:], dec.N, e, k, dec.mass) != threshold:
         return None
-    return gate_for_threshold(metric_here - 1, frozen_here, mass)
+    return gate
+
+
+def gate_shape(dec):
+    """SLOPE, CURVE and ORIGIN that keep the curve terms of Q well below the target."""
+    e = 108 << dec.gate_al_log
+    r = min(dec.N, e) - (dec.N - sum(dec.frozen))
+    return 64, 16, max(r - 20, 0)
+
+
+def gate_for_boundary(marks, dec, at):
+    """Gate settings whose first failing check is boundary at: T = B there minus one. Every
+    earlier boundary must then have a smaller B."""
+    _, metric_here, _ = marks[at]
+    if any(m >= metric_here for _, m, _ in marks[:at]):
+        return None
+    return gate_for_threshold(metric_here - 1, dec, *gate_shape(dec))
 
 
 def gate_at_last_boundary(margin):
-    """Threshold at the last boundary equal to its best metric plus margin (0 passes, -1 fails)."""
+    """Threshold equal to the last boundary's best metric plus margin (0 passes, -1 fails)."""
     def plan(dec, outcome):
         status, _ = outcome
         if status != 0 or not dec.boundaries:
             return GATE_DEFAULT
-        frozen_last, metric_last, _ = dec.boundaries[-1]
-        gate = gate_for_threshold(metric_last + margin, frozen_last, dec.mass)
+        _, metric_last, _ = dec.boundaries[-1]
+        gate = gate_for_threshold(metric_last + margin, dec, *gate_shape(dec))
         if gate is None:
             return GATE_DEFAULT
         PLANNED['last%+d' % margin] = PLANNED.get('last%+d' % margin, 0) + 1
@@ -166,16 +177,32 @@ def gate_at_last_boundary(margin):
 
 def gate_at_early_stop(before):
     """Gate settings whose first failing check falls on the early-termination boundary (before=0)
-    or on the boundary ahead of it (before=1). Other frames keep the tuned settings."""
+    or on the boundary ahead of it (before=1). Other frames keep the default settings."""
     def plan(dec, outcome):
         status, _ = outcome
         if status != 1 or len(dec.boundaries) <= before:
             return GATE_DEFAULT
-        gate = gate_for_boundary(dec.boundaries, dec.mass, len(dec.boundaries) - 1 - before)
+        gate = gate_for_boundary(dec.boundaries, dec, len(dec.boundaries) - 1 - before)
         if gate is None:
             return GATE_DEFAULT
         PLANNED[('tie', 'ahead')[before]] = PLANNED.get(('tie', 'ahead')[before], 0) + 1
         return gate
+    return plan
+
+
+def gate_random(rng):
+    """SLOPE, CURVE and ORIGIN drawn over their full ranges, so that Q and T reach their widest
+    values, and BASE placing T at a random point below twice the last best metric where it can."""
+    shape = (int(rng.integers(0, 65536)), int(rng.integers(0, 65536)), int(rng.integers(0, 512)))
+    target = int(rng.integers(0, 1 << 16))
+
+    def plan(dec, outcome):
+        if dec.boundaries:
+            gate = gate_for_threshold(target % (2 * dec.boundaries[-1][1] + 1), dec, *shape)
+            if gate is not None:
+                PLANNED['random'] = PLANNED.get('random', 0) + 1
+                return gate
+        return (1, target) + shape
     return plan
 
 
@@ -226,15 +253,15 @@ if __name__ == '__main__':
                 frames.append(frame_lines(a, al, rntis, idx, mask, rng, et_en=0,
                                           gate_plan=gate_at_last_boundary(6 - case), **common))
             elif case == 4:
-                gate = (1, int(rng.integers(0, 200)), int(rng.integers(0, 4096)), int(rng.integers(0, 300)))
-                frames.append(frame_lines(a, al, rntis, idx, mask, rng, et_en=et, gate=gate, **common))
+                frames.append(frame_lines(a, al, rntis, idx, mask, rng, et_en=et,
+                                          gate_plan=gate_random(rng), **common))
             elif f % 20 == 7:
                 frames.append(frame_lines(a, al, rntis, idx, mask, rng, et_en=et, gate=(0,) + GATE_DEFAULT[1:],
                                           **common))
             else:
                 # threshold 0: a gated PBCH decode would end at its first boundary with a metric
                 common.update(kind='awgn', snr=float(rng.uniform(-4.0, 0.0)))
-                frames.append(frame_lines(32, 8, rntis, 0, 1, rng, et_en=et, pbch=True, gate=(1, 0, 0, 0), **common))
+                frames.append(frame_lines(32, 8, rntis, 0, 1, rng, et_en=et, pbch=True, gate=(1, 0, 0, 0, 0), **common))
     if mode == 'gate':
         print("core_frames: outcomes by status (0 done, 1 early, 2 gate):", dict(sorted(OUTCOMES.items())),
               "; placed thresholds:", dict(sorted(PLANNED.items())), file=sys.stderr)

@@ -7,7 +7,7 @@ Follows the decoder specification (node types, penalties, selection, slot assign
 rebasing, CRC check in leaf order and survivor choice) with a full copy of each path's LLRs
 and partial sums, so it shares no structure with the hardware. It also counts the cycles of
 the walk from the per-node latencies, and applies the reliability gate of the interface
-specification (threshold and check points) at every node boundary.
+specification (per-AL threshold, checked at every node boundary).
 """
 import copy
 
@@ -33,6 +33,13 @@ def channel_mass(llr):
     """Sum of |y| over the channel LLRs, a magnitude of 127 (a shortened position) counting 0."""
     assert all(-127 <= v <= 127 for v in llr)
     return sum(abs(v) for v in llr if abs(v) != 127)
+
+def gate_threshold(setting, n, e, k, mass):
+    """T = floor(Q M / 2^30), Q = 2^14 BASE + 2^6 SLOPE D + CURVE D^2, D = max(min(N, E) - K - ORIGIN, 0)."""
+    base, slope, curve, origin = setting
+    d = max(min(n, e) - k - origin, 0)
+    q = (base << 14) + ((slope * d) << 6) + curve * d * d
+    return (q * mass) >> 30
 
 def polar(x):
     x = list(x)
@@ -87,9 +94,14 @@ class Decoder:
         self.early = False
         self.gated = False
         self.cycles = 0
-        # gate = (enable, icpt, slope, start); PBCH is never gated
+        # gate = (enable, al_log, base, slope, curve, origin); PBCH is never gated
         self.gate = gate if gate is not None and gate[0] and not pbch else None
         self.mass = channel_mass(llr)
+        self.threshold = None
+        if self.gate is not None:
+            e = 108 << self.gate[1]
+            k = self.N - sum(frozen)
+            self.threshold = gate_threshold(self.gate[2:], self.N, e, k, self.mass)
         self.boundaries = []
 
     def live(self):
@@ -230,13 +242,10 @@ class Decoder:
             self.gated = True
 
     def gate_fails(self, frozen_passed):
-        """Check of one boundary: B x 65536 > (16 x icpt + slope x F) x M, when F >= start."""
+        """Check of one boundary: B > T."""
         if self.gate is None:
             return False
-        _, icpt, slope, start = self.gate
-        if frozen_passed < start:
-            return False
-        return self.offset * 65536 > (16 * icpt + slope * frozen_passed) * self.mass
+        return self.offset > self.threshold
 
     def node(self, s, q, kind):
         S = 1 << s
