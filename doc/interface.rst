@@ -278,7 +278,10 @@ stream pauses.
 5.1 Access
 ----------
 
-Registers are 32 bits wide at word-aligned byte addresses. Accesses complete without wait states.
+Registers are 32 bits wide at word-aligned byte addresses. Every access, RING_PROD writes
+included, completes without wait states: PREADY is high in the first cycle of the access phase, so
+a transfer takes exactly two cycles. A read returns the register value of the setup-phase cycle,
+and a write takes effect at the end of the access-phase cycle.
 An access to an unmapped or unaligned address returns PSLVERR with read data 0 and has no effect. Writes to
 read-only fields are ignored. Reserved bits read 0. Access types are RW (read and write), RO (read
 only), WO (write only, reads 0) and W1C (write 1 to clear). An event that sets a W1C bit in the
@@ -522,21 +525,6 @@ into a free slot context. An open context never changes.
      - RW
      - 3
      - [0] ET_EN early termination, [1] GATE_EN reliability gate
-   * - 0x208
-     - GATE_ICPT
-     - RW
-     - 600
-     - [15:0] gate intercept
-   * - 0x20C
-     - GATE_SLOPE
-     - RW
-     - 22
-     - [11:0] gate slope, 1/16 per frozen position
-   * - 0x210
-     - GATE_START
-     - RW
-     - 0
-     - [8:0] frozen positions passed before the first gate check
    * - 0x214
      - COMMIT
      - WO
@@ -562,6 +550,22 @@ into a free slot context. An open context never changes.
      - RW
      - 0
      - [15:0] RNTI of table entry i, i = 0 to 15
+   * - 0x2C0 + 8a
+     - GATE_AL_LO[a]
+     - RW
+     - 0x0016_0258
+     - [15:0] GATE_ICPT gate intercept, [27:16] GATE_SLOPE gate slope in 1/16 per frozen
+       position, [31:28] GATE_START bits 3:0
+   * - 0x2C4 + 8a
+     - GATE_AL_HI[a]
+     - RW
+     - 0
+     - [4:0] GATE_START bits 8:4, the frozen positions passed before the first gate check
+
+GATE_AL[a] holds the gate settings of the decodes at AL = 2^a, a = 0 to 4. The settings are
+packed from bit 0 of GATE_AL_LO[a] upward into at most 64 bits, and the bits above them read 0.
+The reset values are GATE_ICPT = 600, GATE_SLOPE = 22 and GATE_START = 0 for every AL. The
+offsets 0x208 to 0x210 are reserved and answer PSLVERR.
 
 5.7 Counters
 ------------
@@ -738,7 +742,10 @@ is decoded once and every member retires with its own record (Decoder Algorithm,
 A group is ready when its region's fill level covers its last LLR. Ready groups are dispatched
 oldest first, by the arrival of their first member, to a core whose input buffer is free. Rate
 recovery is shared by the cores and code construction runs beside it. A region that becomes
-truncated before covering a waiting group retires that group's members as TRUNCATED.
+truncated before covering a waiting group retires that group's members as TRUNCATED. The members
+of a group stop waiting in the same cycle, so a candidate that joins a group in the cycle its
+region becomes truncated also retires as TRUNCATED, and no member ever waits without its group's
+first member.
 
 8.3 Deadlines
 -------------

@@ -15,6 +15,7 @@ rtl/if/ksc_rec_if.sv
 rtl/if/ksc_res_if.sv
 rtl/if/ksc_ring_if.sv
 rtl/if/ksc_sbrd_if.sv
+rtl/lib/macros/fakeram7_256x32.sv
 rtl/lib/ksc_ram_sp.sv
 rtl/core/ksc_core_pkg.sv
 rtl/core/ksc_core_ctl_if.sv
@@ -39,6 +40,7 @@ rtl/front/ksc_rate_recovery_stage.sv
 rtl/front/ksc_rate_recovery_intake.sv
 rtl/front/ksc_rate_recovery_drain.sv
 rtl/front/ksc_rate_recovery.sv
+rtl/front/ksc_code_build_beat.sv
 rtl/front/ksc_code_build_frozen.sv
 rtl/front/ksc_code_build_info.sv
 rtl/front/ksc_code_build.sv

@@ -291,9 +291,6 @@ package ksc_pkg;
   localparam logic [APB_ADDR_W-1:0] RING_CONS = 12'h010;
   localparam logic [APB_ADDR_W-1:0] REG_SLOT_NUM = 12'h200;
   localparam logic [APB_ADDR_W-1:0] REG_SLOT_CTRL = 12'h204;
-  localparam logic [APB_ADDR_W-1:0] REG_GATE_ICPT = 12'h208;
-  localparam logic [APB_ADDR_W-1:0] REG_GATE_SLOPE = 12'h20C;
-  localparam logic [APB_ADDR_W-1:0] REG_GATE_START = 12'h210;
   localparam logic [APB_ADDR_W-1:0] REG_COMMIT = 12'h214;
   localparam logic [APB_ADDR_W-1:0] REG_CTX_STATUS = 12'h218;
   localparam logic [APB_ADDR_W-1:0] REG_REGION = 12'h240;
@@ -395,9 +392,7 @@ package ksc_pkg;
     logic [SLOT_W-1:0]                                slot;
     logic                                             et_en;
     logic                                             gate_en;
-    logic [GATE_ICPT_W-1:0]                           gate_icpt;
-    logic [GATE_SLOPE_W-1:0]                          gate_slope;
-    logic [POS_W-1:0]                                 gate_start;
+    gate_al_cfg_t [GATE_AL_NUM-1:0]                   gate_al;
     logic [NUM_CARRIERS-1:0][REGION_BASE_W-1:0]       region_base;
     logic [NUM_CARRIERS-1:0][CCE_CNT_W-1:0]           region_size;
     logic [NUM_CARRIERS-1:0][DEADLINE_W-1:0]          deadline;
@@ -429,15 +424,18 @@ package ksc_pkg;
 
   localparam int CODE_DATA_W = 128;
   localparam int CODE_FROZEN_WORDS = N_MAX / CODE_DATA_W;
-  localparam int INFO_PER_WORD = 4;
-  localparam int INFO_ENTRY_W = 25;
+  localparam int INFO_PER_WORD = 3;
   localparam int INFO_WORDS = (K_MAX + INFO_PER_WORD - 1) / INFO_PER_WORD;
 
-  // One decoded bit's role: a payload bit carries its CRC column, a CRC bit its index
+  // One decoded bit's role. index is the bit's position in c_0 .. c_(K-1), which for a payload
+  // bit is its payload index. value is a payload bit's CRC column or a CRC bit's index j.
   typedef struct packed {
     logic              is_crc;
+    logic [K_W-1:0]    index;
     logic [CRC_W-1:0]  value;
   } info_entry_t;
+
+  localparam int INFO_ENTRY_W = $bits(info_entry_t);
 
   // Decode parameters, written once per decode as the CODE_PARAM word
   typedef struct packed {
