@@ -1008,7 +1008,9 @@ word 1 bits 63:32). Bits 63:57 read as 0 and ignore writes.
      - positions
      - Value of min(N, E) - K at which D starts
 
-The reset values, found with ``make gate-eval`` (dv/stim/README.rst), are listed below.
+The reset values are listed below. They were tuned with ``make gate-eval`` on frames of their own
+seeds (dv/stim/README.rst), so that the gate rejects at most 0.15% of the correctly decoded DCIs of
+each aggregation level at its 1% BLER point.
 
 .. list-table:: GATE_AL[a] reset values
    :header-rows: 1
@@ -1021,34 +1023,34 @@ The reset values, found with ``make gate-eval`` (dv/stim/README.rst), are listed
      - ORIGIN
    * - 0
      - 1
-     - 1519
-     - 1024
-     - 25600
+     - 711
+     - 6144
+     - 26624
      - 8
    * - 1
      - 2
-     - 1557
-     - 0
+     - 1461
+     - 768
      - 12288
      - 48
    * - 2
      - 4
-     - 5829
-     - 256
+     - 5772
+     - 512
      - 8192
      - 232
    * - 3
      - 8
-     - 7012
-     - 1280
-     - 6144
-     - 296
+     - 7204
+     - 512
+     - 7168
+     - 304
    * - 4
      - 16
-     - 2650
+     - 5056
      - 256
-     - 3072
-     - 184
+     - 4096
+     - 240
 
 13.2 Threshold
 --------------
@@ -1070,10 +1072,10 @@ the frozen positions whose leaves carry channel energy. With the settings of the
 
 in exact integer arithmetic. Q is below 2^35 and T below 2^21. T is computed once per decode.
 
-For example, the AL4 candidate with A = 40 has K = 64, E = 432 and N = 512, so R = 368. With
-BASE = 5829, SLOPE = 256, CURVE = 8192 and ORIGIN = 232, D = 136 and
-Q = 95,502,336 + 2,228,224 + 151,519,232 = 249,249,792. For M = 5,000,
-Q x M = 1,246,248,960,000 and T = 1,160.
+For example, the AL4 candidate with A = 40 has K = 64, E = 432 and N = 512, so R = 368. With the
+AL4 reset values (BASE = 5772, SLOPE = 512, CURVE = 8192, ORIGIN = 232), D = 136 and
+Q = 94,568,448 + 4,456,448 + 151,519,232 = 250,544,128. For M = 5,000,
+Q x M = 1,252,720,640,000 and T = 1,166.
 
 13.3 Checks
 -----------
@@ -1083,7 +1085,7 @@ nodes, single leaves included, Decoder Algorithm section 4), once the node's las
 rebasing are done. The last node of the walk also ends at a boundary. Every boundary of a gated
 decode is checked. With B the best path's absolute metric at the boundary (the offset of Decoder
 Algorithm, section 5.4), a check fails when B > T, which is B x 2^30 > Q x M. In the example of
-section 13.2, B = 1,160 passes and B = 1,161 fails. The first failed check ends the decode. Every
+section 13.2, B = 1,166 passes and B = 1,167 fails. The first failed check ends the decode. Every
 member of the group then retires as GATE_REJECT, and CNT_GATE counts the decode once.
 
 B never falls along the walk, so the decode fails at the first boundary where B exceeds T. A

@@ -156,6 +156,16 @@
 #define KSC_SLOT_CTRL_ET_EN         (1u << 0)
 #define KSC_SLOT_CTRL_GATE_EN       (1u << 1)
 
+/* GATE_AL[a] fields, shifts over the 64-bit pair (HI holds bits 63:32) */
+#define KSC_GATE_AL_BASE_SHIFT      0u
+#define KSC_GATE_AL_BASE_MASK       0xFFFFu
+#define KSC_GATE_AL_SLOPE_SHIFT     16u
+#define KSC_GATE_AL_SLOPE_MASK      0xFFFFu
+#define KSC_GATE_AL_CURVE_SHIFT     32u
+#define KSC_GATE_AL_CURVE_MASK      0xFFFFu
+#define KSC_GATE_AL_ORIGIN_SHIFT    48u
+#define KSC_GATE_AL_ORIGIN_MASK     0x01FFu
+
 /* COMMIT */
 #define KSC_COMMIT_GO               (1u << 0)
 

@@ -37,6 +37,10 @@ AL_LOGS = (0, 1, 2, 3, 4)
 NOISE_TARGET = 0.90
 ADDED_SHARE_TARGET = 5 / 2000
 
+# The sweep keeps each level's added errors at 0.15% of its correct tuning frames, which leaves
+# margin for the 0.25% limit on frames of other seeds.
+TUNING_SHARE = 0.0015
+
 
 # ----------------------------------------------------------------------------
 # Channel buffer and its reliability M (interface specification, section 13.1)
@@ -446,11 +450,11 @@ def tune_level(noise, bler, added_share, grid):
 
 # Reset values of GATE_AL[0] .. GATE_AL[4] (BASE, SLOPE, CURVE, ORIGIN), as in the RTL package
 DEFAULTS = (
-    (1519, 1024, 25600, 8),
-    (1557, 0, 12288, 48),
-    (5829, 256, 8192, 232),
-    (7012, 1280, 6144, 296),
-    (2650, 256, 3072, 184),
+    (711, 6144, 26624, 8),
+    (1461, 768, 12288, 48),
+    (5772, 512, 8192, 232),
+    (7204, 512, 7168, 304),
+    (5056, 256, 4096, 240),
 )
 
 # Sweep grid: ORIGIN, SLOPE and CURVE values tried per aggregation level
@@ -458,7 +462,7 @@ GRID = (range(0, 512, 8), range(0, 16384, 256), range(0, 65536, 1024))
 
 
 def report(levels, added_share):
-    ended = frames = 0
+    ended = frames = added_all = correct_all = 0
     print("# AL | noise ended before the last leaf | walk used | DCI: added errors, errors without "
           "the gate, frames, correct frames")
     for al, row in sorted(levels.items()):
@@ -469,8 +473,11 @@ def report(levels, added_share):
               f"{row['walk'] / max(row['noise'], 1):.3f} | {added} {errors} {total} {correct}{over}")
         ended += row["ended"]
         frames += row["noise"]
+        added_all += added
+        correct_all += correct
     print(f"# all: {ended} of {frames} noise candidates ended before the last leaf "
-          f"({ended / max(frames, 1):.4f})")
+          f"({ended / max(frames, 1):.4f}), target {NOISE_TARGET:.2f}; the gate rejected "
+          f"{added_all} of {correct_all} correct DCIs")
     return ended / max(frames, 1)
 
 
@@ -486,6 +493,8 @@ def main():
                         help="search each aggregation level's setting over the grid")
     parser.add_argument("--added-share", type=float, default=ADDED_SHARE_TARGET,
                         help="largest share of correct frames of one AL that the gate may reject")
+    parser.add_argument("--tuning-share", type=float, default=TUNING_SHARE,
+                        help="share of correct frames of one AL that the sweep lets the gate reject")
     args = parser.parse_args()
     settings = list(DEFAULTS)
     for al_log, *setting in args.setting:
@@ -506,7 +515,7 @@ def main():
             level_bler = [g for g in bler if g.al == 1 << al_log]
             if not level_noise or not level_bler:
                 continue
-            share, setting = tune_level(level_noise, level_bler, args.added_share, GRID)
+            share, setting = tune_level(level_noise, level_bler, args.tuning_share, GRID)
             settings[al_log] = setting
             print(f"# AL{1 << al_log}: BASE {setting[0]} SLOPE {setting[1]} CURVE {setting[2]} "
                   f"ORIGIN {setting[3]} ends {share:.4f} of its noise early", flush=True)
