@@ -4,17 +4,41 @@
 
 // The reference model walks the decode without the gate of the interface specification,
 // section 13. This walk repeats the model's decode and adds the gate check at every node
-// boundary, after the early-termination check of the same boundary.
+// boundary, after the early-termination check of the same boundary. The threshold is that of
+// the candidate's aggregation level (al_log) and is fixed for the decode.
 class ksc_tb_scl extends ksc_model_scl;
-  bit     gate_on;
-  int     gate_icpt;
-  int     gate_slope;
-  int     gate_start;
-  longint gate_m;
-  int     gate_checks;
+  bit                                                   gate_on;
+  ksc_pkg::gate_al_cfg_t [ksc_pkg::GATE_AL_NUM-1:0]     gate_al;
+  int                                                   al_log;
+  longint                                               gate_m;
+  longint                                               gate_t;
+  int                                                   gate_checks;
+  bit                                                   before_last;
+
+  // T = floor(Q M / 2^30), Q = 2^14 BASE + 2^6 SLOPE D + CURVE D^2, D = max(min(N, E) - K - ORIGIN, 0)
+  function longint threshold(ksc_model_code code);
+    ksc_pkg::gate_al_cfg_t setting = gate_al[(al_log < ksc_pkg::GATE_AL_NUM) ? al_log : 0];
+    longint                d = longint'((code.n < code.e) ? code.n : code.e) - code.k - longint'(setting.origin);
+    longint                q;
+    if (d < 0) d = 0;
+    q = (longint'(setting.base) << 14) + ((longint'(setting.slope) * d) << 6) + longint'(setting.curve) * d * d;
+    return (q * gate_m) >> 30;
+  endfunction
+
+  // True when no node operation follows schedule entry i, so its boundary is the walk's last
+  function bit last_node(int i);
+    for (int j = i + 1; j < schedule.size(); j++) begin
+      if (!(schedule[j].op inside {OP_F, OP_G, OP_COMBINE})) return 0;
+    end
+    return 1;
+  endfunction
+
+  // the check of the last boundary, for decodes that must not make it
+  function bit gate_exceeded();
+    return gate_on && longint'(offset) > gate_t;
+  endfunction
 
   function void decode_gated(ksc_model_code code, const ref real chan[]);
-    int frozen_passed = 0;
     this.code = code;
     this.chan = chan;
     build_schedule();
@@ -25,7 +49,9 @@ class ksc_tb_scl extends ksc_model_scl;
       longint magnitude = longint'((chan[i] < 0.0) ? -chan[i] : chan[i]);
       if (magnitude != 127) gate_m += magnitude;
     end
+    gate_t      = threshold(code);
     gate_checks = 0;
+    before_last = 0;
 
     foreach (live[l]) begin
       live[l]        = (l == 0);
@@ -58,16 +84,16 @@ class ksc_tb_scl extends ksc_model_scl;
             default:             node_spc(op.stage);
           endcase
           node_finish(op.stage, op.offset);
-          for (int j = 0; j < (1 << op.stage); j++) frozen_passed += code.frozen[op.offset+j];
           if (et_en && all_failed()) begin
-            status = ksc_pkg::DEC_EARLY;
+            status      = ksc_pkg::DEC_EARLY;
+            before_last = !last_node(i);
             break;
           end
-          if (gate_on && !code.pbch && frozen_passed >= gate_start) begin
-            longint best = longint'(offset);
+          if (gate_on && !code.pbch) begin
             gate_checks++;
-            if (best * 65536 > (16 * longint'(gate_icpt) + longint'(gate_slope) * frozen_passed) * gate_m) begin
-              status = ksc_pkg::DEC_GATE;
+            if (longint'(offset) > gate_t) begin
+              status      = ksc_pkg::DEC_GATE;
+              before_last = !last_node(i);
               break;
             end
           end

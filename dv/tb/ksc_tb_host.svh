@@ -102,11 +102,8 @@ class ksc_tb_host;
     for (int a = 0; a < ksc_pkg::GATE_AL_NUM; a++) begin
       ksc_pkg::gate_al_cfg_t gate;
       bit [63:0]             bits;
-      gate       = '0;
-      gate.icpt  = ctx.gate_icpt;
-      gate.slope = ctx.gate_slope;
-      gate.start = ctx.gate_start;
-      bits       = 64'(gate);
+      gate = ctx.gate_al[a];
+      bits = 64'(gate);
       apb.write(A_GATE_AL + 12'(8 * a), bits[31:0]);
       apb.write(A_GATE_AL + 12'(8 * a + 4), bits[63:32]);
     end

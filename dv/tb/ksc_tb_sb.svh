@@ -619,9 +619,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     scl.et_en      = ctx.et_en;
     scl.group_mask = group_mask;
     scl.gate_on    = ctx.gate_en && gate_en;
-    scl.gate_icpt  = ctx.gate_icpt;
-    scl.gate_slope = ctx.gate_slope;
-    scl.gate_start = ctx.gate_start;
+    scl.gate_al    = ctx.gate_al;
+    scl.al_log     = cand.desc.al_log;
     foreach (scl.rnti_table[r]) scl.rnti_table[r] = ctx.rnti[r];
     scl.decode_gated(code, chan);
     foreach (result.payload[i]) result.payload[i] = 0;
@@ -756,7 +755,6 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     ksc_model_code code;
     int            llr[];
     real           chan[];
-    longint        frozen;
     int            first = LLRS_PER_CCE * cand.desc.cce;
     string         name = $sformatf("pbch.%0d.%0d.%0d.%0d", epoch, ctx.id, cand.carrier, cand.desc.cce);
     if (cache.exists(name) && mib_cache.exists(name)) begin
@@ -770,9 +768,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     scl.et_en      = ctx.et_en;
     scl.group_mask = 16'h0001;
     scl.gate_on    = ctx.gate_en && gate_en;
-    scl.gate_icpt  = ctx.gate_icpt;
-    scl.gate_slope = ctx.gate_slope;
-    scl.gate_start = ctx.gate_start;
+    scl.gate_al    = ctx.gate_al;
+    scl.al_log     = cand.desc.al_log;
     scl.decode_gated(code, chan);
     foreach (result.payload[i]) result.payload[i] = 0;
     result.rnti_idx = 0;
@@ -782,9 +779,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     decoded         = new[0];
 
     // the last boundary's gate check, which a PBCH decode must not make
-    frozen               = longint'(ksc_pkg::N_MAX) - longint'(ksc_pkg::PBCH_K);
-    result.gate_exceeded = scl.gate_on && longint'(scl.offset) * 65536 >
-                           (16 * longint'(ctx.gate_icpt) + longint'(ctx.gate_slope) * frozen) * scl.gate_m;
+    result.gate_exceeded = scl.gate_exceeded();
     if (scl.status == ksc_pkg::DEC_DONE && scl.result[0].found) begin
       result.code   = CODE_MIB_FOUND;
       result.metric = int'(scl.result[0].metric);

@@ -1083,30 +1083,70 @@ class ksc_tb_tests;
                       $sformatf("RTL block errors %0d above 1.25 x %0d + 3 of py3gpp", rtl_on_py, py_errors));
   endtask
 
-  // Pure-noise candidates: at most one false DCI, every one listed
+  // Pure-noise candidates: at most one false DCI, every one listed. A candidate counts as ended
+  // early only when its decode stopped at a boundary before the walk's last one, which the
+  // model's gated walk decides; the scoreboard has already matched every GATE_REJECT and
+  // CRC_EARLY_STOP against the model.
   task t_noise();
     ksc_model_frame frames[$];
-    ksc_tb_ctx      ctx;
     ksc_tb_cand     cands[$];
     int             count = arg_int("FRAMES", 48);
-    int             ended = 0;
-    begin_test(2000000);
+    bit             et_en = arg_int("NOISE_ET", 0);
+    bit             gate_en = arg_int("NOISE_GATE", 1);
+    int             ended[5];
+    int             total[5];
+    int             ended_all = 0;
+    int             stopped_last = 0;
+    ksc_tb_scl      scl = new;
+    begin_test(count * 10000 + 2000000);
     env.frames("noise", count, frames);
-    frame_slots(frames, arg_int("NOISE_ET", 0), arg_int("NOISE_GATE", 1), cands);
+    frame_slots(frames, et_en, gate_en, cands);
     env.finish();
-    foreach (cands[i]) if (cands[i].code == CODE_CRC_EARLY_STOP || cands[i].code == CODE_GATE_REJECT) ended++;
-    ksc_tb_log::info($sformatf("noise: %0d candidates, %0d ended early by the gate or early termination, %0d false DCIs",
-                               cands.size(), ended, env.sb.dci_false));
+
+    foreach (cands[i]) begin
+      int al_log = cands[i].desc.al_log;
+      total[al_log]++;
+      if (cands[i].code == CODE_CRC_EARLY_STOP || cands[i].code == CODE_GATE_REJECT) begin
+        ksc_model_code code = new(cands[i].frame.a, cands[i].frame.e);
+        ksc_tb_ctx     ctx;
+        int            llr[];
+        real           chan[];
+        foreach (env.sb.ctxs[c]) if (env.sb.ctxs[c].slot == cands[i].desc.slot) ctx = env.sb.ctxs[c];
+        llr = new[cands[i].frame.e];
+        foreach (llr[m]) llr[m] = cands[i].frame.llr[m];
+        code.recover_fixed(llr, chan);
+        scl.et_en      = et_en;
+        scl.gate_on    = env.gate_en && gate_en;
+        scl.gate_al    = ctx.gate_al;
+        scl.al_log     = al_log;
+        scl.group_mask = cands[i].desc.mask;
+        foreach (scl.rnti_table[r]) scl.rnti_table[r] = ctx.rnti[r];
+        scl.decode_gated(code, chan);
+        if (scl.before_last) begin
+          ended[al_log]++;
+          ended_all++;
+        end else begin
+          stopped_last++;
+        end
+      end
+    end
+    ksc_tb_log::info($sformatf("noise: %0d candidates, %0d ended before the last leaf, %0d stopped at the last boundary, %0d false DCIs",
+                               cands.size(), ended_all, stopped_last, env.sb.dci_false));
+    foreach (total[a]) begin
+      if (total[a] > 0) begin
+        ksc_tb_log::info($sformatf("noise: AL%0d ended %0d of %0d before the last leaf (%0d%%)", 1 << a, ended[a], total[a],
+                                   100 * ended[a] / total[a]));
+      end
+    end
     ksc_tb_log::check(env.sb.dci_false <= 1, $sformatf("%0d false DCIs on noise", env.sb.dci_false));
 
-    // use case 2: the gate ends at least 90% of noise candidates before the last leaf
-    if (env.gate_en && arg_int("NOISE_GATE", 1) && !arg_int("NOISE_ET", 0)) begin
-      int gated = env.sb.code_count[CODE_GATE_REJECT];
-      ksc_tb_log::info($sformatf("noise: the gate ended %0d of %0d (%0d%%), target 90%%", gated, cands.size(),
-                                 100 * gated / cands.size()));
-      ksc_tb_log::check(10 * gated >= 9 * cands.size(),
-                        $sformatf("the gate ended %0d of %0d noise candidates, below the specification's 90%%", gated,
-                                  cands.size()));
+    // use case 2: the gate alone ends at least 90% of noise candidates before the last leaf
+    if (env.gate_en && gate_en && !et_en) begin
+      ksc_tb_log::info($sformatf("noise: the gate ended %0d of %0d before the last leaf (%0d%%), target 90%%", ended_all,
+                                 cands.size(), 100 * ended_all / cands.size()));
+      ksc_tb_log::check(10 * ended_all >= 9 * cands.size(),
+                        $sformatf("the gate ended %0d of %0d noise candidates before the last leaf, below the specification's 90%%",
+                                  ended_all, cands.size()));
     end
   endtask
 
@@ -1125,9 +1165,12 @@ class ksc_tb_tests;
     ctx = env.new_ctx();
     ctx.et_en      = 0;
     ctx.gate_en    = 1;
-    ctx.gate_icpt  = arg_int("GATE_ICPT", 200);
-    ctx.gate_slope = arg_int("GATE_SLOPE", 16);
-    ctx.gate_start = arg_int("GATE_START", 8);
+    foreach (ctx.gate_al[a]) begin
+      ctx.gate_al[a].base   = 16'(arg_int("GATE_BASE", 8000));
+      ctx.gate_al[a].slope  = 16'(arg_int("GATE_SLOPE", 0));
+      ctx.gate_al[a].curve  = 16'(arg_int("GATE_CURVE", 0));
+      ctx.gate_al[a].origin = 9'(arg_int("GATE_ORIGIN", 0));
+    end
     frame_slot(frames, all_carriers, ctx, cands);
     env.finish();
     ksc_tb_log::info($sformatf("gate: %0d GATE_REJECT of %0d", env.sb.code_count[CODE_GATE_REJECT], cands.size()));
@@ -1167,9 +1210,7 @@ class ksc_tb_tests;
         ctx            = env.new_ctx();
         ctx.et_en      = (s == 0);
         ctx.gate_en    = (s == 0);
-        ctx.gate_icpt  = 1;
-        ctx.gate_slope = 0;
-        ctx.gate_start = 0;
+        ctx.gate_al    = '0;
         for (int c = 0; c < 8; c++) ctx.deadline[c] = arg_int("SLOT_DEADLINE", 60000);
         pbch_slot(ctx, chosen, beside, cands);
         env.wait_free_ctx();

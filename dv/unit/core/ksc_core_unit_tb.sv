@@ -51,9 +51,11 @@ module ksc_core_unit_tb;
     int                     rnti_idx;
     int                     info_words;
     int                     gate_en;
-    int                     gate_icpt;
+    int                     gate_al_log;
+    int                     gate_base;
     int                     gate_slope;
-    int                     gate_start;
+    int                     gate_curve;
+    int                     gate_origin;
     logic [15:0]            rnti[NUM_RNTI];
     logic [CODE_DATA_W-1:0] frozen[CODE_FROZEN_WORDS];
     logic [CODE_DATA_W-1:0] info[INFO_WORDS];
@@ -109,13 +111,16 @@ module ksc_core_unit_tb;
       ));
       if (tag != "frame") $fatal(1, "frame %0d: bad header tag %s", f, tag);
       fr.ctx        = f % NUM_CTX;
-      fr.gate_en    = 0;
-      fr.gate_icpt  = 0;
-      fr.gate_slope = 0;
-      fr.gate_start = 0;
+      fr.gate_en     = 0;
+      fr.gate_al_log = 0;
+      fr.gate_base   = 0;
+      fr.gate_slope  = 0;
+      fr.gate_curve  = 0;
+      fr.gate_origin = 0;
       void'($fscanf(fd, "%s", tag));
       if (tag == "gate") begin
-        void'($fscanf(fd, "%d %d %d %d", fr.gate_en, fr.gate_icpt, fr.gate_slope, fr.gate_start));
+        void'($fscanf(fd, "%d %d %d %d %d %d", fr.gate_en, fr.gate_al_log, fr.gate_base, fr.gate_slope,
+                      fr.gate_curve, fr.gate_origin));
         void'($fscanf(fd, "%s", tag));
       end
       if (tag != "rnti") $fatal(1, "frame %0d: bad rnti tag %s", f, tag);
@@ -164,17 +169,20 @@ module ksc_core_unit_tb;
     param.n_log     = N_LOG_W'(fr.n_log);
     param.k         = K_W'(fr.k);
     param.a         = A_W'(fr.a);
+    param.al_log    = AL_LOG_W'(fr.gate_al_log);
     param.rnti_mask = fr.rnti_mask;
     param.crc_seed  = fr.crc_seed;
 
     for (int r = 0; r < NUM_RNTI; r++) ctx.cfg[fr.ctx].rnti[r] = fr.rnti[r];
     ctx.cfg[fr.ctx].et_en      = fr.et_en[0];
     ctx.cfg[fr.ctx].gate_en    = fr.gate_en[0];
-    for (int a = 0; a < GATE_AL_NUM; a++) begin
-      ctx.cfg[fr.ctx].gate_al[a].icpt  = GATE_ICPT_W'(fr.gate_icpt);
-      ctx.cfg[fr.ctx].gate_al[a].slope = GATE_SLOPE_W'(fr.gate_slope);
-      ctx.cfg[fr.ctx].gate_al[a].start = POS_W'(fr.gate_start);
-    end
+    // The other levels get threshold 0, which would end the decode at its first boundary with a
+    // metric if the core took the wrong set.
+    for (int a = 0; a < GATE_AL_NUM; a++) ctx.cfg[fr.ctx].gate_al[a] = '0;
+    ctx.cfg[fr.ctx].gate_al[fr.gate_al_log].base   = GATE_BASE_W'(fr.gate_base);
+    ctx.cfg[fr.ctx].gate_al[fr.gate_al_log].slope  = GATE_AL_SLOPE_W'(fr.gate_slope);
+    ctx.cfg[fr.ctx].gate_al[fr.gate_al_log].curve  = GATE_CURVE_W'(fr.gate_curve);
+    ctx.cfg[fr.ctx].gate_al[fr.gate_al_log].origin = GATE_ORIGIN_W'(fr.gate_origin);
     frozen_words               = ((1 << fr.n_log) + CODE_DATA_W - 1) / CODE_DATA_W;
     code_total                 = 0;
     code_words[code_total]     = CODE_DATA_W'(param);
