@@ -1079,8 +1079,47 @@ class ksc_tb_tests;
                                set_name, py_decoded, rtl_on_py, py_errors));
     ksc_tb_log::check(env.sb.dci_expected == count, $sformatf("%0d frames decoded, expected %0d", env.sb.dci_expected, count));
     ksc_tb_log::check(py_decoded > 0, "py3gpp decoded no frame");
-    ksc_tb_log::check(real'(rtl_on_py) <= 1.25 * real'(py_errors) + 3.0,
-                      $sformatf("RTL block errors %0d above 1.25 x %0d + 3 of py3gpp", rtl_on_py, py_errors));
+
+    // use case 3: the floating-point L = 8 decoder is the reference, because nrPolarDecode
+    // ignores its list size
+    ksc_tb_log::check(real'(rtl_errors) <= 1.25 * real'(float_errors) + 3.0,
+                      $sformatf("RTL block errors %0d above 1.25 x %0d + 3 of the floating-point L = 8 decoder",
+                                rtl_errors, float_errors));
+
+    // use case 3: a gate reject adds a block error where the ungated decode finds the DCI
+    if (arg_int("UC3_GATE", 0)) begin
+      int        rejected = 0;
+      int        added = 0;
+      ksc_tb_scl ungated = new;
+      foreach (all[i]) begin
+        if (all[i].code == CODE_GATE_REJECT && should_find(all[i])) begin
+          ksc_model_code code = new(all[i].frame.a, all[i].frame.e);
+          int            llr[];
+          real           chan[];
+          bit            bits[];
+          bit            ok;
+          rejected++;
+          llr = new[all[i].frame.e];
+          foreach (llr[m]) llr[m] = all[i].frame.llr[m];
+          code.recover_fixed(llr, chan);
+          ungated.et_en         = 1;
+          ungated.gate_on       = 0;
+          ungated.group_mask    = 16'h1;
+          ungated.rnti_table[0] = all[i].frame.rnti;
+          ungated.decode_gated(code, chan);
+          ok = ungated.result[0].found;
+          if (ok) begin
+            ungated.payload(ungated.result[0].path, bits);
+            foreach (bits[b]) if (bits[b] != all[i].frame.payload[b]) ok = 0;
+          end
+          if (ok) added++;
+        end
+      end
+      ksc_tb_log::info($sformatf("use case 3 (%s): the gate rejected %0d transmitted DCIs, %0d of which decode without it",
+                                 set_name, rejected, added));
+      ksc_tb_log::check(env.gate_en && added <= 5, $sformatf("the gate added %0d block errors, above the specification's 5",
+                                                             added));
+    end
   endtask
 
   // Pure-noise candidates: at most one false DCI, every one listed. A candidate counts as ended
