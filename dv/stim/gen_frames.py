@@ -38,6 +38,10 @@ UC3_OFFSET = {"uc3_lo": -0.5, "uc3_mid": 0.0, "uc3_hi": 0.5}
 REPETITION_OFFSET = 2.0
 
 ALL_PAYLOADS = (12, 40, 70, 140)
+
+# LLR units per unit of received amplitude. The interface specification asks the demapper for 4
+# (section 4.1); the sets keep 8 unless --scale is given, and the tests at 4 say so.
+SCALE_DEFAULT = 8
 NOISE_SIGMA = (0.5, 2.0)
 
 
@@ -161,9 +165,13 @@ def pbch_frame(combination, index, seed):
     return frame, mib
 
 
+def scale_option(args):
+    return "" if args.scale == SCALE_DEFAULT else f" --scale {args.scale}"
+
+
 def pbch_header(args, combinations):
     lines = [f"# python3 dv/stim/gen_frames.py --set {args.set} --seed {args.seed} "
-             f"--count {args.count} --out {args.out}",
+             f"--count {args.count}{scale_option(args)} --out {args.out}",
              "# Format in dv/stim/README.rst. Frame i uses combination i mod "
              f"{len(combinations)} below. Es/N0 below {PBCH_LOW_SNR:.1f} dB is low.",
              "# combination kind LMAX Es/N0_dB"]
@@ -200,7 +208,7 @@ def make_frame(combination, index, seed, pool):
 
 def header(args, combinations):
     lines = [f"# python3 dv/stim/gen_frames.py --set {args.set} --seed {args.seed} "
-             f"--count {args.count} --out {args.out}",
+             f"--count {args.count}{scale_option(args)} --out {args.out}",
              "# Format in dv/stim/README.rst. Frame i uses combination i mod "
              f"{len(combinations)} below.",
              "# combination kind AL A Es/N0_dB"]
@@ -215,8 +223,13 @@ def main():
     parser.add_argument("--set", required=True, choices=sorted(SETS) + sorted(PBCH_SETS))
     parser.add_argument("--seed", type=int)
     parser.add_argument("--count", type=int)
+    parser.add_argument("--scale", type=int, default=SCALE_DEFAULT,
+                        help="LLR units per unit of received amplitude")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
+    if not 1 <= args.scale <= 16:
+        parser.error("--scale must be 1 to 16")
+    kp.LLR_SCALE = args.scale
     default_seed, default_count, combinations = {**SETS, **PBCH_SETS}[args.set]
     args.seed = default_seed if args.seed is None else args.seed
     args.count = default_count if args.count is None else args.count
