@@ -4,20 +4,22 @@
 
 module ksc_gate_chk
   import ksc_pkg::*;
-(
-    input logic                                                 clk,
-    input logic                                                 rst_n,
-    input logic                                                 chan_valid,
-    input logic        [          CHAN_ROW_LLRS-1:0][LLR_W-1:0] chan_data,
-    input logic                                                 start,
-    input logic                                                 enable,
-    input logic        [ $bits(GATE_ICPT_RESET)-1:0]            icpt,
-    input logic        [$bits(GATE_SLOPE_RESET)-1:0]            slope,
-    input logic        [                  POS_W-1:0]            start_pos,
-    input logic                                                 node_done,
-    input logic        [                  POS_W-1:0]            frozen_passed,
-    input metric_abs_t                                          best_metric,
-    input logic                                                 reject
+#(
+    parameter int PARAM_LEAD = 6,
+    parameter int FIRST_BOUNDARY = 2
+) (
+    input logic                                                clk,
+    input logic                                                rst_n,
+    input logic                                                chan_valid,
+    input logic        [         CHAN_ROW_LLRS-1:0][LLR_W-1:0] chan_data,
+    input logic                                                param_valid,
+    input code_param_t                                         param,
+    input gate_al_cfg_t[           GATE_AL_NUM-1:0]            settings,
+    input logic                                                start,
+    input logic                                                enable,
+    input logic                                                node_done,
+    input metric_abs_t                                         best_metric,
+    input logic                                                reject
 );
 
   localparam int ROWS_MAX = N_MAX / CHAN_ROW_LLRS;
@@ -38,51 +40,92 @@ module ksc_gate_chk
     return total;
   endfunction
 
-  longint mass_next;
-  longint mass;
-  int     rows_next;
-  logic   enable_q;
-  int     start_pos_q;
-  longint icpt_q;
-  longint slope_q;
+  function automatic longint limit(input gate_al_cfg_t setting, input code_param_t code,
+                                   input longint mass);
+    longint n;
+    longint e;
+    longint d;
+    longint q;
+    n = longint'(1) << code.n_log;
+    e = longint'(CCE_LLRS) << code.al_log;
+    d = ((n < e) ? n : e) - longint'(code.k) - longint'(setting.origin);
+    if (d < 0) d = 0;
+    q = (longint'(setting.base) << 14) + ((longint'(setting.slope) * d) << 6) +
+        longint'(setting.curve) * d * d;
+    return (q * mass) >> 30;
+  endfunction
+
+  longint       mass_next;
+  longint       mass;
+  int           rows_next;
+  code_param_t  code_q;
+  gate_al_cfg_t setting_q;
+  int           param_age;
+  logic         enable_q;
+  longint       limit_q;
+  int           since_start;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      mass_next <= 0;
-      rows_next <= 0;
-      enable_q  <= 1'b0;
-    end else if (start) begin
-      mass        <= mass_next;
-      mass_next   <= chan_valid ? row_mass(chan_data) : 0;
-      rows_next   <= chan_valid ? 1 : 0;
-      enable_q    <= enable;
-      start_pos_q <= int'(start_pos);
-      icpt_q      <= longint'(icpt);
-      slope_q     <= longint'(slope);
-    end else if (chan_valid) begin
-      mass_next <= mass_next + row_mass(chan_data);
-      rows_next <= rows_next + 1;
+      mass_next   <= 0;
+      rows_next   <= 0;
+      enable_q    <= 1'b0;
+      param_age   <= PARAM_LEAD;
+      since_start <= FIRST_BOUNDARY;
+    end else begin
+      if (param_valid) begin
+        code_q    <= param;
+        param_age <= 0;
+      end else if (param_age < PARAM_LEAD) begin
+        param_age <= param_age + 1;
+      end
+      if (param_age == 0) setting_q <= settings[code_q.al_log];
+      if (start) begin
+        mass        <= mass_next;
+        mass_next   <= chan_valid ? row_mass(chan_data) : 0;
+        rows_next   <= chan_valid ? 1 : 0;
+        enable_q    <= enable;
+        limit_q     <= limit(settings[code_q.al_log], code_q, mass_next);
+        since_start <= 0;
+      end else begin
+        if (chan_valid) begin
+          mass_next <= mass_next + row_mass(chan_data);
+          rows_next <= rows_next + 1;
+        end
+        if (since_start < FIRST_BOUNDARY) since_start <= since_start + 1;
+      end
     end
   end
 
-  logic checked;
   logic fails;
 
-  assign checked = node_done && !start && enable_q && (int'(frozen_passed) >= start_pos_q);
-  assign fails = checked && (longint'(best_metric) * 65536 >
-                             (16 * icpt_q + slope_q * longint'(frozen_passed)) * mass);
+  assign fails = node_done && !start && enable_q && (longint'(best_metric) > limit_q);
 
   // ==========================================================================
   // Inputs
   // ==========================================================================
 
   a_inputs_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({chan_valid, start, node_done}));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {chan_valid, param_valid, start, node_done}
+  ));
 
   a_rows_per_buffer :
   assert property (@(posedge clk) disable iff (!rst_n) rows_next <= ROWS_MAX);
 
-  // The verdict of a boundary appears two cycles later, so the next decode may not start before.
+  // The threshold factors take PARAM_LEAD cycles from the parameter word, and the product
+  // with M takes FIRST_BOUNDARY cycles from start.
+  a_param_before_start :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> param_age >= PARAM_LEAD - 1);
+
+  a_boundary_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) node_done |-> !start && since_start >= FIRST_BOUNDARY - 1);
+
+  // The slot context of the next decode stays fixed from its parameter word to its start
+  a_settings_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) start && enable |-> settings[code_q.al_log] == setting_q);
+
+  // The verdict of a boundary appears two cycles later, so the next decode may not start before
   a_start_after_boundary :
   assert property (@(posedge clk) disable iff (!rst_n) node_done |-> !start ##1 !start);
 
@@ -105,13 +148,6 @@ module ksc_gate_chk
   a_reject_enabled :
   assert property (@(posedge clk) disable iff (!rst_n) reject |-> enable_q);
 
-  a_reject_past_start :
-  assert property (@(posedge clk) disable iff (!rst_n) !reject ##1 reject |-> $past(
-      node_done, 2
-  ) && ($past(
-      int'(frozen_passed), 2
-  ) >= start_pos_q));
-
   a_reject_on_fail :
   assert property (@(posedge clk) disable iff (!rst_n) fails |-> ##2 reject);
 
@@ -121,7 +157,7 @@ module ksc_gate_chk
   c_reject :
   cover property (@(posedge clk) disable iff (!rst_n) !reject ##1 reject);
 
-  c_check_at_start_pos :
-  cover property (@(posedge clk) disable iff (!rst_n) checked && (int'(frozen_passed) == start_pos_q));
+  c_reject_at_threshold_plus_one :
+  cover property (@(posedge clk) disable iff (!rst_n) fails && (longint'(best_metric) == limit_q + 1));
 
 endmodule

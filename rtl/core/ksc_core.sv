@@ -333,20 +333,23 @@ module ksc_core
 
   if (GATE_EN) begin : g_gate
     ksc_gate u_gate (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .chan_valid   (chan.valid && (chan.core == CORE_W'(CORE_ID))),
-        .chan_data    (chan.data),
-        .start        (start),
-        .enable       (ctx.cfg[ctx_next_q].gate_en && (dtype_next_q == 2'(DESC_DCI))),
-        .icpt         (ctx.cfg[ctx_next_q].gate_al[0].icpt),
-        .slope        (ctx.cfg[ctx_next_q].gate_al[0].slope),
-        .start_pos    (ctx.cfg[ctx_next_q].gate_al[0].start),
-        .node_done    (node.done),
-        .frozen_passed(node.frozen),
-        .best_metric  (node.best),
-        .reject       (gate_reject)
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .chan_valid (chan.valid && (chan.core == CORE_W'(CORE_ID))),
+        .chan_data  (chan.data),
+        .param_valid(code_valid_q && (code_kind_q == CODE_PARAM)),
+        .param      (code_param),
+        .settings   (ctx.cfg[ctx_next_q].gate_al),
+        .start      (start),
+        .enable     (ctx.cfg[ctx_next_q].gate_en && (dtype_next_q == 2'(DESC_DCI))),
+        .node_done  (node.done),
+        .best_metric(node.best),
+        .reject     (gate_reject)
     );
+
+    // The gate takes no frozen count
+    logic unused_frozen;
+    assign unused_frozen = ^node.frozen;
   end else begin : g_no_gate
     logic unused_boundary;
     assign unused_boundary = ^{node.done, node.frozen, node.best};

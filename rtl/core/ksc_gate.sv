@@ -1,35 +1,41 @@
 // ----------------------------------------------------------------------------
-// ksc_gate.sv : reliability gate, scaled metric threshold
+// ksc_gate.sv : reliability gate, per-AL metric threshold
 // ----------------------------------------------------------------------------
 
 module ksc_gate
   import ksc_pkg::*;
 (
-    input  logic                                                 clk,
-    input  logic                                                 rst_n,
-    input  logic                                                 chan_valid,
-    input  logic        [          CHAN_ROW_LLRS-1:0][LLR_W-1:0] chan_data,
-    input  logic                                                 start,
-    input  logic                                                 enable,
-    input  logic        [ $bits(GATE_ICPT_RESET)-1:0]            icpt,
-    input  logic        [$bits(GATE_SLOPE_RESET)-1:0]            slope,
-    input  logic        [                  POS_W-1:0]            start_pos,
-    input  logic                                                 node_done,
-    input  logic        [                  POS_W-1:0]            frozen_passed,
-    input  metric_abs_t                                          best_metric,
-    output logic                                                 reject
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  logic                                                chan_valid,
+    input  logic        [         CHAN_ROW_LLRS-1:0][LLR_W-1:0] chan_data,
+    input  logic                                                param_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  code_param_t                                         param,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  gate_al_cfg_t[           GATE_AL_NUM-1:0]            settings,
+    input  logic                                                start,
+    input  logic                                                enable,
+    input  logic                                                node_done,
+    input  metric_abs_t                                         best_metric,
+    output logic                                                reject
 );
 
-  localparam int ICPT_W = $bits(GATE_ICPT_RESET);
-  localparam int SLOPE_W = $bits(GATE_SLOPE_RESET);
   localparam int MAG_W = LLR_W - 1;
   localparam int ROW_SUM_W = MAG_W + $clog2(CHAN_ROW_LLRS);
   localparam int MASS_W = 16;
-  localparam int SLOPE_FRAC = 4;
-  localparam int METRIC_FRAC = 16;
-  localparam int BASE_W = ICPT_W + MASS_W + SLOPE_FRAC;
-  localparam int STEP_W = SLOPE_W + MASS_W;
-  localparam int MARGIN_W = POS_W + STEP_W + 2;
+  localparam int SPAN_W = POS_W + 1;
+  localparam int DIST_W = GATE_ORIGIN_W;
+  localparam int SQUARE_W = 2 * DIST_W;
+  localparam int SLOPE_TERM_W = GATE_AL_SLOPE_W + DIST_W;
+  localparam int CURVE_TERM_W = GATE_CURVE_W + SQUARE_W;
+  localparam int Q_W = 35;
+  localparam int SLICE_W = 12;
+  localparam int SLICES = (Q_W + SLICE_W - 1) / SLICE_W;
+  localparam int PART_W = SLICE_W + MASS_W;
+  localparam int PRODUCT_W = Q_W + MASS_W;
+  localparam int PRODUCT_SHIFT = 30;
+  localparam int LIMIT_W = PRODUCT_W - PRODUCT_SHIFT;
 
   // ==========================================================================
   // Channel reliability of one row
@@ -92,15 +98,87 @@ module ksc_gate
   end
 
   // ==========================================================================
-  // Decode settings and threshold factors
+  // Threshold factor Q of the next decode
   // ==========================================================================
 
-  logic               enable_q;
-  logic [  POS_W-1:0] start_pos_q;
-  logic [ ICPT_W-1:0] icpt_q;
-  logic [SLOPE_W-1:0] slope_q;
-  logic [ BASE_W-1:0] base_q;
-  logic [ STEP_W-1:0] step_q;
+  // Q depends only on the code and the slot context, so it is built in four register stages
+  // from the parameter word, which precedes the start by at least the frozen and info words.
+
+  // code of the next decode
+  logic [ N_LOG_W-1:0] n_log_q;
+  logic [     K_W-1:0] k_q;
+  logic [AL_LOG_W-1:0] al_log_q;
+
+  always_ff @(posedge clk) begin
+    if (param_valid) begin
+      n_log_q  <= param.n_log;
+      k_q      <= param.k;
+      al_log_q <= param.al_log;
+    end
+  end
+
+  // D = max(min(N, E) - K - ORIGIN, 0)
+  gate_al_cfg_t              setting;
+  logic         [SPAN_W-1:0] code_n;
+  logic         [SPAN_W-1:0] code_e;
+  logic         [SPAN_W-1:0] span;
+  logic         [SPAN_W+1:0] excess;
+
+  assign setting = settings[al_log_q];
+  assign code_n  = SPAN_W'(1) << n_log_q;
+  assign code_e  = (al_log_q > AL_LOG_W'(AL_LOG_MAX)) ? SPAN_W'(N_MAX) : SPAN_W'(CCE_LLRS) << al_log_q;
+  assign span    = ((code_n < code_e) ? code_n : code_e) - SPAN_W'(k_q);
+  assign excess  = (SPAN_W + 2)'(span) - (SPAN_W + 2)'(setting.origin);
+
+  logic [          DIST_W-1:0] distance_q;
+  logic [     GATE_BASE_W-1:0] base_q;
+  logic [ GATE_AL_SLOPE_W-1:0] slope_q;
+  logic [    GATE_CURVE_W-1:0] curve_q;
+
+  always_ff @(posedge clk) begin
+    distance_q <= excess[SPAN_W+1] ? '0 : DIST_W'(excess);
+    base_q     <= setting.base;
+    slope_q    <= setting.slope;
+    curve_q    <= setting.curve;
+  end
+
+  // D^2 and SLOPE x D
+  logic [    SQUARE_W-1:0] square_q;
+  logic [SLOPE_TERM_W-1:0] slope_term_q;
+  logic [ GATE_BASE_W-1:0] base_d_q;
+  logic [GATE_CURVE_W-1:0] curve_d_q;
+
+  always_ff @(posedge clk) begin
+    square_q     <= distance_q * distance_q;
+    slope_term_q <= slope_q * distance_q;
+    base_d_q     <= base_q;
+    curve_d_q    <= curve_q;
+  end
+
+  // CURVE x D^2
+  logic [CURVE_TERM_W-1:0] curve_term_q;
+  logic [SLOPE_TERM_W-1:0] slope_term_d_q;
+  logic [ GATE_BASE_W-1:0] base_dd_q;
+
+  always_ff @(posedge clk) begin
+    curve_term_q   <= curve_d_q * square_q;
+    slope_term_d_q <= slope_term_q;
+    base_dd_q      <= base_d_q;
+  end
+
+  // Q = 2^14 BASE + 2^6 SLOPE D + CURVE D^2
+  logic [Q_W-1:0] q_next_q;
+
+  always_ff @(posedge clk) begin
+    q_next_q <= (Q_W'(base_dd_q) << 14) + (Q_W'(slope_term_d_q) << 6) + Q_W'(curve_term_q);
+  end
+
+  // ==========================================================================
+  // Threshold of the running decode
+  // ==========================================================================
+
+  logic           enable_q;
+  logic [Q_W-1:0] q_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -111,57 +189,49 @@ module ksc_gate
   end
 
   always_ff @(posedge clk) begin
-    if (start) begin
-      start_pos_q <= start_pos;
-      icpt_q      <= icpt;
-      slope_q     <= slope;
+    if (start) q_q <= q_next_q;
+  end
+
+  // T = floor(Q x M / 2^30), as three 12 x 16 partial products in the first cycle after start
+  // and their sum in the second. Both settle before the first boundary, which the walk reaches
+  // no earlier than two cycles after start.
+  logic [SLICES-1:0][ PART_W-1:0] part_q;
+  logic             [PRODUCT_W-1:0] product;
+  logic             [  LIMIT_W-1:0] limit_q;
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < SLICES; s++) begin
+      part_q[s] <= PART_W'(SLICE_W'(q_q >> (SLICE_W * s))) * PART_W'(mass_q);
     end
   end
 
-  // Products settle in the second cycle after start and hold for the decode. The +1 fills the
-  // zero bits below the intercept and turns the compare below into a sign test.
-  logic [ICPT_W+MASS_W-1:0] icpt_mass;
-  logic [       STEP_W-1:0] slope_mass;
-
-  assign icpt_mass  = icpt_q * mass_q;
-  assign slope_mass = slope_q * mass_q;
+  always_comb begin
+    product = '0;
+    for (int s = 0; s < SLICES; s++) product = product + (PRODUCT_W'(part_q[s]) << (SLICE_W * s));
+  end
 
   always_ff @(posedge clk) begin
-    base_q <= {icpt_mass, SLOPE_FRAC'(1)};
-    step_q <= slope_mass;
+    limit_q <= LIMIT_W'(product >> PRODUCT_SHIFT);
   end
 
   // ==========================================================================
   // Boundary check
   // ==========================================================================
 
-  logic                    check_q;
-  logic        [POS_W-1:0] frozen_q;
-  metric_abs_t             metric_q;
+  logic        check_q;
+  metric_abs_t metric_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       check_q <= 1'b0;
     end else begin
-      check_q <= node_done && enable_q && (frozen_passed >= start_pos_q);
+      check_q <= node_done && enable_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    frozen_q <= frozen_passed;
     metric_q <= best_metric;
   end
-
-  // Reject when metric x 2^16 > (16 x icpt + slope x F) x M, that is when the margin below is
-  // not negative. One sum, so that the product and both subtractions can share one carry-save
-  // tree and one carry chain.
-  logic [POS_W+STEP_W-1:0] slope_total;
-  logic [    MARGIN_W-1:0] margin;
-  logic                    exceeds;
-
-  assign slope_total = frozen_q * step_q;
-  assign margin = MARGIN_W'({metric_q, METRIC_FRAC'(0)}) - MARGIN_W'(base_q) - MARGIN_W'(slope_total);
-  assign exceeds = !margin[MARGIN_W-1];
 
   logic reject_q;
 
@@ -170,7 +240,7 @@ module ksc_gate
       reject_q <= 1'b0;
     end else if (start) begin
       reject_q <= 1'b0;
-    end else if (check_q && exceeds) begin
+    end else if (check_q && (LIMIT_W'(metric_q) > limit_q)) begin
       reject_q <= 1'b1;
     end
   end

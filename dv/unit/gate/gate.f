@@ -1,3 +1,4 @@
+-f dv/unit/common/common.f
 rtl/pkg/ksc_pkg.sv
 rtl/core/ksc_gate.sv
 rtl/chk/ksc_gate_chk.sv

@@ -13,7 +13,7 @@ module tb_ksc_gate;
   localparam int RANDOM_DECODES = 2500;
   localparam int ROWS_MAX = N_MAX / CHAN_ROW_LLRS;
   localparam int NODES_MAX = 48;
-  localparam longint WATCHDOG_CYCLES = 3_000_000;
+  localparam longint WATCHDOG_CYCLES = 600_000;
   localparam int MIN_EVENTS = 50;
 
   // Cycles from the parameter word to the earliest start, and from start to the earliest
