@@ -42,7 +42,7 @@ ALL_PAYLOADS = (12, 40, 70, 140)
 # LLR units per unit of received amplitude. The interface specification asks the demapper for 4
 # (section 4.1); the sets keep 8 unless --scale is given, and the tests at 4 say so.
 SCALE_DEFAULT = 8
-NOISE_SIGMA = (0.5, 2.0)
+NOISE_SIGMA = (0.5, 4.2)
 
 
 def grid(kind, levels, payloads, snr):

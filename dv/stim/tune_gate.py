@@ -33,11 +33,11 @@ ORIGIN_MAX = (1 << 9) - 1
 AL_LOGS = (0, 1, 2, 3, 4)
 
 # Requirement targets: use case 2 and use case 3 of the requirements. The added-error
-# limit of 5 in 2,000 frames applies as a share to each aggregation level on its own.
+# limit of 5 in 2,000 frames applies as a share to each code (AL and payload) on its own.
 NOISE_TARGET = 0.90
 ADDED_SHARE_TARGET = 5 / 2000
 
-# The sweep keeps each level's added errors at 0.15% of its correct tuning frames, which leaves
+# The sweep keeps each code's added errors at 0.15% of its correct tuning frames, which leaves
 # margin for the 0.25% limit on frames of other seeds.
 TUNING_SHARE = 0.0015
 
@@ -368,26 +368,27 @@ def allowed_errors(correct, share):
 
 
 def evaluate(noise, bler, settings):
-    """Per aggregation level: noise ended before the last leaf, noise frames, mean share of the
-    walk's boundaries passed, and the added errors, errors without the gate, frames and correct
-    frames of the DCI set."""
+    """Per aggregation level: noise ended before the last leaf, noise frames and mean share of
+    the walk's boundaries passed. Per code (AL, A) of the DCI sets: added errors, errors without
+    the gate, frames and correct frames."""
     levels = {}
+    codes = {}
     for group in noise:
-        setting = settings[AL_LOGS[group.al.bit_length() - 1]]
+        setting = settings[group.al.bit_length() - 1]
         first = first_reject(group, setting)
         nodes = len(group.frozen)
         early = (first >= 0) & ~group.last[np.maximum(first, 0)]
-        row = levels.setdefault(group.al, {"ended": 0, "noise": 0, "walk": 0.0, "dci": np.zeros(4, int)})
+        row = levels.setdefault(group.al, {"ended": 0, "noise": 0, "walk": 0.0})
         row["ended"] += int(early.sum())
         row["noise"] += len(first)
         row["walk"] += float(np.where(first >= 0, first + 1, nodes).sum()) / nodes
     for group in bler:
-        setting = settings[AL_LOGS[group.al.bit_length() - 1]]
+        setting = settings[group.al.bit_length() - 1]
         first = first_reject(group, setting)
-        row = levels.setdefault(group.al, {"ended": 0, "noise": 0, "walk": 0.0, "dci": np.zeros(4, int)})
-        row["dci"] += [int((group.correct & (first >= 0)).sum()), int((~group.correct).sum()),
-                       len(first), int(group.correct.sum())]
-    return levels
+        row = codes.setdefault((group.al, group.a), np.zeros(4, dtype=int))
+        row += [int((group.correct & (first >= 0)).sum()), int((~group.correct).sum()),
+                len(first), int(group.correct.sum())]
+    return levels, codes
 
 
 # ----------------------------------------------------------------------------
@@ -420,13 +421,13 @@ def base_limits(need, rest):
 
 
 def tune_level(noise, bler, added_share, grid):
-    """Setting of one aggregation level that ends the most noise early while its DCIs lose at
-    most added_share of the correct frames. Returns (share, setting)."""
+    """Setting of one aggregation level that ends the most noise early while the DCIs of each
+    of its codes (one payload size each) lose at most added_share of their correct frames.
+    Returns (share, setting)."""
     origins, slopes, curves = grid
     slopes = np.asarray(slopes, dtype=np.int64)
     keep = [(g, needed_q(g, False)[g.correct]) for g in bler]
     ends = [(g, needed_q(g, True)) for g in noise]
-    allowed = allowed_errors(sum(len(n) for _, n in keep), added_share)
     smallest = min(min(g.code.n, g.code.e) - g.code.k for g in bler + noise)
     best = None
     for origin in [o for o in origins if o <= smallest]:
@@ -434,8 +435,14 @@ def tune_level(noise, bler, added_share, grid):
             def rest(g):
                 d = distance(g.code, origin)
                 return ((slopes * d) << 6) + curve * d * d
-            base_keep = np.concatenate([base_limits(n, rest(g)) for g, n in keep])
-            base = -np.sort(-base_keep, axis=0)[allowed]
+
+            # smallest BASE per slope that every code allows
+            base = np.zeros(len(slopes), dtype=np.int64)
+            for g, need in keep:
+                allowed = allowed_errors(len(need), added_share)
+                if len(need) > allowed:
+                    limits = base_limits(need, rest(g))
+                    base = np.maximum(base, -np.sort(-limits, axis=0)[allowed])
             base_end = np.concatenate([base_limits(n, rest(g)) for g, n in ends])
             share = np.where(base <= BASE_MAX, (base[None, :] < base_end).mean(axis=0), -1.0)
             column = int(np.argmax(share))
@@ -461,24 +468,29 @@ DEFAULTS = (
 GRID = (range(0, 512, 8), range(0, 16384, 256), range(0, 65536, 1024))
 
 
-def report(levels, added_share):
-    ended = frames = added_all = correct_all = 0
-    print("# AL | noise ended before the last leaf | walk used | DCI: added errors, errors without "
-          "the gate, frames, correct frames")
+def report(result, added_share):
+    levels, codes = result
+    ended = frames = 0
+    print("# AL | noise ended before the last leaf | walk used")
     for al, row in sorted(levels.items()):
-        added, errors, total, correct = row["dci"]
-        over = " over the limit" if added > allowed_errors(correct, added_share) else ""
         share = row["ended"] / max(row["noise"], 1)
         print(f"AL{al} | {row['ended']} of {row['noise']} ({share:.4f}) | "
-              f"{row['walk'] / max(row['noise'], 1):.3f} | {added} {errors} {total} {correct}{over}")
+              f"{row['walk'] / max(row['noise'], 1):.3f}")
         ended += row["ended"]
         frames += row["noise"]
-        added_all += added
-        correct_all += correct
     print(f"# all: {ended} of {frames} noise candidates ended before the last leaf "
-          f"({ended / max(frames, 1):.4f}), target {NOISE_TARGET:.2f}; the gate rejected "
-          f"{added_all} of {correct_all} correct DCIs")
-    return ended / max(frames, 1)
+          f"({ended / max(frames, 1):.4f}), target {NOISE_TARGET:.2f}")
+    print(f"# AL A | DCI: added errors, errors without the gate, frames, correct frames; "
+          f"over: more than {added_share:.4f} of the correct frames")
+    over_codes = 0
+    for (al, a), (added, errors, total, correct) in sorted(codes.items()):
+        over = added > allowed_errors(correct, added_share)
+        over_codes += over
+        print(f"AL{al} A{a} | {added} {errors} {total} {correct}{' over' if over else ''}")
+    added_all = sum(int(row[0]) for row in codes.values())
+    correct_all = sum(int(row[3]) for row in codes.values())
+    print(f"# the gate rejected {added_all} of {correct_all} correct DCIs, {over_codes} codes over")
+    return ended / max(frames, 1), over_codes
 
 
 def main():
@@ -520,10 +532,10 @@ def main():
             print(f"# AL{1 << al_log}: BASE {setting[0]} SLOPE {setting[1]} CURVE {setting[2]} "
                   f"ORIGIN {setting[3]} ends {share:.4f} of its noise early", flush=True)
 
-    share = report(evaluate(noise, bler, settings), args.added_share)
+    share, over_codes = report(evaluate(noise, bler, settings), args.added_share)
     if args.sweep:
         return 0
-    return 0 if share >= NOISE_TARGET else 1
+    return 0 if share >= NOISE_TARGET and over_codes == 0 else 1
 
 
 if __name__ == "__main__":
