@@ -553,19 +553,17 @@ into a free slot context. An open context never changes.
    * - 0x2C0 + 8a
      - GATE_AL_LO[a]
      - RW
-     - 0x0016_0258
-     - [15:0] GATE_ICPT gate intercept, [27:16] GATE_SLOPE gate slope in 1/16 per frozen
-       position, [31:28] GATE_START bits 3:0
+     - section 13.1
+     - [15:0] BASE, [31:16] SLOPE
    * - 0x2C4 + 8a
      - GATE_AL_HI[a]
      - RW
-     - 0
-     - [4:0] GATE_START bits 8:4, the frozen positions passed before the first gate check
+     - section 13.1
+     - [15:0] CURVE, [24:16] ORIGIN
 
-GATE_AL[a] holds the gate settings of the decodes at AL = 2^a, a = 0 to 4. The settings are
-packed from bit 0 of GATE_AL_LO[a] upward into at most 64 bits, and the bits above them read 0.
-The reset values are GATE_ICPT = 600, GATE_SLOPE = 22 and GATE_START = 0 for every AL. The
-offsets 0x208 to 0x210 are reserved and answer PSLVERR.
+GATE_AL[a] holds the gate settings of the decodes at AL = 2^a, a = 0 to 4. Section 13.1 gives
+the fields and their reset values, and the bits above them read 0. The offsets 0x208 to 0x210
+are reserved and answer PSLVERR.
 
 5.7 Counters
 ------------

@@ -28,7 +28,6 @@ module ksc_gate
   localparam int DIST_W = GATE_ORIGIN_W;
   localparam int SQUARE_W = 2 * DIST_W;
   localparam int SLOPE_TERM_W = GATE_AL_SLOPE_W + DIST_W;
-  localparam int CURVE_TERM_W = GATE_CURVE_W + SQUARE_W;
   localparam int Q_W = 35;
   localparam int SLICE_W = 12;
   localparam int SLICES = (Q_W + SLICE_W - 1) / SLICE_W;
@@ -155,13 +154,15 @@ module ksc_gate
     curve_d_q    <= curve_q;
   end
 
-  // CURVE x D^2
-  logic [CURVE_TERM_W-1:0] curve_term_q;
-  logic [SLOPE_TERM_W-1:0] slope_term_d_q;
-  logic [ GATE_BASE_W-1:0] base_dd_q;
+  // CURVE x D^2 as two 16 x 9 partial products, which a 16 x 18 product in one cycle misses
+  logic [GATE_CURVE_W+DIST_W-1:0] curve_low_q;
+  logic [GATE_CURVE_W+DIST_W-1:0] curve_high_q;
+  logic [        SLOPE_TERM_W-1:0] slope_term_d_q;
+  logic [         GATE_BASE_W-1:0] base_dd_q;
 
   always_ff @(posedge clk) begin
-    curve_term_q   <= curve_d_q * square_q;
+    curve_low_q    <= curve_d_q * square_q[DIST_W-1:0];
+    curve_high_q   <= curve_d_q * square_q[SQUARE_W-1:DIST_W];
     slope_term_d_q <= slope_term_q;
     base_dd_q      <= base_d_q;
   end
@@ -170,7 +171,8 @@ module ksc_gate
   logic [Q_W-1:0] q_next_q;
 
   always_ff @(posedge clk) begin
-    q_next_q <= (Q_W'(base_dd_q) << 14) + (Q_W'(slope_term_d_q) << 6) + Q_W'(curve_term_q);
+    q_next_q <= (Q_W'(base_dd_q) << 14) + (Q_W'(slope_term_d_q) << 6) + Q_W'(curve_low_q) +
+        (Q_W'(curve_high_q) << DIST_W);
   end
 
   // ==========================================================================
