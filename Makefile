@@ -57,17 +57,19 @@ full: $(BUILD)/frames
 	SIM_BUILD=$(BUILD)/full dv/run_tests.sh dv/tests_full.txt "$(TESTS)"
 
 # Gate settings tuned on their own seeds (noise 21, gate_all 11), then the defaults on the
-# evaluation sets of top_noise, make full and top_uc3 (noise 4, uc3_mid 9)
+# evaluation seeds (noise 4, gate_all 22, uc3_mid 9), all at the specified LLR scale of 4
 GATE_FRAMES := $(BUILD)/gate_frames
+GEN_GATE    := $(PYTHON) dv/stim/gen_frames.py --scale 4
 
 gate-eval:
 	@mkdir -p $(GATE_FRAMES)
-	$(PYTHON) dv/stim/gen_frames.py --set noise --seed 21 --out $(GATE_FRAMES)/noise_tune.txt
-	$(PYTHON) dv/stim/gen_frames.py --set gate_all --count 19800 --out $(GATE_FRAMES)/gate_all.txt
-	$(PYTHON) dv/stim/gen_frames.py --set noise --out $(GATE_FRAMES)/noise.txt
-	$(PYTHON) dv/stim/gen_frames.py --set uc3_mid --out $(GATE_FRAMES)/uc3_mid.txt
-	$(PYTHON) dv/stim/tune_gate.py --sweep --noise $(GATE_FRAMES)/noise_tune.txt --bler $(GATE_FRAMES)/gate_all.txt
-	$(PYTHON) dv/stim/tune_gate.py --noise $(GATE_FRAMES)/noise.txt --bler $(GATE_FRAMES)/uc3_mid.txt
+	$(GEN_GATE) --set noise --seed 21 --out $(GATE_FRAMES)/noise_tune.txt
+	$(GEN_GATE) --set gate_all --count 33000 --out $(GATE_FRAMES)/gate_all_tune.txt
+	$(GEN_GATE) --set noise --out $(GATE_FRAMES)/noise.txt
+	$(GEN_GATE) --set gate_all --seed 22 --count 13200 --out $(GATE_FRAMES)/gate_all_eval.txt
+	$(GEN_GATE) --set uc3_mid --out $(GATE_FRAMES)/uc3_mid.txt
+	$(PYTHON) dv/stim/tune_gate.py --sweep --noise $(GATE_FRAMES)/noise_tune.txt --bler $(GATE_FRAMES)/gate_all_tune.txt
+	$(PYTHON) dv/stim/tune_gate.py --noise $(GATE_FRAMES)/noise.txt --bler $(GATE_FRAMES)/gate_all_eval.txt $(GATE_FRAMES)/uc3_mid.txt
 
 $(BUILD)/frames:
 	@mkdir -p $@

@@ -105,14 +105,12 @@ class ksc_tb_tests;
     check_reset(A_CARRIER_CAP, 8, "CARRIER_CAP");
     check_reset(A_COAL_COUNT, 1, "COAL_COUNT");
     check_reset(A_SLOT_CTRL, 3, "SLOT_CTRL");
+    // reset values of the interface specification, section 13.1: BASE, SLOPE, CURVE, ORIGIN
     for (int a = 0; a < ksc_pkg::GATE_AL_NUM; a++) begin
-      ksc_pkg::gate_al_cfg_t gate;
-      bit [63:0]             bits;
-      gate       = '0;
-      gate.icpt  = 600;
-      gate.slope = 22;
-      gate.start = 0;
-      bits       = 64'(gate);
+      int        reset_values[5][4] = '{'{711, 6144, 26624, 8}, '{1461, 768, 12288, 48}, '{5772, 512, 8192, 232},
+                                        '{7204, 512, 7168, 304}, '{5056, 256, 4096, 240}};
+      bit [63:0] bits;
+      bits = {7'h0, 9'(reset_values[a][3]), 16'(reset_values[a][2]), 16'(reset_values[a][1]), 16'(reset_values[a][0])};
       check_reset(A_GATE_AL + 12'(8 * a), bits[31:0], $sformatf("GATE_AL[%0d] LO", a));
       check_reset(A_GATE_AL + 12'(8 * a + 4), bits[63:32], $sformatf("GATE_AL[%0d] HI", a));
     end
