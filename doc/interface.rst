@@ -1062,8 +1062,12 @@ word 1 bits 63:32). Bits 63:57 read as 0 and ignore writes.
      - Value of min(N, E) - K at which D starts
 
 The reset values are listed below. They were tuned with ``make gate-eval`` on frames of their own
-seeds (dv/stim/README.rst), so that the gate rejects at most 0.15% of the correctly decoded DCIs of
-each aggregation level at its 1% BLER point.
+seeds at 4 LLR units per amplitude (section 4.4 and the stimulus description), so that the gate
+rejects at most 0.15% of the correctly decoded DCIs of each code (AL and A) at its 1% point. The
+noise of the tuning is Gaussian with a deviation of 0.5 to 4.2 amplitudes, which spans the noise
+of every 1% point. The reset values end most such noise at AL4 to AL16 but only part of it at AL1
+and AL2, where few frozen positions carry channel energy. All-zero soft bits give M = 0 and B = 0
+and are never ended, and saturated soft bits of random sign are mostly not ended at AL8 and AL16.
 
 .. list-table:: GATE_AL[a] reset values
    :header-rows: 1
@@ -1076,34 +1080,34 @@ each aggregation level at its 1% BLER point.
      - ORIGIN
    * - 0
      - 1
-     - 711
-     - 6144
-     - 26624
+     - 1084
+     - 512
+     - 31744
      - 8
    * - 1
      - 2
-     - 1461
-     - 768
-     - 12288
+     - 1678
+     - 2048
+     - 11264
      - 48
    * - 2
      - 4
-     - 5772
-     - 512
+     - 6395
+     - 1792
      - 8192
-     - 232
+     - 240
    * - 3
      - 8
-     - 7204
-     - 512
-     - 7168
-     - 304
+     - 7765
+     - 1536
+     - 9216
+     - 328
    * - 4
      - 16
-     - 5056
-     - 256
-     - 4096
-     - 240
+     - 5696
+     - 0
+     - 5120
+     - 264
 
 13.2 Threshold
 --------------
@@ -1126,9 +1130,9 @@ the frozen positions whose leaves carry channel energy. With the settings of the
 in exact integer arithmetic. Q is below 2^35 and T below 2^21. T is computed once per decode.
 
 For example, the AL4 candidate with A = 40 has K = 64, E = 432 and N = 512, so R = 368. With the
-AL4 reset values (BASE = 5772, SLOPE = 512, CURVE = 8192, ORIGIN = 232), D = 136 and
-Q = 94,568,448 + 4,456,448 + 151,519,232 = 250,544,128. For M = 5,000,
-Q x M = 1,252,720,640,000 and T = 1,166.
+AL4 reset values (BASE = 6,395, SLOPE = 1,792, CURVE = 8,192, ORIGIN = 240), D = 128 and
+Q = 104,775,680 + 14,680,064 + 134,217,728 = 253,673,472. For M = 5,000,
+Q x M = 1,268,367,360,000 and T = 1,181.
 
 13.3 Checks
 -----------
@@ -1138,7 +1142,7 @@ nodes, single leaves included, Decoder Algorithm section 4), once the node's las
 rebasing are done. The last node of the walk also ends at a boundary. Every boundary of a gated
 decode is checked. With B the best path's absolute metric at the boundary (the offset of Decoder
 Algorithm, section 5.4), a check fails when B > T, which is B x 2^30 > Q x M. In the example of
-section 13.2, B = 1,166 passes and B = 1,167 fails. The first failed check ends the decode. Every
+section 13.2, B = 1,181 passes and B = 1,182 fails. The first failed check ends the decode. Every
 member of the group then retires as GATE_REJECT, and CNT_GATE counts the decode once.
 
 B never falls along the walk, so the decode fails at the first boundary where B exceeds T. A

@@ -457,11 +457,11 @@ def tune_level(noise, bler, added_share, grid):
 
 # Reset values of GATE_AL[0] .. GATE_AL[4] (BASE, SLOPE, CURVE, ORIGIN), as in the RTL package
 DEFAULTS = (
-    (711, 6144, 26624, 8),
-    (1461, 768, 12288, 48),
-    (5772, 512, 8192, 232),
-    (7204, 512, 7168, 304),
-    (5056, 256, 4096, 240),
+    (1084, 512, 31744, 8),
+    (1678, 2048, 11264, 48),
+    (6395, 1792, 8192, 240),
+    (7765, 1536, 9216, 328),
+    (5696, 0, 5120, 264),
 )
 
 # Sweep grid: ORIGIN, SLOPE and CURVE values tried per aggregation level

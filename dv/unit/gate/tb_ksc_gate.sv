@@ -303,19 +303,19 @@ module tb_ksc_gate;
   // Directed cases
   // ==========================================================================
 
-  // Example of the specification: AL4, A = 40 (K = 64, N = 512), M = 5,000 give T = 1,166
+  // Example of the specification: AL4, A = 40 (K = 64, N = 512), M = 5,000 give T = 1,181
   task automatic case_example();
     for (int trial = 0; trial < 2; trial++) begin
       settings = random_settings();
-      settings[2] = GATE_AL_RESET[2];
+      settings[2] = '{origin: 9'd240, curve: 16'd8192, slope: 16'd1792, base: 16'd6395};
       write_param(9, 64, 2);
       for (int r = 0; r < 62; r++) write_row(uniform_row(10));
       write_row(uniform_row(8, 5));
       start_decode(1'b1);
       if (model_mass != 5000) fail($sformatf("example: M %0d, expected 5000", model_mass));
-      if (model_limit != 1166) fail($sformatf("example: T %0d, expected 1166", model_limit));
+      if (model_limit != 1181) fail($sformatf("example: T %0d, expected 1181", model_limit));
       tick();
-      boundary(1166 + longint'(trial));
+      boundary(1181 + longint'(trial));
       expect_verdict(trial == 1, "example");
       settle();
     end
