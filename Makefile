@@ -66,7 +66,7 @@ gate-eval:
 	$(GEN_GATE) --set noise --seed 21 --out $(GATE_FRAMES)/noise_tune.txt
 	$(GEN_GATE) --set gate_all --count 33000 --out $(GATE_FRAMES)/gate_all_tune.txt
 	$(GEN_GATE) --set noise --out $(GATE_FRAMES)/noise.txt
-	$(GEN_GATE) --set gate_all --seed 22 --count 13200 --out $(GATE_FRAMES)/gate_all_eval.txt
+	$(GEN_GATE) --set gate_all --seed 22 --count 66000 --out $(GATE_FRAMES)/gate_all_eval.txt
 	$(GEN_GATE) --set uc3_mid --out $(GATE_FRAMES)/uc3_mid.txt
 	$(PYTHON) dv/stim/tune_gate.py --sweep --noise $(GATE_FRAMES)/noise_tune.txt --bler $(GATE_FRAMES)/gate_all_tune.txt
 	$(PYTHON) dv/stim/tune_gate.py --noise $(GATE_FRAMES)/noise.txt --bler $(GATE_FRAMES)/gate_all_eval.txt $(GATE_FRAMES)/uc3_mid.txt
