@@ -133,3 +133,50 @@ The findings and their coverage are listed below.
      - Serious
      - The host accepts an entry only when its sequence number equals the producer index
      - writer_seed1 (two failed writes to one entry two laps apart), top_rec_write_err
+   * - G-1
+     - One gate threshold setting serves every aggregation level. The setting that keeps valid
+       AL1 and AL2 DCIs at their 1% points ends 12% of noise candidates, and settings that end
+       more reject valid AL1 and AL2 DCIs.
+     - Serious
+     - Settings per aggregation level (GATE_AL[a]). The threshold is fixed for the decode from
+       R = min(N, E) - K and the channel reliability, and the defaults are tuned per code
+     - gate_unit (each AL takes its own set), core_unit_gate (the other sets hold threshold 0),
+       top_noise (figure per AL), make gate-eval
+   * - G-2
+     - Noise candidates of AL1 with A of 40 or more and of AL2 with A = 140. The list decoder fits
+       noise about as well as a codeword when few frozen positions carry channel energy, so no
+       threshold on the best metric ends them. The best threshold per code bounds the noise
+       ended before the last leaf at 82.9%, against 90%.
+     - Serious
+     - None in this release. A statistic that also uses the CRC state of each live path needs the
+       CRC unit's per-path failure flags. The miss is a known issue with its figure per AL
+     - top_noise (listed as failing), full_uc2_noise_gate
+   * - G-3
+     - Defaults tuned on the pooled DCIs of each aggregation level add 19 and 15 block errors in
+       2,000 frames of AL2 with A = 99, against 5.
+     - Serious
+     - The tuning limits the added errors of each code (AL and A) to 0.15% of its correct frames,
+       and the evaluation checks each code on 2,000 frames of other seeds
+     - make gate-eval, full_uc3_mid_gate
+   * - G-4
+     - The register table still gave GATE_AL[a] the fields and reset values of the previous rule.
+       A host programming them sets a threshold near 50 for AL4 and the gate rejects every DCI.
+     - Serious
+     - The register rows point to the fields and reset values of the gate section
+     - top_regs (reset values taken from the gate section), regs
+   * - G-5
+     - Noise at the deviations of the AL8 and AL16 operating points, clipped at 8 LLR units per
+       amplitude, and saturated soft bits of random sign are ended far less often than the noise
+       of the test set.
+     - Minor
+     - The tuning and test noise spans deviations of 0.5 to 4.2 amplitudes at the specified scale
+       of 4 units. Saturated and all-zero inputs are stated apart from the 90% figure
+     - top_noise, full_uc2_noise_gate, full_uc2_zero_sat
+   * - G-6
+     - At 8 LLR units per amplitude a third of the AL16 soft bits clip at the 1% point, and the
+       fixed-point decoder fails three times as many frames as the floating-point one (92 against
+       28 of 2,000).
+     - Serious
+     - The soft-bit interface asks the demapper for 4 units per amplitude, which leaves 29 against
+       23 on the same frames
+     - top_uc3, full_uc3_lo, full_uc3_mid, full_uc3_hi
