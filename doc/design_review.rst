@@ -8,7 +8,8 @@ Kouvola-SCL Design Review
 The architecture was reviewed before design work against the customer requirements, by working
 concrete cases through it (requests that meet on one state, full queues, errors and resets in
 mid-operation) and by recomputing its budgets. A second reading of the plan and the requirements
-added the cases R2-1 to R2-4. Each finding below gives the failing case, its severity, the fix or
+added the cases R2-1 to R2-4, and a review of the reliability gate's rule before its RTL added
+G-1 to G-6. Each finding below gives the failing case, its severity, the fix or
 the reason for none, and the test or run that covers it. Test names are those of dv/tests.txt,
 where a name without its seed suffix stands for every seed of that test.
 
