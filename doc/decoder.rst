@@ -224,9 +224,11 @@ decode whose live paths have all failed at the end also reports CRC_EARLY_STOP. 
 its parent's failure, so once every live path has failed no later path can pass. The outcome
 therefore does not depend on how many cycles after the check the core stops.
 
-The reliability gate of the interface specification (section 13) checks the same boundaries. The
-first boundary at which every live path has failed or the gate check fails ends the decode. When
-both happen at one boundary, the decode ends with CRC_EARLY_STOP.
+The reliability gate of the interface specification (section 13) checks the same boundaries, and
+its check also fails when every live path has failed. The first boundary at which every live path
+has failed or the gate check fails ends the decode. When early termination is enabled and both
+happen at one boundary, which includes every boundary at which the last live path fails, the
+decode ends with CRC_EARLY_STOP.
 
 7.5 Survivor choice
 -------------------

@@ -1023,7 +1023,7 @@ The outcome wherever two requests meet on one address or resource is given below
 ===================
 
 The gate ends a DCI decode early when the best path's metric exceeds a threshold that is fixed for
-the decode. The threshold is the channel reliability of the candidate times the share of it that a
+the decode, or when no live path can pass its CRC any more. The threshold is the channel reliability of the candidate times the share of it that a
 received codeword of this code is expected to stay below. That share grows with the number of
 frozen positions that carry channel energy, and the growth differs between aggregation levels, so
 each aggregation level has its own settings. The gate is present when GATE_EN is 1 and acts on a
@@ -1142,12 +1142,18 @@ nodes, single leaves included, Decoder Algorithm section 4), once the node's las
 rebasing are done. The last node of the walk also ends at a boundary. Every boundary of a gated
 decode is checked. With B the best path's absolute metric at the boundary (the offset of Decoder
 Algorithm, section 5.4), a check fails when B > T, which is B x 2^30 > Q x M. In the example of
-section 13.2, B = 1,181 passes and B = 1,182 fails. The first failed check ends the decode. Every
-member of the group then retires as GATE_REJECT, and CNT_GATE counts the decode once.
+section 13.2, B = 1,181 passes and B = 1,182 fails. A check also fails when every live path has
+failed its CRC (Decoder Algorithm, section 7.3), whatever B. The first failed check ends the
+decode. Every member of the group then retires as GATE_REJECT, and CNT_GATE counts the decode once.
 
-B never falls along the walk, so the decode fails at the first boundary where B exceeds T. A
-decode that fails only at its last boundary also retires as GATE_REJECT, although it was not ended
-early.
+B never falls along the walk and a failed path stays failed, so the decode fails at the first
+boundary where B exceeds T or the last live path has failed. A decode that fails only at its last
+boundary also retires as GATE_REJECT, although it was not ended early.
+
+The metric term depends on M and on the settings. The CRC term is the event that early
+termination uses, so with both enabled it never decides a result, and with early termination
+disabled it ends the decodes that could only end as NO_DCI. On the noise of the evaluation set
+(``make gate-eval``) the metric term alone ends 73% of the candidates before the last leaf.
 
 With early termination enabled, the first boundary at which either event occurs ends the decode,
 and early termination wins a tie. When every path has failed at a boundary whose check also

@@ -5,7 +5,8 @@
 // The reference model walks the decode without the gate of the interface specification,
 // section 13. This walk repeats the model's decode and adds the gate check at every node
 // boundary, after the early-termination check of the same boundary. The threshold is that of
-// the candidate's aggregation level (al_log) and is fixed for the decode.
+// the candidate's aggregation level (al_log) and is fixed for the decode, and a check also
+// fails when every live path has failed its CRC.
 class ksc_tb_scl extends ksc_model_scl;
   bit                                                   gate_on;
   ksc_pkg::gate_al_cfg_t [ksc_pkg::GATE_AL_NUM-1:0]     gate_al;
@@ -35,7 +36,7 @@ class ksc_tb_scl extends ksc_model_scl;
 
   // the check of the last boundary, for decodes that must not make it
   function bit gate_exceeded();
-    return gate_on && longint'(offset) > gate_t;
+    return gate_on && (longint'(offset) > gate_t || all_failed());
   endfunction
 
   function void decode_gated(ksc_model_code code, const ref real chan[]);
@@ -91,7 +92,7 @@ class ksc_tb_scl extends ksc_model_scl;
           end
           if (gate_on && !code.pbch) begin
             gate_checks++;
-            if (longint'(offset) > gate_t) begin
+            if (longint'(offset) > gate_t || all_failed()) begin
               status      = ksc_pkg::DEC_GATE;
               before_last = !last_node(i);
               break;

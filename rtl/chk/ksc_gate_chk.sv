@@ -19,6 +19,7 @@ module ksc_gate_chk
     input logic                                                enable,
     input logic                                                node_done,
     input metric_abs_t                                         best_metric,
+    input logic                                                crc_failed,
     input logic                                                reject
 );
 
@@ -107,8 +108,12 @@ module ksc_gate_chk
 
   a_inputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {chan_valid, param_valid, start, node_done}
+      {chan_valid, param_valid, start, node_done, crc_failed}
   ));
+
+  // The CRC state of the previous decode is cleared before the walk
+  a_crc_failed_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) start |=> !crc_failed);
 
   a_rows_per_buffer :
   assert property (@(posedge clk) disable iff (!rst_n) rows_next <= ROWS_MAX);
@@ -152,10 +157,18 @@ module ksc_gate_chk
   assert property (@(posedge clk) disable iff (!rst_n) fails |-> ##2 reject);
 
   a_reject_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) !reject ##1 reject |-> $past(fails, 2));
+  assert property (@(posedge clk) disable iff (!rst_n) !reject ##1 reject |-> $past(
+      fails, 2
+  ) || (enable_q && crc_failed));
+
+  a_reject_on_crc :
+  assert property (@(posedge clk) disable iff (!rst_n) enable_q && crc_failed && !start |-> reject);
 
   c_reject :
   cover property (@(posedge clk) disable iff (!rst_n) !reject ##1 reject);
+
+  c_reject_on_crc :
+  cover property (@(posedge clk) disable iff (!rst_n) !reject ##1 reject && !$past(fails, 2));
 
   c_reject_at_threshold_plus_one :
   cover property (@(posedge clk) disable iff (!rst_n) fails && (longint'(best_metric) == limit_q + 1));

@@ -344,6 +344,7 @@ module ksc_core
         .enable     (ctx.cfg[ctx_next_q].gate_en && (dtype_next_q == 2'(DESC_DCI))),
         .node_done  (node.done),
         .best_metric(node.best),
+        .crc_failed (bits.all_failed && ((state_q == CORE_RUN) || (state_q == CORE_FINAL))),
         .reject     (gate_reject)
     );
 

@@ -18,6 +18,7 @@ module ksc_gate
     input  logic                                                enable,
     input  logic                                                node_done,
     input  metric_abs_t                                         best_metric,
+    input  logic                                                crc_failed,
     output logic                                                reject
 );
 
@@ -247,6 +248,20 @@ module ksc_gate
     end
   end
 
-  assign reject = reject_q;
+  // Every live path has failed its CRC. The core raises crc_failed in the cycle in which early
+  // termination sees the same event, so the reject goes out unregistered and is then held.
+  logic crc_reject_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      crc_reject_q <= 1'b0;
+    end else if (start) begin
+      crc_reject_q <= 1'b0;
+    end else if (enable_q && crc_failed) begin
+      crc_reject_q <= 1'b1;
+    end
+  end
+
+  assign reject = reject_q || crc_reject_q || (enable_q && crc_failed && !start);
 
 endmodule

@@ -242,10 +242,10 @@ class Decoder:
             self.gated = True
 
     def gate_fails(self, frozen_passed):
-        """Check of one boundary: B > T."""
+        """Check of one boundary: B > T, or every live path has failed its CRC."""
         if self.gate is None:
             return False
-        return self.offset > self.threshold
+        return self.offset > self.threshold or all(self.slots[l].failed for l in self.live())
 
     def node(self, s, q, kind):
         S = 1 << s

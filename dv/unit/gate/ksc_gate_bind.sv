@@ -14,5 +14,6 @@ bind ksc_gate ksc_gate_chk u_ksc_gate_chk (
     .enable     (enable),
     .node_done  (node_done),
     .best_metric(best_metric),
+    .crc_failed (crc_failed),
     .reject     (reject)
 );

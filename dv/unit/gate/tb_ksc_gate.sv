@@ -39,6 +39,7 @@ module tb_ksc_gate;
   logic        enable;
   logic        node_done;
   metric_abs_t best_metric;
+  logic        crc_failed;
   logic        reject;
 
   longint      cycle;
@@ -62,6 +63,7 @@ module tb_ksc_gate;
       .enable     (enable),
       .node_done  (node_done),
       .best_metric(best_metric),
+      .crc_failed (crc_failed),
       .reject     (reject)
   );
 
@@ -120,6 +122,7 @@ module tb_ksc_gate;
   longint      model_limit;
   bit          model_pending;
   bit          model_reject;
+  bit          model_crc;
 
   int          checks_made;
   int          checks_failed;
@@ -128,6 +131,7 @@ module tb_ksc_gate;
   int          checks_disabled;
   int          checks_wide;
   int          rejects_seen;
+  int          crc_rejects;
 
   always @(posedge clk) begin
     bit fails;
@@ -137,7 +141,10 @@ module tb_ksc_gate;
       model_enable    = 1'b0;
       model_pending   = 1'b0;
       model_reject    = 1'b0;
+      model_crc       = 1'b0;
     end else begin
+      if (crc_failed && model_enable && !start && !model_crc) crc_rejects++;
+      model_crc = start ? 1'b0 : (model_crc || (model_enable && crc_failed));
       fails = 1'b0;
       if (node_done && !start) begin
         if (!model_enable) begin
@@ -172,8 +179,9 @@ module tb_ksc_gate;
 
   always @(negedge clk) begin
     if (checking) begin
-      report.check(reject === model_reject, $sformatf("reject %b, expected %b (M %0d, T %0d)", reject,
-                                                      model_reject, model_mass, model_limit), cycle);
+      report.check(reject === (model_reject || model_crc || (model_enable && crc_failed && !start)),
+                   $sformatf("reject %b (M %0d, T %0d, CRC failed %b)", reject, model_mass, model_limit,
+                             crc_failed), cycle);
     end
   end
 
@@ -186,6 +194,7 @@ module tb_ksc_gate;
     param_valid = 1'b0;
     start       = 1'b0;
     node_done   = 1'b0;
+    crc_failed  = 1'b0;
   endtask
 
   task automatic do_reset(input int cycles);
@@ -224,7 +233,7 @@ module tb_ksc_gate;
     gate_al_cfg_t setting;
     setting.base   = GATE_BASE_W'(($urandom_range(3) == 0) ? $urandom() : $urandom_range(8000));
     setting.slope  = GATE_AL_SLOPE_W'(($urandom_range(3) == 0) ? $urandom() : $urandom_range(2000));
-    setting.curve  = GATE_CURVE_W'(($urandom_range(3) == 0) ? $urandom() : $urandom_range(30000));
+    setting.curve  = GATE_CURVE_W'(($urandom_range(1) == 0) ? $urandom() : $urandom_range(30000));
     setting.origin = GATE_ORIGIN_W'($urandom_range(($urandom_range(1) == 0) ? 511 : 60));
     return setting;
   endfunction
@@ -265,10 +274,12 @@ module tb_ksc_gate;
     param       = code_param_t'({$urandom(), $urandom(), $urandom()});
   endtask
 
+  // The core clears its CRC state in the cycle after start
   task automatic start_decode(input bit gate_on);
     start  = 1'b1;
     enable = gate_on;
     tick();
+    crc_failed = 1'b0;
     start      = 1'b0;
     chan_valid = 1'b0;
     enable     = 1'($urandom());
@@ -465,6 +476,7 @@ module tb_ksc_gate;
       if (metric < 0) metric = 0;
       if (metric > 65535) metric = 65535;
       boundary(metric);
+      if ($urandom_range(60) == 0) crc_failed = 1'b1;
       repeat (($urandom_range(3) == 0) ? 0 : $urandom_range(1, 4)) tick();
       if ($urandom_range(400) == 0) begin
         do_reset($urandom_range(1, 3));
@@ -535,11 +547,12 @@ module tb_ksc_gate;
 
     $display("tb_ksc_gate: %0d checks, %0d failed, %0d at T, %0d at T + 1, %0d with T >= 65536",
              checks_made, checks_failed, checks_at_threshold, checks_above_threshold, checks_wide);
-    $display("tb_ksc_gate: %0d boundaries with the gate off, %0d rejects", checks_disabled,
-             rejects_seen);
+    $display("tb_ksc_gate: %0d boundaries with the gate off, %0d rejects, %0d on a failed CRC",
+             checks_disabled, rejects_seen, crc_rejects);
     if (checks_failed < MIN_EVENTS || checks_made - checks_failed < MIN_EVENTS
         || checks_at_threshold < MIN_EVENTS || checks_above_threshold < MIN_EVENTS
-        || checks_wide < MIN_EVENTS || checks_disabled < MIN_EVENTS || rejects_seen < MIN_EVENTS)
+        || checks_wide < MIN_EVENTS || checks_disabled < MIN_EVENTS || rejects_seen < MIN_EVENTS
+        || crc_rejects < MIN_EVENTS)
     begin
       fail("too few events of some kind");
     end
