@@ -15,6 +15,7 @@ class ksc_tb_scl extends ksc_model_scl;
   longint                                               gate_t;
   int                                                   gate_checks;
   bit                                                   before_last;
+  bit                                                   by_metric;
 
   // T = floor(Q M / 2^30), Q = 2^14 BASE + 2^6 SLOPE D + CURVE D^2, D = max(min(N, E) - K - ORIGIN, 0)
   function longint threshold(ksc_model_code code);
@@ -53,6 +54,7 @@ class ksc_tb_scl extends ksc_model_scl;
     gate_t      = threshold(code);
     gate_checks = 0;
     before_last = 0;
+    by_metric   = 0;
 
     foreach (live[l]) begin
       live[l]        = (l == 0);
@@ -94,6 +96,7 @@ class ksc_tb_scl extends ksc_model_scl;
             gate_checks++;
             if (longint'(offset) > gate_t || all_failed()) begin
               status      = ksc_pkg::DEC_GATE;
+              by_metric   = longint'(offset) > gate_t;
               before_last = !last_node(i);
               break;
             end

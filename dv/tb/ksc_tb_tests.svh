@@ -1133,6 +1133,7 @@ class ksc_tb_tests;
     int             ended[5];
     int             total[5];
     int             ended_all = 0;
+    int             ended_metric = 0;
     int             stopped_last = 0;
     ksc_tb_scl      scl = new;
     begin_test(count * 10000 + 2000000);
@@ -1162,6 +1163,7 @@ class ksc_tb_tests;
         if (scl.before_last) begin
           ended[al_log]++;
           ended_all++;
+          if (scl.status == ksc_pkg::DEC_GATE && scl.by_metric) ended_metric++;
         end else begin
           stopped_last++;
         end
@@ -1169,6 +1171,8 @@ class ksc_tb_tests;
     end
     ksc_tb_log::info($sformatf("noise: %0d candidates, %0d ended before the last leaf, %0d stopped at the last boundary, %0d false DCIs",
                                cands.size(), ended_all, stopped_last, env.sb.dci_false));
+    ksc_tb_log::info($sformatf("noise: %0d ended by the gate's metric term, the rest by a failed CRC on every path",
+                               ended_metric));
     foreach (total[a]) begin
       if (total[a] > 0) begin
         ksc_tb_log::info($sformatf("noise: AL%0d ended %0d of %0d before the last leaf (%0d%%)", 1 << a, ended[a], total[a],
