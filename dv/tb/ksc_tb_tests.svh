@@ -1079,10 +1079,12 @@ class ksc_tb_tests;
     ksc_tb_log::check(py_decoded > 0, "py3gpp decoded no frame");
 
     // use case 3: the floating-point L = 8 decoder is the reference, because nrPolarDecode
-    // ignores its list size
-    ksc_tb_log::check(real'(rtl_errors) <= 1.25 * real'(float_errors) + 3.0,
-                      $sformatf("RTL block errors %0d above 1.25 x %0d + 3 of the floating-point L = 8 decoder",
-                                rtl_errors, float_errors));
+    // ignores its list size. The gate's errors have a budget of their own, checked below.
+    if (!arg_int("UC3_GATE", 0)) begin
+      ksc_tb_log::check(real'(rtl_errors) <= 1.25 * real'(float_errors) + 3.0,
+                        $sformatf("RTL block errors %0d above 1.25 x %0d + 3 of the floating-point L = 8 decoder",
+                                  rtl_errors, float_errors));
+    end
 
     // use case 3: a gate reject adds a block error where the ungated decode finds the DCI
     if (arg_int("UC3_GATE", 0)) begin
