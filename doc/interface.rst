@@ -1063,7 +1063,8 @@ word 1 bits 63:32). Bits 63:57 read as 0 and ignore writes.
 
 The reset values are listed below. They were tuned with ``make gate-eval`` on frames of their own
 seeds at 4 LLR units per amplitude (section 4.4 and the stimulus description), so that the gate
-rejects at most 0.15% of the correctly decoded DCIs of each code (AL and A) at its 1% point. The
+rejects none of 1,000 correctly decoded DCIs of each code (AL and A) at its 1% point, with Q at
+least 1% above what each of them needs. The
 noise of the tuning is Gaussian with a deviation of 0.5 to 4.2 amplitudes, which spans the noise
 of every 1% point. The reset values end most such noise at AL4 to AL16 but only part of it at AL1
 and AL2, where few frozen positions carry channel energy. All-zero soft bits give M = 0 and B = 0
@@ -1080,34 +1081,34 @@ and are never ended, and saturated soft bits of random sign are mostly not ended
      - ORIGIN
    * - 0
      - 1
-     - 1084
-     - 512
-     - 31744
+     - 1113
+     - 768
+     - 33792
      - 8
    * - 1
      - 2
-     - 1678
+     - 1632
      - 2048
-     - 11264
+     - 12288
      - 48
    * - 2
      - 4
-     - 6395
-     - 1792
+     - 6287
+     - 512
      - 8192
-     - 240
+     - 232
    * - 3
      - 8
-     - 7765
-     - 1536
+     - 8388
+     - 1024
      - 9216
      - 328
    * - 4
      - 16
-     - 5696
-     - 0
-     - 5120
-     - 264
+     - 7159
+     - 1024
+     - 6144
+     - 296
 
 13.2 Threshold
 --------------
@@ -1130,9 +1131,9 @@ the frozen positions whose leaves carry channel energy. With the settings of the
 in exact integer arithmetic. Q is below 2^35 and T below 2^21. T is computed once per decode.
 
 For example, the AL4 candidate with A = 40 has K = 64, E = 432 and N = 512, so R = 368. With the
-AL4 reset values (BASE = 6,395, SLOPE = 1,792, CURVE = 8,192, ORIGIN = 240), D = 128 and
-Q = 104,775,680 + 14,680,064 + 134,217,728 = 253,673,472. For M = 5,000,
-Q x M = 1,268,367,360,000 and T = 1,181.
+AL4 reset values (BASE = 6,287, SLOPE = 512, CURVE = 8,192, ORIGIN = 232), D = 136 and
+Q = 103,006,208 + 4,456,448 + 151,519,232 = 258,981,888. For M = 5,000,
+Q x M = 1,294,909,440,000 and T = 1,205.
 
 13.3 Checks
 -----------
@@ -1142,7 +1143,7 @@ nodes, single leaves included, Decoder Algorithm section 4), once the node's las
 rebasing are done. The last node of the walk also ends at a boundary. Every boundary of a gated
 decode is checked. With B the best path's absolute metric at the boundary (the offset of Decoder
 Algorithm, section 5.4), a check fails when B > T, which is B x 2^30 > Q x M. In the example of
-section 13.2, B = 1,181 passes and B = 1,182 fails. A check also fails when every live path has
+section 13.2, B = 1,205 passes and B = 1,206 fails. A check also fails when every live path has
 failed its CRC (Decoder Algorithm, section 7.3), whatever B. The first failed check ends the
 decode. Every member of the group then retires as GATE_REJECT, and CNT_GATE counts the decode once.
 
@@ -1153,7 +1154,7 @@ boundary also retires as GATE_REJECT, although it was not ended early.
 The metric term depends on M and on the settings. The CRC term is the event that early
 termination uses, so with both enabled it never decides a result, and with early termination
 disabled it ends the decodes that could only end as NO_DCI. On the noise of the evaluation set
-(``make gate-eval``) the metric term alone ends 73% of the candidates before the last leaf.
+(``make gate-eval``) the metric term alone ends 60% of the candidates before the last leaf.
 
 With early termination enabled, the first boundary at which either event occurs ends the decode,
 and early termination wins a tie. When every path has failed at a boundary whose check also

@@ -37,9 +37,11 @@ AL_LOGS = (0, 1, 2, 3, 4)
 NOISE_TARGET = 0.90
 ADDED_SHARE_TARGET = 5 / 2000
 
-# The sweep keeps each code's added errors at 0.15% of its correct tuning frames, which leaves
-# margin for the 0.25% limit on frames of other seeds.
-TUNING_SHARE = 0.0015
+# The sweep lets the gate reject none of the correct tuning frames of any code, with Q at least
+# 1% above what each of them needs. The tails of the low-rate codes at their 1% points are longer
+# than 1,000 tuning frames per code show, and this leaves room for them on frames of other seeds.
+TUNING_SHARE = 0.0
+TUNING_MARGIN = 1
 
 
 # ----------------------------------------------------------------------------
@@ -426,7 +428,7 @@ def tune_level(noise, bler, added_share, grid):
     Returns (share, setting)."""
     origins, slopes, curves = grid
     slopes = np.asarray(slopes, dtype=np.int64)
-    keep = [(g, needed_q(g, False)[g.correct]) for g in bler]
+    keep = [(g, needed_q(g, False)[g.correct] * (100 + TUNING_MARGIN) // 100) for g in bler]
     ends = [(g, needed_q(g, True)) for g in noise]
     smallest = min(min(g.code.n, g.code.e) - g.code.k for g in bler + noise)
     best = None
@@ -457,11 +459,11 @@ def tune_level(noise, bler, added_share, grid):
 
 # Reset values of GATE_AL[0] .. GATE_AL[4] (BASE, SLOPE, CURVE, ORIGIN), as in the RTL package
 DEFAULTS = (
-    (1084, 512, 31744, 8),
-    (1678, 2048, 11264, 48),
-    (6395, 1792, 8192, 240),
-    (7765, 1536, 9216, 328),
-    (5696, 0, 5120, 264),
+    (1113, 768, 33792, 8),
+    (1632, 2048, 12288, 48),
+    (6287, 512, 8192, 232),
+    (8388, 1024, 9216, 328),
+    (7159, 1024, 6144, 296),
 )
 
 # Sweep grid: ORIGIN, SLOPE and CURVE values tried per aggregation level

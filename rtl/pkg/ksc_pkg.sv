@@ -377,11 +377,11 @@ package ksc_pkg;
 
   // Tuned defaults, index a = log2(AL)
   localparam gate_al_cfg_t [GATE_AL_NUM-1:0] GATE_AL_RESET = '{
-      '{origin: 9'd264, curve: 16'd5120, slope: 16'd0, base: 16'd5696},
-      '{origin: 9'd328, curve: 16'd9216, slope: 16'd1536, base: 16'd7765},
-      '{origin: 9'd240, curve: 16'd8192, slope: 16'd1792, base: 16'd6395},
-      '{origin: 9'd48, curve: 16'd11264, slope: 16'd2048, base: 16'd1678},
-      '{origin: 9'd8, curve: 16'd31744, slope: 16'd512, base: 16'd1084}
+      '{origin: 9'd296, curve: 16'd6144, slope: 16'd1024, base: 16'd7159},
+      '{origin: 9'd328, curve: 16'd9216, slope: 16'd1024, base: 16'd8388},
+      '{origin: 9'd232, curve: 16'd8192, slope: 16'd512, base: 16'd6287},
+      '{origin: 9'd48, curve: 16'd12288, slope: 16'd2048, base: 16'd1632},
+      '{origin: 9'd8, curve: 16'd33792, slope: 16'd768, base: 16'd1113}
   };
 
   // ==========================================================================

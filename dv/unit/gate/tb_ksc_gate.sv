@@ -314,7 +314,7 @@ module tb_ksc_gate;
   // Directed cases
   // ==========================================================================
 
-  // Example of the specification: AL4, A = 40 (K = 64, N = 512), M = 5,000 give T = 1,181
+  // Example of the specification: AL4, A = 40 (K = 64, N = 512), M = 5,000 give T = 1,205
   task automatic case_example();
     for (int trial = 0; trial < 2; trial++) begin
       settings = random_settings();
@@ -324,9 +324,9 @@ module tb_ksc_gate;
       write_row(uniform_row(8, 5));
       start_decode(1'b1);
       if (model_mass != 5000) fail($sformatf("example: M %0d, expected 5000", model_mass));
-      if (model_limit != 1181) fail($sformatf("example: T %0d, expected 1181", model_limit));
+      if (model_limit != 1205) fail($sformatf("example: T %0d, expected 1205", model_limit));
       tick();
-      boundary(1181 + longint'(trial));
+      boundary(1205 + longint'(trial));
       expect_verdict(trial == 1, "example");
       settle();
     end
