@@ -318,7 +318,7 @@ module tb_ksc_gate;
   task automatic case_example();
     for (int trial = 0; trial < 2; trial++) begin
       settings = random_settings();
-      settings[2] = '{origin: 9'd240, curve: 16'd8192, slope: 16'd1792, base: 16'd6395};
+      settings[2] = '{origin: 9'd232, curve: 16'd8192, slope: 16'd512, base: 16'd6287};
       write_param(9, 64, 2);
       for (int r = 0; r < 62; r++) write_row(uniform_row(10));
       write_row(uniform_row(8, 5));
