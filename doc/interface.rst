@@ -776,6 +776,13 @@ its group's result is available) is handed off within 68 cycles in which the wri
 members of one group are handed off in arrival order. Records of different groups appear in
 completion order, and the order between the two cores' results is free.
 
+An entry that a deadline or an abort cancels is handed off within 168 cycles in which the writer
+is ready, counted from the cycle after the ABORT write or the expiry, or from the return of its
+descriptor when that is later. The figure is the sum of three terms. The core's previous result
+is handed off and released within 68 cycles, the cancelled decode then ends within 32 cycles
+(Decoder Algorithm, section 8), and the members of the cancelled group are handed off within 68
+cycles. An entry that was not dispatched needs only the last term.
+
 9 Records and Result Ring
 =========================
 

@@ -78,7 +78,29 @@ class ksc_tb_env;
     set_bus_knobs();
     fork
       watchdog();
+      writer_monitor();
     join_none
+  endtask
+
+  // Cycles in which the result writer can accept a record, as far as the ports show it: the
+  // ring has room for the next record, fewer than 4 writes are outstanding and neither AW nor
+  // W waits for its ready. Cycles that the ports cannot decide are not counted.
+  task writer_monitor();
+    int aw_count = 0;
+    forever begin
+      @(posedge sys.clk);
+      if (!sys.rst_n) begin
+        aw_count = 0;
+        if (sb.cancel_check) sb.writer_cycle(sys.cycle, 0);
+        continue;
+      end
+      if (sb.cancel_check) begin
+        bit full  = (sb.res_log == 0) || (((aw_count - sb.res_cons_value) & 16'hFFFF) >= (1 << sb.res_log));
+        bit stall = (mem.vif.awvalid && !mem.vif.awready) || (mem.vif.wvalid && !mem.vif.wready);
+        sb.writer_cycle(sys.cycle, !full && !stall && mem.wr_outstanding < 4);
+      end
+      if (mem.vif.awvalid && mem.vif.awready) aw_count++;
+    end
   endtask
 
   task watchdog();
@@ -415,6 +437,7 @@ class ksc_tb_env;
     wait_drained();
     repeat (32) @(posedge sys.clk);
     sb.final_checks();
+    sb.cancel_report();
     for (int c = 0; c < 8; c++) begin
       host.read_cons(c);
       ksc_tb_log::check(host.cons_seen[c] == host.prod[c],

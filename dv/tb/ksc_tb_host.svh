@@ -186,6 +186,7 @@ class ksc_tb_host;
   task abort(int c);
     sb.abort(c, published[c]);
     apb.write(A_ABORT, 32'(1 << c));
+    sb.aborts[$].write_cycle = apb.last_access_cycle;
     ksc_tb_log::info($sformatf("host aborts carrier %0d at RING_PROD %0d", c, published[c]));
   endtask
 

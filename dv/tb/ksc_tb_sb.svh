@@ -19,6 +19,7 @@ typedef struct {
   longint unsigned cycle;
   int              snapshot;
   longint unsigned done_cycle;
+  longint unsigned write_cycle;
 } abort_t;
 
 typedef struct {
@@ -96,6 +97,15 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
   ksc_tb_scl            scl;
   outcome_t             cache[string];
   bit                   mib_cache[string][];
+
+  // cancel-to-record latency in cycles in which the writer can accept
+  bit                   cancel_check;
+  int                   cancel_bound = 168;
+  int                   ready_count[$];
+  longint unsigned      ready_base;
+  int                   cancel_measured;
+  int                   cancel_worst = -1;
+  string                cancel_worst_text;
 
   ksc_tb_cg_record      cg_record;
   ksc_tb_cg_event       cg_event;
@@ -207,6 +217,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     event_.cycle      = sys.cycle;
     event_.snapshot   = snapshot;
     event_.done_cycle = NEVER;
+    event_.write_cycle = NEVER;
     aborts.push_back(event_);
   endfunction
 
@@ -368,6 +379,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     if (rec.code == CODE_BAD_DESCRIPTOR || rec.code == CODE_STALE_SLOT || rec.code == CODE_UNSUPPORTED)
       err_expected[ERRB_DESC_INVALID] = 1;
     check_record(rec, aw_cycle);
+    if (cancel_check) measure_cancel(rec, aw_cycle);
   endfunction
 
   // RES_CONS as the block saw it at a cycle; a write counts from the next cycle
@@ -394,6 +406,83 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
       ksc_tb_log::error($sformatf("host %s record %0d, whose write returned %0d", accepted ? "accepted" : "rejected",
                                   p, write_resp[p]));
     end
+  endfunction
+
+  // ==========================================================================
+  // Cancel-to-record latency (interface specification, section 8.5)
+  // ==========================================================================
+
+  // Called once per cycle by the environment with the writer's readiness as seen at the ports
+  function void writer_cycle(longint unsigned cycle, bit ready);
+    if (ready_count.size() == 0) begin
+      ready_base = cycle;
+      ready_count.push_back(ready);
+      return;
+    end
+    while (ready_base + longint'(ready_count.size()) <= cycle) ready_count.push_back(ready_count[$] + ready);
+  endfunction
+
+  function int ready_between(longint unsigned from, longint unsigned to);
+    int last = ready_count.size() - 1;
+    int lo   = (from < ready_base) ? 0 : int'(from - ready_base);
+    int hi   = (to < ready_base) ? 0 : int'(to - ready_base);
+    if (lo > last) lo = last;
+    if (hi > last) hi = last;
+    return (hi > lo) ? ready_count[hi] - ready_count[lo] : 0;
+  endfunction
+
+  // A record of a descriptor that an abort or a deadline cancelled is measured from the later
+  // of the cancel and the return of its descriptor to its AW handshake
+  function void measure_cancel(ksc_tb_record rec, longint unsigned aw);
+    ksc_tb_cand      cand;
+    longint unsigned start = NEVER;
+    string           cause;
+    string           text;
+    int              latency;
+    if (!cands.exists(key(rec.carrier, rec.ring_idx))) return;
+    cand = cands[key(rec.carrier, rec.ring_idx)];
+    if (!cand.fetched || cand.fetch_resp != 0) return;
+    foreach (aborts[i]) begin
+      int below = ((aborts[i].snapshot - cand.ring_idx) & 16'hFFFF);
+      if (aborts[i].carrier != cand.carrier || aborts[i].write_cycle == NEVER || aborts[i].write_cycle >= aw) continue;
+      if (below < 1 || below > 32768) continue;
+      if (start == NEVER || aborts[i].write_cycle > start) begin
+        start = aborts[i].write_cycle;
+        cause = "abort";
+      end
+    end
+    if (rec.code == CODE_DEADLINE || rec.code == CODE_UNDERRUN) begin
+      foreach (ctxs[i]) begin
+        if (ctxs[i].slot == (cand.desc.slot & 255) && ctxs[i].commit_cycle <= cand.fetch_cycle &&
+            ctxs[i].expiry(cand.carrier) < aw) begin
+          start = ctxs[i].expiry(cand.carrier);
+          cause = "deadline";
+        end
+      end
+    end
+    if (start == NEVER) return;
+    if (cand.fetch_cycle > start) begin
+      start = cand.fetch_cycle;
+      cause = {cause, ", descriptor returned after it"};
+    end
+    latency = ready_between(start, aw);
+    text    = $sformatf("%s at %0d, record AW at %0d (%0d cycles, %0d with the writer ready): %s", cause, start, aw,
+                        aw - start, latency, rec.describe());
+    cancel_measured++;
+    if (latency > cancel_worst) begin
+      cancel_worst      = latency;
+      cancel_worst_text = text;
+    end
+    ksc_tb_log::check(latency <= cancel_bound, $sformatf("cancelled record above the bound of %0d: %s", cancel_bound,
+                                                         text));
+  endfunction
+
+  function void cancel_report();
+    if (!cancel_check) return;
+    ksc_tb_log::info($sformatf("cancel latency: %0d records measured, worst %0d of %0d cycles with the writer ready%s",
+                               cancel_measured, cancel_worst, cancel_bound,
+                               (cancel_worst >= 0) ? {", ", cancel_worst_text} : ""));
+    ksc_tb_log::check(cancel_measured > 0, "no cancelled record was measured");
   endfunction
 
   // ==========================================================================

@@ -318,6 +318,7 @@ class ksc_tb_tests;
     placement_t     placed[$];
     int             zero[$] = '{0};
     int             one[$] = '{1};
+    env.sb.cancel_check = 1;
     begin_test(400000);
     env.frames("uc1", 48, frames);
     ctx = env.new_ctx();
@@ -681,6 +682,7 @@ class ksc_tb_tests;
     placement_t     placed[$];
     int             two[$] = '{2};
     int             others[$] = '{0, 1, 4};
+    env.sb.cancel_check = 1;
     begin_test(600000);
     env.mem.rd_lat_min = arg_int("ABORT_LAT_MIN", 100);
     env.mem.rd_lat_max = arg_int("ABORT_LAT_MAX", 300);
@@ -716,6 +718,25 @@ class ksc_tb_tests;
     env.stream(ctx, 2);
     env.wait_drained("records after the abort");
     wait_abort_done(2);
+
+    // a second abort meets carrier 2's entries waiting, decoding and holding results
+    begin
+      ksc_tb_cand busy[$];
+      int         aborted = 0;
+      foreach (again[i]) begin
+        busy.push_back(env.make_cand(ctx, 2, again[i].desc.cce, again[i].desc.al_log, again[i].desc.a,
+                                     again[i].desc.mask, again[i].frame));
+      end
+      env.post_list(busy);
+      while (busy[0].writes == 0 && busy[1].writes == 0) env.wait_cycles(1);
+      env.host.abort(2);
+      env.wait_drained("records after the second abort");
+      wait_abort_done(2);
+      foreach (busy[i]) if (busy[i].code == CODE_ABORTED) aborted++;
+      ksc_tb_log::info($sformatf("second abort: %0d of %0d descriptors retired as ABORTED", aborted, busy.size()));
+      ksc_tb_log::check(aborted > 0 && aborted < busy.size(),
+                        "the second abort did not meet both finished and unfinished descriptors");
+    end
     env.finish();
     foreach (again[i]) begin
       ksc_tb_log::check(is_decode(again[i].code), $sformatf("reposted candidate after abort retired as %s: %s",
