@@ -247,9 +247,12 @@ class ksc_tb_host;
     while (apb.busy) @(posedge sys.clk);
   endtask
 
+  // IRQ_STATUS is cleared before the sources are read, so that an event between the two
+  // accesses raises the interrupt again instead of being cleared unseen
   task handle_status(bit [31:0] status);
     bit [31:0] value;
     irq_seen |= status[3:0];
+    if (status != 0) apb.write(A_IRQ_STATUS, status);
     if (status[IRQ_SLOT_DONE]) begin
       apb.read(A_SLOT_DONE, value);
       for (int x = 0; x < 2; x++) if (value[x]) sb.ctx_closed(x);
@@ -271,7 +274,6 @@ class ksc_tb_host;
       if (value != 0) apb.write(A_ERR_STATUS, value);
     end
     if (status[IRQ_RESULT]) consume_request = 1;
-    if (status != 0) apb.write(A_IRQ_STATUS, status);
   endtask
 
   task irq_loop();
