@@ -55,6 +55,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
   int                   published[8];
   int                   issued[8];
   int                   returned[8];
+  int                   burst_ids[$];
+  int                   burst_beats[$];
 
   // result ring
   bit [39:0]            res_base;
@@ -92,6 +94,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
   int                   block_error_frames[$];
   int                   decoded_frames[$];
   longint unsigned      last_record_cycle;
+  longint unsigned      b_cycles[$];
 
   // model
   ksc_tb_scl            scl;
@@ -128,6 +131,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     cands.delete();
     ctxs.delete();
     aborts.delete();
+    burst_ids.delete();
+    burst_beats.delete();
     foreach (posted[c]) begin
       posted[c]   = 0;
       published[c] = 0;
@@ -316,6 +321,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
                       $sformatf("AR ring %0d reads entries %0d..%0d beyond RING_PROD %0d", id, issued[id],
                                 issued[id] + len, published[id]));
     issued[id] += len + 1;
+    burst_ids.push_back(id);
+    burst_beats.push_back(len + 1);
   endfunction
 
   virtual function void on_read_beat(longint unsigned cycle, int id, bit [39:0] addr, bit [127:0] data,
@@ -326,6 +333,18 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     index = returned[id];
     returned[id]++;
     cnt_desc++;
+
+    // a beat of a burst other than the oldest outstanding one
+    foreach (burst_ids[b]) begin
+      if (burst_ids[b] != id) continue;
+      if (b != 0) cg_event.sample(14);
+      burst_beats[b]--;
+      if (burst_beats[b] == 0) begin
+        burst_ids.delete(b);
+        burst_beats.delete(b);
+      end
+      break;
+    end
     if (!cands.exists(key(id, index))) begin
       ksc_tb_log::error($sformatf("descriptor read of ring %0d entry %0d, which was never posted", id, index));
       return;
@@ -357,6 +376,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     next_seq++;
     records++;
     last_record_cycle = b_cycle;
+    b_cycles.push_back(b_cycle);
     write_resp[p]     = resp;
     if (resp != 0) begin
       err_expected[ERRB_REC_WRITE] = 1;

@@ -932,6 +932,338 @@ class ksc_tb_tests;
   endtask
 
   // ==========================================================================
+  // Stream and register corners
+  // ==========================================================================
+
+  // One-beat packets: one ends with TLAST, one is cut by the next first beat, one is for a
+  // slot that is not open and one follows a complete packet; the other regions decode
+  task t_one_beat();
+    ksc_model_frame frames[$];
+    ksc_tb_ctx      ctx;
+    ksc_tb_cand     cands[$];
+    ksc_tb_cand     good[$];
+    placement_t     placed[$];
+    ksc_tb_packet   p;
+    int             cut = 0;
+    begin_test(400000);
+    env.frames("smoke", 38, frames);
+    ctx = env.new_ctx();
+    for (int c = 0; c < 8; c++) ctx.deadline[c] = 60000;
+    env.alloc(ctx);
+    env.pack_frames(ctx, frames[0:23], all_carriers, placed);
+    env.make_placed(ctx, placed, cands);
+    env.commit(ctx);
+    env.post_list(cands);
+
+    p = env.packet(ctx, 0);
+    p.send_beats = 1;
+    env.demap.send(p);
+    p = env.packet(ctx, 1);
+    p.send_beats = 1;
+    p.no_last    = 1;
+    env.demap.send(p);
+    p = env.packet(ctx, 2);
+    p.slot       = ctx.slot + 50;
+    p.send_beats = 1;
+    env.demap.send(p);
+    for (int c = 2; c < 8; c++) begin
+      env.stream(ctx, c);
+      if (c == 3) begin
+        p = env.packet(ctx, 3);
+        p.send_beats = 1;
+        env.demap.send(p);
+      end
+    end
+    env.finish();
+    foreach (cands[i]) begin
+      if (cands[i].carrier < 2) begin
+        cut++;
+        ksc_tb_log::check(cands[i].code == CODE_TRUNCATED, $sformatf("candidate in a one-beat region retired as %s: %s",
+                                                                    code_name(cands[i].code), cands[i].describe()));
+      end else begin
+        good.push_back(cands[i]);
+      end
+    end
+    ksc_tb_log::check(cut > 0, "no candidate in a one-beat region");
+    expect_all_found(good);
+  endtask
+
+  // COMMIT of the next slot while the demapper streams the current one
+  task t_commit_stream();
+    ksc_model_frame  frames[$];
+    ksc_tb_ctx       first;
+    ksc_tb_ctx       second;
+    ksc_tb_cand      cands[$];
+    ksc_tb_cand      later[$];
+    placement_t      placed[$];
+    ksc_tb_packet    streaming;
+    int              waited = 0;
+    bit              mid_packet = 0;
+    begin_test(600000);
+    env.frames("smoke", 38, frames);
+    first = env.new_ctx();
+    env.alloc(first);
+    env.pack_frames(first, frames[0:18], all_carriers, placed);
+    env.make_placed(first, placed, cands);
+    env.commit(first);
+    env.post_list(cands);
+    env.stream_all(first);
+
+    second = env.new_ctx();
+    env.alloc(second);
+    placed.delete();
+    env.pack_frames(second, frames[19:37], all_carriers, placed);
+    env.make_placed(second, placed, later);
+    while (!(env.demap.current != null && env.demap.current.carrier == 3) && waited < 100000) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    env.wait_cycles(40);
+    streaming = env.demap.current;
+    env.commit(second);
+    env.post_list(later);
+    env.stream_all(second);
+    env.finish();
+    if (streaming != null) begin
+      mid_packet = streaming.accept_cycle[0] < second.commit_cycle &&
+               streaming.accept_cycle[streaming.send_beats-1] > second.commit_cycle;
+    end
+    ksc_tb_log::check(mid_packet, "the COMMIT did not fall inside a packet of the first slot");
+    expect_all_found(cands);
+    expect_all_found(later);
+  endtask
+
+  // Finished results wait on a full result ring for longer than the core's 16-bit
+  // res_cycles count, then retire
+  task t_res_hold();
+    ksc_model_frame  frames[$];
+    ksc_tb_ctx       ctx;
+    ksc_tb_cand      cands[$];
+    longint unsigned full_at;
+    int              hold = arg_int("HOLD", 70000);
+    int              held;
+    bit [31:0]       value;
+    begin_test(600000, -1, 2);
+    env.frames("smoke", 19, frames);
+    ctx = env.new_ctx();
+    for (int c = 0; c < 8; c++) ctx.deadline[c] = 200000;
+    env.host.consume_en = 0;
+    frame_slot(frames, all_carriers, ctx, cands);
+    while (env.sb.records < 4 && env.sys.cycle < 100000) env.wait_cycles(10);
+    full_at = env.sys.cycle;
+    env.wait_cycles(hold);
+    env.apb.read(A_STATUS, value);
+    ksc_tb_log::check(value[1] == 1, $sformatf("STATUS.RES_FULL is 0 with the result ring full (%h)", value));
+    ksc_tb_log::check(env.sb.records == 4, $sformatf("%0d records written to a ring of 4 that the host left full",
+                                                     env.sb.records));
+    held = 0;
+    foreach (cands[i]) if (cands[i].writes == 0) held++;
+    ksc_tb_log::info($sformatf("%0d descriptors held for %0d cycles behind a full result ring", held,
+                               env.sys.cycle - full_at));
+    ksc_tb_log::check(held >= 2 * env.num_cores, "too few results waited behind the full ring");
+    env.host.consume_en = 1;
+    env.finish();
+    expect_all_found(cands);
+  endtask
+
+  // Channel LLRs of -128, which must clamp to -31 like any value below it
+  task t_llr_min();
+    ksc_model_frame frames[$];
+    ksc_tb_ctx      ctx;
+    ksc_tb_cand     cands[$];
+    placement_t     placed[$];
+    begin_test(400000);
+    env.frames("smoke", 38, frames);
+    foreach (frames[i]) begin
+      foreach (frames[i].llr[m]) begin
+        if (frames[i].llr[m] < 0) frames[i].llr[m] = -128;
+        else if (i % 2 == 1) frames[i].llr[m] = 127;
+      end
+    end
+    ctx = env.new_ctx();
+    ctx.et_en = 0;
+    env.alloc(ctx);
+    for (int c = 0; c < 8; c++) begin
+      for (int m = 0; m < ctx.llr[c].size(); m++) if (chance(20)) ctx.llr[c][m] = -128;
+    end
+    env.pack_frames(ctx, frames[0:29], all_carriers, placed);
+    env.make_placed(ctx, placed, cands);
+
+    // every LLR of carrier 7's last 8 CCEs is -128
+    for (int m = 56 * LLRS_PER_CCE; m < 64 * LLRS_PER_CCE; m++) ctx.llr[7][m] = -128;
+    cands.push_back(env.make_cand(ctx, 7, 56, 3, 40, 16'h00FF));
+    cands.push_back(env.make_cand(ctx, 7, 60, 2, 12, 16'hFF00));
+    env.commit(ctx);
+    env.post_list(cands);
+    env.stream_all(ctx);
+    env.finish();
+    expect_all_found(cands);
+  endtask
+
+  // RESULT by COAL_TIMER, once with a short timer and once at its largest value. At the
+  // largest value the reduced run checks that no RESULT comes in the first +COAL_WINDOW
+  // cycles, and +COAL_FULL=1 waits the 16,777,215 cycles for it.
+  task t_coal_timer();
+    ksc_model_frame frames[$];
+    ksc_tb_ctx      ctx;
+    ksc_tb_cand     cands[$];
+    placement_t     placed[$];
+    bit [31:0]      value;
+    int             one[$] = '{1};
+    int             timers[2];
+    begin_test(20000000);
+    timers[0] = arg_int("COAL_SHORT", 700);
+    timers[1] = 32'h00FF_FFFF;
+    env.apb.write(A_COAL_TIMER, 32'hFFFF_FFFF);
+    check_reset(A_COAL_TIMER, 32'h00FF_FFFF, "COAL_TIMER after writing all ones");
+    env.apb.write(A_COAL_COUNT, 32'h0000_01FF);
+    check_reset(A_COAL_COUNT, 32'h0000_00FF, "COAL_COUNT after writing 1FF");
+    env.frames("smoke", 19, frames);
+    ctx = env.new_ctx();
+    for (int c = 0; c < 8; c++) ctx.deadline[c] = 18000000;
+    env.alloc(ctx);
+    env.pack_frames(ctx, frames[0:7], one, placed);
+    env.make_placed(ctx, placed, cands);
+    env.commit(ctx);
+    env.stream(ctx, 1);
+
+    // the host stops, so that only the timer raises RESULT and nothing clears it
+    env.host.stop();
+    env.host.irq_enable = 32'h1;
+    env.apb.write(A_IRQ_ENABLE, 32'h1);
+    foreach (timers[t]) begin
+      ksc_tb_cand      batch[$];
+      int              first_record = env.sb.records;
+      longint unsigned first_b;
+      longint unsigned rise;
+      longint unsigned limit;
+      env.apb.write(A_COAL_TIMER, 32'(timers[t]));
+      env.apb.write(A_IRQ_STATUS, 32'hF);
+      for (int i = 4 * t; i < 4 * t + 4; i++) batch.push_back(cands[i]);
+      env.post_list(batch);
+      while (env.sb.records == first_record) env.wait_cycles(1);
+      first_b = env.sb.b_cycles[first_record];
+      limit   = first_b + longint'(timers[t]) + 64;
+      if (t == 1 && !arg_int("COAL_FULL", 0)) limit = first_b + longint'(arg_int("COAL_WINDOW", 300000));
+      while (env.sys.irq !== 1'b1 && env.sys.cycle < limit) @(posedge env.sys.clk);
+      rise = env.sys.cycle;
+      if (t == 1 && !arg_int("COAL_FULL", 0)) begin
+        ksc_tb_log::info($sformatf("COAL_TIMER %0d: %0d records, no RESULT in the %0d cycles after the first completion (reduced run)",
+                                   timers[t], env.sb.records - first_record, rise - first_b));
+        ksc_tb_log::check(env.sys.irq !== 1'b1, $sformatf("RESULT %0d cycles after the first completion with COAL_TIMER %0d",
+                                                        rise - first_b, timers[t]));
+        break;
+      end
+      ksc_tb_log::info($sformatf("COAL_TIMER %0d: first record completed at %0d, irq at %0d (%0d cycles), %0d records",
+                                 timers[t], first_b, rise, rise - first_b, env.sb.records - first_record));
+      ksc_tb_log::check(env.sys.irq === 1'b1 && rise >= first_b + longint'(timers[t]) &&
+                        rise <= first_b + longint'(timers[t]) + 3,
+                        $sformatf("RESULT by COAL_TIMER %0d: irq at %0d cycles after the first completion", timers[t],
+                                  rise - first_b));
+      env.apb.read(A_IRQ_STATUS, value);
+      ksc_tb_log::check(value[IRQ_RESULT] == 1, $sformatf("IRQ_STATUS %h without RESULT", value));
+
+      // the next timer must start from the next batch, not from a late record of this one
+      while (env.sb.records < first_record + batch.size()) env.wait_cycles(1);
+      if (t == 0) env.wait_cycles(timers[0] + 100);
+    end
+    env.apb.write(A_IRQ_STATUS, 32'hF);
+    env.apb.write(A_COAL_COUNT, 32'h1);
+    env.host.enable();
+    env.host.start();
+    env.finish();
+    expect_all_found(cands);
+  endtask
+
+  // Records stalled on a full result ring meet aborts, deadlines and truncations. Carrier 1 is
+  // aborted while its results wait and then expires. Carrier 2, without soft bits, expires and
+  // is then aborted. Carrier 3 is aborted before a short packet truncates it. Carrier 4 expires
+  // with its packet half written, is aborted, and is then truncated by the next first beat.
+  task t_abort_stalled();
+    ksc_model_frame frames[$];
+    ksc_tb_ctx      ctx;
+    ksc_tb_cand     cands[$];
+    ksc_tb_cand     bad;
+    placement_t     placed[$];
+    ksc_tb_packet   p;
+    int             zero_one[$] = '{0, 1};
+    int             later[$] = '{2, 3, 4};
+    int             codes[16];
+    env.sb.cancel_check = 1;
+    begin_test(600000, -1, 2);
+    env.frames("smoke", 38, frames);
+    ctx = env.new_ctx();
+    for (int c = 0; c < 8; c++) ctx.deadline[c] = 30000;
+    ctx.deadline[1] = 15000;
+    ctx.deadline[2] = 12000;
+    ctx.deadline[4] = 12000;
+    env.alloc(ctx);
+    env.pack_frames(ctx, frames[0:13], zero_one, placed);
+    env.pack_frames(ctx, frames[14:28], later, placed);
+    env.make_placed(ctx, placed, cands);
+
+    for (int i = 0; i < 4; i++) cands.push_back(env.make_cand(ctx, 4, 40 + 4 * i, 2, 20 + i, 16'h0003, null));
+
+    // descriptor checks decided before the abort of their carrier
+    bad = env.make_cand(ctx, 3, 0, 1, 11, 16'h1);
+    cands.push_back(bad);
+    bad = env.make_cand(ctx, 3, 0, 1, 40, 16'h1);
+    bad.desc.slot = ctx.slot + 9;
+    cands.push_back(bad);
+    bad = env.make_cand(ctx, 3, 8, 3, 32, 16'h1);
+    bad.desc.dtype = 1;
+    bad.desc.lmax  = 1;
+    cands.push_back(bad);
+    env.commit(ctx);
+    env.host.consume_en = 0;
+    env.post_list(cands);
+    env.stream(ctx, 0);
+    env.stream(ctx, 1);
+    while (env.sb.records < 4 && env.sys.cycle < 100000) env.wait_cycles(10);
+    env.wait_cycles(3000);
+    env.sb.cg_event.sample(7);
+    env.host.abort(1);
+    env.host.abort(3);
+    env.wait_cycles(200);
+    p = env.packet(ctx, 3);
+    p.send_beats = p.send_beats / 3;
+    env.demap.send(p);
+    p = env.packet(ctx, 4);
+    p.send_beats = p.send_beats / 2;
+    p.no_last    = 1;
+    env.demap.send(p);
+    env.wait_until_cycle(ctx.expiry(2) + 1000);
+    env.host.abort(2);
+    env.host.abort(4);
+    env.wait_cycles(1000);
+    p = env.packet(ctx, 5);
+    p.slot       = ctx.slot + 60;
+    p.send_beats = 1;
+    env.demap.send(p);
+    env.wait_until_cycle(ctx.expiry(1) + 1000);
+    ksc_tb_log::check(env.sb.records <= 4, $sformatf("%0d records written to a ring of 4 that the host left full",
+                                                     env.sb.records));
+    env.host.consume_en = 1;
+    env.wait_drained("stalled records");
+    for (int c = 1; c <= 4; c++) wait_abort_done(c);
+    env.finish();
+    for (int c = 1; c <= 4; c++) begin
+      string text = "";
+      foreach (codes[i]) codes[i] = 0;
+      foreach (cands[i]) if (cands[i].carrier == c) codes[cands[i].code]++;
+      foreach (codes[i]) if (codes[i] != 0) text = {text, $sformatf(" %s %0d", code_name(i), codes[i])};
+      ksc_tb_log::info($sformatf("carrier %0d:%s", c, text));
+      case (c)
+        1: ksc_tb_log::check(codes[CODE_ABORTED] > 0, "no result of carrier 1 that waited on the full ring was aborted");
+        2: ksc_tb_log::check(codes[CODE_UNDERRUN] > 0, "no UNDERRUN on carrier 2");
+        3: ksc_tb_log::check(codes[CODE_ABORTED] > 0, "no ABORTED on carrier 3");
+        default: ksc_tb_log::check(codes[CODE_DEADLINE] > 0 && codes[CODE_UNDERRUN] > 0,
+                                   "carrier 4 did not retire both DEADLINE and UNDERRUN");
+      endcase
+    end
+  endtask
+
+  // ==========================================================================
   // Use cases
   // ==========================================================================
 
@@ -1390,6 +1722,12 @@ class ksc_tb_tests;
       "noise":           t_noise();
       "gate":            t_gate();
       "pbch":            t_pbch();
+      "one_beat":        t_one_beat();
+      "commit_stream":   t_commit_stream();
+      "res_hold":        t_res_hold();
+      "llr_min":         t_llr_min();
+      "coal_timer":      t_coal_timer();
+      "abort_stalled":   t_abort_stalled();
       default:           $fatal(1, "ksc_tb: unknown test %s", name);
     endcase
   endtask
