@@ -140,6 +140,8 @@ with open(f"{out}/merged.dat") as merged:
             lines = span(fields.get("S"), line)
         except (TypeError, ValueError, KeyError):
             sys.exit(f"merged.dat:{number}: cannot parse: {text.rstrip()!r}")
+        if kind == "covergroup" and fields.get("bin_type") in ("ignore", "illegal"):
+            continue
         if kind in ("user", "covergroup"):
             arm = fields["h"] if kind == "covergroup" else fields.get("o", "")
         elif kind in ("line", "branch"):

@@ -29,8 +29,11 @@ covergroup ksc_tb_cg_record with function sample (int code, int al_log, int n_lo
     bins al[] = {[0:4]};
   }
 
+  // K is at least 36, so n2 of the N selection is at least 9 and N follows E alone: 128 for
+  // AL1, 256 for AL2 and 512 from AL4 up. N = 32 and 64 never occur for a DCI.
   cp_n: coverpoint n_log {
-    bins n[] = {[5:9]};
+    bins n[] = {[7:9]};
+    illegal_bins below_128 = {5, 6};
   }
 
   cp_mode: coverpoint mode {
@@ -53,8 +56,74 @@ covergroup ksc_tb_cg_record with function sample (int code, int al_log, int n_lo
     bins truncation = {4};
   }
 
-  x_al_mode: cross cp_al, cp_mode;
-  x_code_cancel: cross cp_code, cp_cancel;
+  // The crosses are coverpoints of a combined value, because Verilator ignores bin selections
+  // in crosses. Aggregation level and mode as 4 x al_log + mode.
+  x_al_mode: coverpoint 4 * al_log + mode iff (mode < 3) {
+    bins al1_puncture   = {1};
+    bins al1_shorten    = {2};
+    bins al2_puncture   = {5};
+    bins al2_shorten    = {6};
+    bins al4_puncture   = {9};
+    bins al8_repeat     = {12};
+    bins al16_repeat    = {16};
+
+    // N is 128, 256 and 512 for AL1, AL2 and AL4, always above E
+    illegal_bins repeat_below_al8 = {0, 4, 8};
+
+    // At AL4, K / E <= 164 / 432 < 7 / 16, so it always punctures
+    illegal_bins al4_shorten = {10};
+
+    // At AL8 and AL16, E is 864 or 1728, above N = 512, so they always repeat
+    illegal_bins rate_match_above_al4 = {13, 14, 17, 18};
+  }
+
+  // Code and cancel as 8 x code + cancel
+  x_code_cancel: coverpoint 8 * code + cancel {
+    bins dci_found           = {8};
+    bins no_dci              = {16};
+    bins crc_early_stop      = {24};
+    bins gate_reject         = {32};
+    bins mib_found           = {40};
+    bins mib_crc_fail        = {48};
+    bins deadline_deadline   = {65};
+    bins deadline_both       = {67};
+    bins underrun_deadline   = {73};
+    bins underrun_both       = {75};
+    bins underrun_truncation = {76};
+    bins aborted_abort       = {82};
+    bins aborted_both        = {83};
+    bins aborted_truncation  = {84};
+    bins truncated           = {92};
+    bins bus_error           = {96};
+    bins bad_descriptor      = {104};
+    bins bad_descriptor_abort = {106};
+    bins stale_slot          = {112};
+    bins stale_slot_abort    = {114};
+    bins unsupported         = {120};
+    bins unsupported_abort   = {122};
+
+    // A decoded code under a deadline or an abort means that its record was handed off in the
+    // cycles before the cancel reached it. The scoreboard accepts that race where it happens,
+    // but no test can aim at those cycles, so these values are not counted.
+    ignore_bins decode_race = {[9:11], [17:19], [25:27], [33:35], [41:43], [49:51]};
+
+    // A decode needs its region covered, which rules out a truncation that left it uncovered
+    illegal_bins decode_truncation = {12, 20, 28, 36, 44, 52};
+
+    // Each cancel code needs its own cancel. A truncation is sampled as the cancel only when
+    // it left the candidate uncovered, which a DEADLINE record never is.
+    illegal_bins deadline_without = {64, 66, 68};
+    illegal_bins underrun_without = {72, 74};
+    illegal_bins aborted_without = {80, 81};
+    illegal_bins truncated_other = {[88:91]};
+
+    // A read error is final on arrival and is sampled without a cancel
+    illegal_bins bus_error_cancel = {[97:100]};
+
+    // Checks 3 to 6 of the descriptor checks come before the deadline and truncation checks
+    // and are final, so only an abort can follow them
+    illegal_bins check_then_cancel = {105, 107, 108, 113, 115, 116, 121, 123, 124};
+  }
 endgroup
 
 covergroup ksc_tb_cg_event with function sample (int kind);
