@@ -38,6 +38,9 @@ class ksc_tb_demap;
   bit                    stop_now;
   int                    beats_sent;
 
+  // A gapless demapper never drops TVALID on its own, within or between packets
+  bit                    gapless;
+
   function new(virtual ksc_tb_axis_if vif, virtual ksc_tb_sys_if sys);
     this.vif = vif;
     this.sys = sys;
@@ -68,9 +71,13 @@ class ksc_tb_demap;
     join_none
   endtask
 
+  // The next packet of a gapless stream is driven in the cycle of the last handshake, so that
+  // TVALID stays high and the last beat is not presented twice
   task drive();
+    bit chained = 0;
     forever begin
-      @(posedge vif.clk);
+      if (!chained) @(posedge vif.clk);
+      chained = 0;
       if (stop_now) begin
         if (current != null) current.killed = 1;
         foreach (queue[i]) queue[i].killed = 1;
@@ -86,12 +93,14 @@ class ksc_tb_demap;
       if (stop_now) current.killed = 1;
       else current.done = 1;
       current = null;
+      if (gapless && !stop_now && queue.size() != 0 && queue[0].start_cycle <= sys.cycle) chained = 1;
+      else vif.tvalid <= 0;
     end
   endtask
 
   task send_packet(ksc_tb_packet packet);
     for (int b = 0; b < packet.send_beats; b++) begin
-      while (chance(packet.gap_pct)) begin
+      while (!gapless && chance(packet.gap_pct)) begin
         vif.tvalid <= 0;
         @(posedge vif.clk);
         if (stop_now) return;
@@ -109,6 +118,5 @@ class ksc_tb_demap;
       beats_sent++;
       if (listener != null) listener.on_beat(packet, b, sys.cycle);
     end
-    vif.tvalid <= 0;
   endtask
 endclass

@@ -68,6 +68,7 @@ class ksc_tb_env;
     mem.wr_lat_min   = arg_int("WR_LAT_MIN", 1);
     mem.wr_lat_max   = arg_int("WR_LAT_MAX", 20);
     mem.interleave   = arg_int("AXI_INTERLEAVE", 0);
+    demap.gapless    = arg_int("DEMAP_GAPLESS", 0);
   endfunction
 
   task start_models();

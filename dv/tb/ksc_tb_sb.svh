@@ -509,6 +509,10 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
   // Expected outcome of one record
   // ==========================================================================
 
+  function longint unsigned aw_cycle_of(ksc_tb_cand cand);
+    return (cand.writes == 0) ? NEVER : cand.aw_cycle;
+  endfunction
+
   function void check_record(ksc_tb_record rec, longint unsigned aw);
     ksc_tb_cand      cand;
     ksc_tb_desc      d;
@@ -534,6 +538,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     cand = cands[key(rec.carrier, rec.ring_idx)];
     d    = cand.desc;
     cand.writes++;
+    cand.aw_cycle = aw;
     cand.seq    = rec.seq;
     cand.code   = rec.code;
     cand.metric = rec.metric;

@@ -1263,6 +1263,52 @@ class ksc_tb_tests;
     end
   endtask
 
+  // A demapper that never pauses streams two slots back to back. Candidates whose region is
+  // complete must decode while the stream still writes their bank, so every slot must have
+  // records written before its own stream ends.
+  task t_gapless();
+    ksc_model_frame frames[$];
+    ksc_tb_ctx      slots[2];
+    ksc_tb_cand     cands[2][$];
+    placement_t     placed[$];
+    ksc_tb_packet   last[2];
+    begin_test(600000);
+    env.demap.gapless = 1;
+    env.frames("smoke", 38, frames);
+    foreach (slots[x]) begin
+      slots[x] = env.new_ctx();
+      env.alloc(slots[x]);
+      placed.delete();
+      if (x == 0) env.pack_frames(slots[x], frames[0:18], all_carriers, placed);
+      else env.pack_frames(slots[x], frames[19:37], all_carriers, placed);
+      env.make_placed(slots[x], placed, cands[x]);
+      env.commit(slots[x]);
+      env.post_list(cands[x]);
+    end
+    foreach (slots[x]) begin
+      env.stream_all(slots[x]);
+      last[x] = env.demap.queue[$];
+    end
+    env.finish();
+    foreach (slots[x]) begin
+      longint unsigned stream_end = last[x].accept_cycle[last[x].send_beats-1];
+      int              early = 0;
+      int              ready = 0;
+      for (int i = 0; i < cands[x].size(); i++) begin
+        ksc_tb_cand      cand = cands[x][i];
+        longint unsigned cov = slots[x].covered(cand.carrier, LLRS_PER_CCE * cand.desc.cce,
+                                                LLRS_PER_CCE << cand.desc.al_log);
+        if (cov + 1000 < stream_end) ready++;
+        if (env.sb.aw_cycle_of(cand) < stream_end) early++;
+      end
+      ksc_tb_log::info($sformatf("slot %0d: stream of its bank ends at %0d, %0d candidates complete 1,000 cycles before that, %0d records written before it",
+                                 slots[x].slot, stream_end, ready, early));
+      ksc_tb_log::check(ready == 0 || early > 0,
+                        $sformatf("slot %0d: no record before the gapless stream of its bank ended", slots[x].slot));
+    end
+    foreach (slots[x]) expect_all_found(cands[x]);
+  endtask
+
   // ==========================================================================
   // Use cases
   // ==========================================================================
@@ -1728,6 +1774,7 @@ class ksc_tb_tests;
       "llr_min":         t_llr_min();
       "coal_timer":      t_coal_timer();
       "abort_stalled":   t_abort_stalled();
+      "gapless":         t_gapless();
       default:           $fatal(1, "ksc_tb: unknown test %s", name);
     endcase
   endtask

@@ -290,6 +290,7 @@ class ksc_tb_cand;
   bit [1:0]        fetch_resp;
   bit [127:0]      fetch_data;
   int              writes;
+  longint unsigned aw_cycle;
   int              seq = -1;
   int              code = -1;
   int              metric;
