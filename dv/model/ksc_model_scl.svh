@@ -35,6 +35,13 @@ class ksc_model_scl;
   logic        [  RNTI_W-1:0] rnti_table        [ NUM_RNTI];
   logic        [NUM_RNTI-1:0] group_mask;
 
+  // Reliability gate of the interface specification, section 13, with the settings of the
+  // candidate's aggregation level
+  bit                         gate_on                                  = 0;
+  int                         gate_icpt                                = 600;
+  int                         gate_slope                               = 22;
+  int                         gate_start                               = 0;
+
   // ==========================================================================
   // Results of the last decode
   // ==========================================================================
@@ -49,6 +56,10 @@ class ksc_model_scl;
   int                         rate1_full_splits;
   int                         metric_ties;
   int                         sat_hits;
+  longint                     gate_m;
+  int                         gate_checks;
+  int                         gate_frozen;
+  longint                     gate_best;
 
   // ==========================================================================
   // Path state, copied with the path
@@ -560,6 +571,7 @@ class ksc_model_scl;
     metric_ties       = 0;
     sat_hits          = 0;
     status            = DEC_DONE;
+    gate_setup();
 
     foreach (schedule[i]) begin
       sched_op_t op = schedule[i];
@@ -576,14 +588,52 @@ class ksc_model_scl;
             default:    node_spc(op.stage);
           endcase
           node_finish(op.stage, op.offset);
+          for (int j = 0; j < (1 << op.stage); j++) gate_frozen += code.frozen[op.offset+j];
           if (et_en && all_failed()) begin
             status = DEC_EARLY;
+            break;
+          end
+          if (gate_fails()) begin
+            status = DEC_GATE;
             break;
           end
         end
       endcase
     end
     choose();
+  endfunction
+
+  // ==========================================================================
+  // Reliability gate
+  // ==========================================================================
+
+  // Channel reliability M, the sum of |y| over the N recovered LLRs. Magnitude 127 marks a
+  // shortened position and counts 0.
+  function void gate_setup();
+    gate_m      = 0;
+    gate_checks = 0;
+    gate_frozen = 0;
+    gate_best   = 0;
+    foreach (chan[i]) begin
+      longint magnitude = longint'((chan[i] < 0.0) ? -chan[i] : chan[i]);
+      if (magnitude != LLR_MAX) gate_m += magnitude;
+    end
+  endfunction
+
+  // Check at a node boundary, after the early-termination check of the same boundary. It fails
+  // when B x 65536 > (16 x GATE_ICPT + GATE_SLOPE x F) x M, B being the offset.
+  function bit gate_fails();
+    if (!gate_on || code.pbch || !fixed_point || gate_frozen < gate_start) return 0;
+    gate_checks++;
+    gate_best = longint'(offset);
+    return gate_best * 65536 > (16 * longint'(gate_icpt) + longint'(gate_slope) * longint'(gate_frozen)) * gate_m;
+  endfunction
+
+  // The check at the last boundary, whether or not the decode was gated, for PBCH decodes that
+  // must never be gated
+  function bit gate_would_fail();
+    return longint'(offset) * 65536 >
+           (16 * longint'(gate_icpt) + longint'(gate_slope) * longint'(gate_frozen)) * gate_m;
   endfunction
 
   function bit all_failed();

@@ -87,6 +87,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
   // results
   int                   code_count[16];
   int                   records;
+  int                   gate_checked;
   int                   dci_expected;
   int                   dci_true;
   int                   dci_false;
@@ -97,7 +98,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
   longint unsigned      b_cycles[$];
 
   // model
-  ksc_tb_scl            scl;
+  ksc_model_scl         scl;
   outcome_t             cache[string];
   bit                   mib_cache[string][];
 
@@ -714,6 +715,15 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     return size;
   endfunction
 
+  // Gate settings of the context for an aggregation level. A PBCH decode takes those of AL8,
+  // which only the check that it was not gated reads.
+  function void gate_settings(ksc_tb_ctx ctx, int al_log);
+    scl.gate_on    = ctx.gate_en && gate_en;
+    scl.gate_icpt  = ctx.gate_icpt;
+    scl.gate_slope = ctx.gate_slope;
+    scl.gate_start = ctx.gate_start;
+  endfunction
+
   function outcome_t predict(ksc_tb_ctx ctx, ksc_tb_cand cand, bit [15:0] group_mask);
     outcome_t       result;
     ksc_model_code  code;
@@ -732,16 +742,13 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     code.recover_fixed(llr, chan);
     scl.et_en      = ctx.et_en;
     scl.group_mask = group_mask;
-    scl.gate_on    = ctx.gate_en && gate_en;
-    scl.gate_icpt  = ctx.gate_icpt;
-    scl.gate_slope = ctx.gate_slope;
-    scl.gate_start = ctx.gate_start;
+    gate_settings(ctx, cand.desc.al_log);
     foreach (scl.rnti_table[r]) scl.rnti_table[r] = ctx.rnti[r];
-    scl.decode_gated(code, chan);
+    scl.decode(code, chan);
     foreach (result.payload[i]) result.payload[i] = 0;
     result.rnti_idx      = 0;
     result.metric        = 0;
-    result.gate_exceeded = 0;
+    result.gate_exceeded = scl.status == ksc_pkg::DEC_GATE;
     result.early         = scl.status == ksc_pkg::DEC_EARLY;
     if (scl.status == ksc_pkg::DEC_EARLY) begin
       result.code = CODE_CRC_EARLY_STOP;
@@ -791,6 +798,15 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     if (rec.code == CODE_GATE_REJECT || rec.code == CODE_CRC_EARLY_STOP || rec.code == CODE_NO_DCI) begin
       match = match && rec.rnti_idx == 0 && rec.metric == 0;
     end
+
+    // gate decisions against the model's gate
+    if (rec.code == CODE_GATE_REJECT && !own.gate_exceeded && !all.gate_exceeded) begin
+      ksc_tb_log::error($sformatf("GATE_REJECT where the model's gate does not end the decode of %s", cand.describe()));
+    end
+    if (own.gate_exceeded && all.gate_exceeded && rec.code != CODE_GATE_REJECT) begin
+      ksc_tb_log::error($sformatf("the model's gate ends the decode of %s, seen %s", cand.describe(), rec.describe()));
+    end
+    if (rec.code == CODE_GATE_REJECT) gate_checked++;
 
     if (match && rec.code == CODE_GATE_REJECT) check_empty_payload(rec);
     if (!match) begin
@@ -870,7 +886,6 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     ksc_model_code code;
     int            llr[];
     real           chan[];
-    longint        frozen;
     int            first = LLRS_PER_CCE * cand.desc.cce;
     string         name = $sformatf("pbch.%0d.%0d.%0d.%0d", epoch, ctx.id, cand.carrier, cand.desc.cce);
     if (cache.exists(name) && mib_cache.exists(name)) begin
@@ -883,11 +898,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     code.recover_fixed(llr, chan);
     scl.et_en      = ctx.et_en;
     scl.group_mask = 16'h0001;
-    scl.gate_on    = ctx.gate_en && gate_en;
-    scl.gate_icpt  = ctx.gate_icpt;
-    scl.gate_slope = ctx.gate_slope;
-    scl.gate_start = ctx.gate_start;
-    scl.decode_gated(code, chan);
+    gate_settings(ctx, 3);
+    scl.decode(code, chan);
     foreach (result.payload[i]) result.payload[i] = 0;
     result.rnti_idx = 0;
     result.metric   = 0;
@@ -896,9 +908,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     decoded         = new[0];
 
     // the last boundary's gate check, which a PBCH decode must not make
-    frozen               = longint'(ksc_pkg::N_MAX) - longint'(ksc_pkg::PBCH_K);
-    result.gate_exceeded = scl.gate_on && longint'(scl.offset) * 65536 >
-                           (16 * longint'(ctx.gate_icpt) + longint'(ctx.gate_slope) * frozen) * scl.gate_m;
+    result.gate_exceeded = scl.gate_on && scl.gate_would_fail();
     if (scl.status == ksc_pkg::DEC_DONE && scl.result[0].found) begin
       result.code   = CODE_MIB_FOUND;
       result.metric = int'(scl.result[0].metric);

@@ -1529,7 +1529,8 @@ class ksc_tb_tests;
     ctx.gate_start = arg_int("GATE_START", 8);
     frame_slot(frames, all_carriers, ctx, cands);
     env.finish();
-    ksc_tb_log::info($sformatf("gate: %0d GATE_REJECT of %0d", env.sb.code_count[CODE_GATE_REJECT], cands.size()));
+    ksc_tb_log::info($sformatf("gate: %0d GATE_REJECT of %0d, %0d checked against the model's gate",
+                               env.sb.code_count[CODE_GATE_REJECT], cands.size(), env.sb.gate_checked));
     if (env.gate_en) begin
       ksc_tb_log::check(env.sb.code_count[CODE_GATE_REJECT] > 0, "the gate ended no decode");
     end else begin
