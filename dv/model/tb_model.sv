@@ -425,6 +425,31 @@ module tb_model;
   endtask
 
   // ==========================================================================
+  // Reliability gate: the example of the interface specification, section 13.1
+  // ==========================================================================
+
+  task automatic test_gate_rule();
+    ksc_model_scl  decoder = new;
+    ksc_model_code code = new(40, 216);
+    decoder.code        = code;
+    decoder.chan        = '{127.0, -127.0, 5.0, -3.0};
+    decoder.gate_setup();
+    check(decoder.gate_m == 8, $sformatf("gate M %0d, expected 8 with shortened positions counting 0", decoder.gate_m));
+    decoder.gate_on     = 1;
+    decoder.gate_icpt   = 512;
+    decoder.gate_slope  = 32;
+    decoder.gate_start  = 0;
+    decoder.gate_m      = 10000;
+    decoder.gate_frozen = 100;
+    decoder.offset      = 1738.0;
+    check(!decoder.gate_fails(), "gate fails at B = 1738, the threshold of the example");
+    decoder.offset = 1739.0;
+    check(decoder.gate_fails(), "gate passes at B = 1739, above the threshold of the example");
+    decoder.gate_start = 101;
+    check(!decoder.gate_fails(), "gate checked below GATE_START");
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
 
@@ -439,6 +464,7 @@ module tb_model;
     case (test)
       "self": begin
         test_construction();
+        test_gate_rule();
         report_cycles();
         test_noiseless(count);
         test_clean(count / 2, snr);
