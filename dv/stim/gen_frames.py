@@ -163,7 +163,7 @@ def pbch_frame(combination, index, seed):
 
 def pbch_header(args, combinations):
     lines = [f"# python3 dv/stim/gen_frames.py --set {args.set} --seed {args.seed} "
-             f"--count {args.count} --out {args.out}",
+             f"--count {args.count} --scale {args.scale} --out {args.out}",
              "# Format in dv/stim/README.rst. Frame i uses combination i mod "
              f"{len(combinations)} below. Es/N0 below {PBCH_LOW_SNR:.1f} dB is low.",
              "# combination kind LMAX Es/N0_dB"]
@@ -200,7 +200,7 @@ def make_frame(combination, index, seed, pool):
 
 def header(args, combinations):
     lines = [f"# python3 dv/stim/gen_frames.py --set {args.set} --seed {args.seed} "
-             f"--count {args.count} --out {args.out}",
+             f"--count {args.count} --scale {args.scale} --out {args.out}",
              "# Format in dv/stim/README.rst. Frame i uses combination i mod "
              f"{len(combinations)} below.",
              "# combination kind AL A Es/N0_dB"]
@@ -216,7 +216,12 @@ def main():
     parser.add_argument("--seed", type=int)
     parser.add_argument("--count", type=int)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--scale", type=int, default=kp.LLR_SCALE,
+                        help="channel LLR per unit of received amplitude (default %(default)s)")
     args = parser.parse_args()
+    if args.scale < 1:
+        parser.error("--scale must be positive")
+    kp.LLR_SCALE = args.scale
     default_seed, default_count, combinations = {**SETS, **PBCH_SETS}[args.set]
     args.seed = default_seed if args.seed is None else args.seed
     args.count = default_count if args.count is None else args.count
