@@ -365,15 +365,19 @@ class ksc_tb_env;
     if (result.size() != count) $fatal(1, "ksc_tb: %s holds %0d frames, expected %0d", path, result.size(), count);
   endfunction
 
+  // The demapper's LLR scale (+LLR_SCALE, channel LLR per unit of received amplitude) is a
+  // parameter of the frame sets, which are named by it when it is not the default of 8
   function string frame_file(string set_name, int count);
-    string dir  = arg_str("STIM_DIR", "build/tb/stim");
-    string path = $sformatf("%s/%s_%0d.txt", dir, set_name, count);
-    int    fd   = $fopen(path, "r");
+    string dir   = arg_str("STIM_DIR", "build/tb/stim");
+    int    scale = arg_int("LLR_SCALE", 8);
+    string path  = (scale == 8) ? $sformatf("%s/%s_%0d.txt", dir, set_name, count) :
+                                  $sformatf("%s/%s_%0d_s%0d.txt", dir, set_name, count, scale);
+    int    fd    = $fopen(path, "r");
     if (fd == 0) begin
       // written under a temporary name first, because tests running in parallel may
       // generate the same set
-      string command = $sformatf("python3 dv/stim/gen_frames.py --set %s --count %0d --out %s.$$ && mv %s.$$ %s",
-                                 set_name, count, path, path, path);
+      string command = $sformatf("python3 dv/stim/gen_frames.py --set %s --count %0d --scale %0d --out %s.$$ && mv %s.$$ %s",
+                                 set_name, count, scale, path, path, path);
       ksc_tb_log::info(command);
       void'($system({"mkdir -p ", dir}));
       void'($system(command));

@@ -1444,7 +1444,7 @@ class ksc_tb_tests;
 
     // py3gpp nrPolarDecode, per frame
     begin
-      string path = $sformatf("%s/%s_%0d.txt", arg_str("STIM_DIR", "build/tb/stim"), set_name, count);
+      string path = env.frame_file(set_name, count);
       string out  = {path, ".py3gpp"};
       int    fd;
       string token;
