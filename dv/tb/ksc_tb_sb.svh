@@ -719,9 +719,30 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
   // which only the check that it was not gated reads.
   function void gate_settings(ksc_tb_ctx ctx, int al_log);
     scl.gate_on    = ctx.gate_en && gate_en;
-    scl.gate_icpt  = ctx.gate_icpt;
-    scl.gate_slope = ctx.gate_slope;
-    scl.gate_start = ctx.gate_start;
+    scl.gate_icpt  = ctx.gate_icpt[al_log];
+    scl.gate_slope = ctx.gate_slope[al_log];
+    scl.gate_start = ctx.gate_start[al_log];
+  endfunction
+
+  // Aggregation levels whose gate settings give the seen gate decision, for the message of a
+  // gate mismatch
+  function string gate_levels(ksc_tb_ctx ctx, ksc_tb_cand cand, bit gated);
+    ksc_model_code code = new(cand.desc.a, LLRS_PER_CCE << cand.desc.al_log);
+    int            llr[];
+    real           chan[];
+    string         text = "";
+    llr = new[code.e];
+    foreach (llr[m]) llr[m] = ctx.llr[cand.carrier][LLRS_PER_CCE*cand.desc.cce+m];
+    code.recover_fixed(llr, chan);
+    for (int a = 0; a < 5; a++) begin
+      scl.et_en      = ctx.et_en;
+      scl.group_mask = cand.desc.mask;
+      gate_settings(ctx, a);
+      foreach (scl.rnti_table[r]) scl.rnti_table[r] = ctx.rnti[r];
+      scl.decode(code, chan);
+      if ((scl.status == ksc_pkg::DEC_GATE) == gated) text = {text, $sformatf(" %0d", 1 << a)};
+    end
+    return (text == "") ? " (no level's settings give it)" : {" (as under the settings of AL", text, ")"};
   endfunction
 
   function outcome_t predict(ksc_tb_ctx ctx, ksc_tb_cand cand, bit [15:0] group_mask);
@@ -801,10 +822,12 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
 
     // gate decisions against the model's gate
     if (rec.code == CODE_GATE_REJECT && !own.gate_exceeded && !all.gate_exceeded) begin
-      ksc_tb_log::error($sformatf("GATE_REJECT where the model's gate does not end the decode of %s", cand.describe()));
+      ksc_tb_log::error($sformatf("GATE_REJECT where the model's gate does not end the decode of %s%s", cand.describe(),
+                                  gate_levels(ctx, cand, 1)));
     end
     if (own.gate_exceeded && all.gate_exceeded && rec.code != CODE_GATE_REJECT) begin
-      ksc_tb_log::error($sformatf("the model's gate ends the decode of %s, seen %s", cand.describe(), rec.describe()));
+      ksc_tb_log::error($sformatf("the model's gate ends the decode of %s, seen %s%s", cand.describe(), rec.describe(),
+                                  gate_levels(ctx, cand, 0)));
     end
     if (rec.code == CODE_GATE_REJECT) gate_checked++;
 

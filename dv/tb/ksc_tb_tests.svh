@@ -1524,9 +1524,14 @@ class ksc_tb_tests;
     ctx = env.new_ctx();
     ctx.et_en      = 0;
     ctx.gate_en    = 1;
-    ctx.gate_icpt  = arg_int("GATE_ICPT", 200);
-    ctx.gate_slope = arg_int("GATE_SLOPE", 16);
-    ctx.gate_start = arg_int("GATE_START", 8);
+    // with +GATE_PER_AL=1 the settings differ per aggregation level, so that a decode under
+    // another level's settings is found
+    for (int a = 0; a < 5; a++) begin
+      int step = arg_int("GATE_PER_AL", 0) ? a : 0;
+      ctx.gate_icpt[a]  = arg_int("GATE_ICPT", 200) + 25 * step;
+      ctx.gate_slope[a] = arg_int("GATE_SLOPE", 16) + (step % 3) - (step != 0);
+      ctx.gate_start[a] = arg_int("GATE_START", 8) + 2 * step;
+    end
     frame_slot(frames, all_carriers, ctx, cands);
     env.finish();
     ksc_tb_log::info($sformatf("gate: %0d GATE_REJECT of %0d, %0d checked against the model's gate",
@@ -1567,9 +1572,9 @@ class ksc_tb_tests;
         ctx            = env.new_ctx();
         ctx.et_en      = (s == 0);
         ctx.gate_en    = (s == 0);
-        ctx.gate_icpt  = 1;
-        ctx.gate_slope = 0;
-        ctx.gate_start = 0;
+        ctx.gate_icpt  = '{default: 1};
+        ctx.gate_slope = '{default: 0};
+        ctx.gate_start = '{default: 0};
         for (int c = 0; c < 8; c++) ctx.deadline[c] = arg_int("SLOT_DEADLINE", 60000);
         pbch_slot(ctx, chosen, beside, cands);
         env.wait_free_ctx();
