@@ -69,6 +69,7 @@ class ksc_tb_env;
     mem.wr_lat_max   = arg_int("WR_LAT_MAX", 20);
     mem.interleave   = arg_int("AXI_INTERLEAVE", 0);
     demap.gapless    = arg_int("DEMAP_GAPLESS", 0);
+    if (arg_int("CANCEL_CHECK", 0)) sb.cancel_check = 1;
   endfunction
 
   task start_models();

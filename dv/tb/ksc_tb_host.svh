@@ -99,14 +99,8 @@ class ksc_tb_host;
   task commit(ksc_tb_ctx ctx, bit expect_reject = 0);
     apb.write(A_SLOT_NUM, 32'(ctx.slot));
     apb.write(A_SLOT_CTRL, {30'h0, ctx.gate_en, ctx.et_en});
-    for (int a = 0; a < ksc_pkg::GATE_AL_NUM; a++) begin
-      ksc_pkg::gate_al_cfg_t gate;
-      bit [63:0]             bits;
-      gate       = '0;
-      gate.icpt  = ctx.gate_icpt[a];
-      gate.slope = ctx.gate_slope[a];
-      gate.start = ctx.gate_start[a];
-      bits       = 64'(gate);
+    for (int a = 0; a < 5; a++) begin
+      bit [63:0] bits = ctx.gate_al_word(a);
       apb.write(A_GATE_AL + 12'(8 * a), bits[31:0]);
       apb.write(A_GATE_AL + 12'(8 * a + 4), bits[63:32]);
     end

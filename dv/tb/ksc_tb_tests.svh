@@ -105,16 +105,13 @@ class ksc_tb_tests;
     check_reset(A_CARRIER_CAP, 8, "CARRIER_CAP");
     check_reset(A_COAL_COUNT, 1, "COAL_COUNT");
     check_reset(A_SLOT_CTRL, 3, "SLOT_CTRL");
-    for (int a = 0; a < ksc_pkg::GATE_AL_NUM; a++) begin
-      ksc_pkg::gate_al_cfg_t gate;
-      bit [63:0]             bits;
-      gate       = '0;
-      gate.icpt  = 600;
-      gate.slope = 22;
-      gate.start = 0;
-      bits       = 64'(gate);
-      check_reset(A_GATE_AL + 12'(8 * a), bits[31:0], $sformatf("GATE_AL[%0d] LO", a));
-      check_reset(A_GATE_AL + 12'(8 * a + 4), bits[63:32], $sformatf("GATE_AL[%0d] HI", a));
+    begin
+      ksc_tb_ctx defaults = new;
+      for (int a = 0; a < 5; a++) begin
+        bit [63:0] bits = defaults.gate_al_word(a);
+        check_reset(A_GATE_AL + 12'(8 * a), bits[31:0], $sformatf("GATE_AL[%0d] LO", a));
+        check_reset(A_GATE_AL + 12'(8 * a + 4), bits[63:32], $sformatf("GATE_AL[%0d] HI", a));
+      end
     end
     check_reset(A_CTX_STATUS, 0, "CTX_STATUS");
     check_reset(A_RES_PROD, 0, "RES_PROD");

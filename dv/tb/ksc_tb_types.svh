@@ -241,6 +241,16 @@ class ksc_tb_ctx;
   bit              truncated[8];
   longint unsigned trunc_cycle[8];
 
+  // GATE_AL[a] as the interface specification, section 5.6, lays it out: GATE_ICPT in bits
+  // 15:0, GATE_SLOPE in 27:16 and GATE_START in 36:28
+  function bit [63:0] gate_al_word(int a);
+    bit [63:0] word = '0;
+    word[15:0]  = 16'(gate_icpt[a]);
+    word[27:16] = 12'(gate_slope[a]);
+    word[36:28] = 9'(gate_start[a]);
+    return word;
+  endfunction
+
   function int rows(int carrier);
     return (LLRS_PER_CCE * region_size[carrier] + 15) / 16;
   endfunction
