@@ -351,6 +351,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
       return;
     end
     cand             = cands[key(id, index)];
+    ksc_tb_log::debug($sformatf("descriptor returned: %s, response %0d", cand.describe(), resp));
     cand.fetched     = 1;
     cand.fetch_cycle = cycle;
     cand.fetch_resp  = resp;

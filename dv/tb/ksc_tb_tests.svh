@@ -734,6 +734,7 @@ class ksc_tb_tests;
       end
       env.post_list(busy);
       while (busy[0].writes == 0 && busy[1].writes == 0) env.wait_cycles(1);
+      env.wait_cycles(arg_int("ABORT_DELAY", 0));
       env.host.abort(2);
       env.wait_drained("records after the second abort");
       wait_abort_done(2);
@@ -748,6 +749,89 @@ class ksc_tb_tests;
                                                           code_name(again[i].code), again[i].describe()));
     end
     expect_all_found(again);
+  endtask
+
+  // An abort written in the cycles around the return of a descriptor of its ring. Every such
+  // descriptor must retire as ABORTED: one that returns after the write meets check 2, and one
+  // that returns before it is in the table and long from a finished decode.
+  task t_abort_race();
+    ksc_model_frame  frames[$];
+    ksc_tb_ctx       ctx;
+    ksc_tb_cand      cands[$];
+    ksc_tb_cand      raced[$];
+    placement_t      placed[$];
+    int              latency = 20;
+    int              rounds = arg_int("RACE_ROUNDS", 3);
+    int              escaped = 0;
+    string           spread = "";
+    env.sb.cancel_check = 1;
+    begin_test(800000);
+    env.mem.rd_lat_min   = latency;
+    env.mem.rd_lat_max   = latency;
+    env.mem.r_gap_pct    = 0;
+    env.mem.ar_ready_pct = 100;
+    env.host.poll_period = 1000000;
+    env.host.irq_enable  = 0;
+    env.apb.write(A_IRQ_ENABLE, 32'h0);
+    env.frames("smoke", 38, frames);
+    ctx = env.new_ctx();
+    env.alloc(ctx);
+    for (int c = 0; c < 8; c++) begin
+      int one[$] = '{c};
+      env.pack_frames(ctx, frames[c:c], one, placed);
+    end
+    env.make_placed(ctx, placed, cands);
+    env.commit(ctx);
+    env.stream_all(ctx);
+    env.wait_cycles(6000);
+
+    // the abort's write lands from 8 cycles before the read data to 15 cycles after it
+    for (int i = 0; i < 8 * rounds; i++) begin
+      int              c = i % 8;
+      int              offset = i - 8;
+      ksc_tb_cand      cand = cands[c];
+      ksc_tb_cand      copy;
+      longint unsigned ar;
+      if (i >= 8) poll_abort_done(c);
+      copy = env.make_cand(ctx, c, cand.desc.cce, cand.desc.al_log, cand.desc.a, cand.desc.mask, cand.frame);
+      raced.push_back(copy);
+      env.post(copy);
+      env.host.publish(c);
+      while (env.mem.rd_q[c].size() == 0) @(posedge env.sys.clk);
+      ar = env.sys.cycle;
+      env.wait_until_cycle(ar + longint'(latency + offset - 2));
+      env.host.abort(c);
+    end
+    for (int c = 0; c < 8; c++) poll_abort_done(c);
+    env.apb.write(A_IRQ_STATUS, 32'hF);
+    env.host.enable();
+    env.finish();
+    foreach (raced[i]) begin
+      abort_t ab = env.sb.aborts[i];
+      spread = {spread, $sformatf(" %0d", int'(raced[i].fetch_cycle) - int'(ab.write_cycle))};
+      if (raced[i].code != CODE_ABORTED) begin
+        escaped++;
+        ksc_tb_log::error($sformatf("%s returned at %0d, abort written at %0d, retired as %s", raced[i].describe(),
+                                    raced[i].fetch_cycle, ab.write_cycle, code_name(raced[i].code)));
+      end
+    end
+    ksc_tb_log::info($sformatf("abort race: %0d descriptors, %0d not ABORTED, returns at these cycles after the ABORT write:%s",
+                               raced.size(), escaped, spread));
+  endtask
+
+  // ABORT_DONE polled without the interrupt, so that the host leaves APB quiet
+  task poll_abort_done(int c);
+    bit [31:0]       done;
+    longint unsigned limit = env.sys.cycle + 20000;
+    do begin
+      env.wait_cycles(20);
+      env.apb.read(A_ABORT_DONE, done);
+    end while (!done[c] && env.sys.cycle < limit);
+    ksc_tb_log::check(done[c] == 1, $sformatf("no ABORT_DONE for carrier %0d", c));
+    if (done[c]) begin
+      env.apb.write(A_ABORT_DONE, 32'(1 << c));
+      env.sb.abort_done(c);
+    end
   endtask
 
   // ABORT_DONE must follow once every descriptor below the snapshot has retired
@@ -1786,6 +1870,7 @@ class ksc_tb_tests;
       "coal_timer":      t_coal_timer();
       "abort_stalled":   t_abort_stalled();
       "gapless":         t_gapless();
+      "abort_race":      t_abort_race();
       default:           $fatal(1, "ksc_tb: unknown test %s", name);
     endcase
   endtask
