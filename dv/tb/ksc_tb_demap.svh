@@ -37,6 +37,7 @@ class ksc_tb_demap;
   ksc_tb_packet          current;
   bit                    stop_now;
   int                    beats_sent;
+  int                    stalls;
 
   // A gapless demapper never drops TVALID on its own, within or between packets
   bit                    gapless;
@@ -113,6 +114,7 @@ class ksc_tb_demap;
       do begin
         @(posedge vif.clk);
         if (stop_now) return;
+        if (!vif.tready) stalls++;
       end while (!(vif.tvalid && vif.tready));
       packet.accept_cycle[b] = sys.cycle;
       beats_sent++;

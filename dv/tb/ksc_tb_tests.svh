@@ -1395,6 +1395,8 @@ class ksc_tb_tests;
       ksc_tb_log::check(ready == 0 || early > 0,
                         $sformatf("slot %0d: no record before the gapless stream of its bank ended", slots[x].slot));
     end
+    ksc_tb_log::info($sformatf("gapless stream: %0d beats, TREADY low in %0d cycles with TVALID high",
+                               env.demap.beats_sent, env.demap.stalls));
     foreach (slots[x]) expect_all_found(cands[x]);
   endtask
 
