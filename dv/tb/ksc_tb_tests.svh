@@ -819,6 +819,69 @@ class ksc_tb_tests;
                                raced.size(), escaped, spread));
   endtask
 
+  // A deadline that expires in the cycles around the return of a descriptor of its carrier.
+  // Every such descriptor must retire as DEADLINE: one that returns after the expiry meets
+  // check 7 with its region covered, and one that returns before it is a table entry far from
+  // a finished decode. The AR handshake is held back so that the return falls where wanted.
+  // Carrier 7 expires last and races nothing, because its expiry closes the context, after
+  // which a descriptor is STALE_SLOT.
+  task t_deadline_race();
+    ksc_model_frame  frames[$];
+    ksc_tb_cand      raced[$];
+    ksc_tb_ctx       owner[$];
+    int              latency = 20;
+    int              rounds = arg_int("RACE_ROUNDS", 4);
+    int              missed = 0;
+    string           spread = "";
+    env.sb.cancel_check = 1;
+    begin_test(800000);
+    env.mem.rd_lat_min   = latency;
+    env.mem.rd_lat_max   = latency;
+    env.mem.r_gap_pct    = 0;
+    env.mem.ar_ready_pct = 0;
+    env.frames("smoke", 38, frames);
+    for (int round = 0; round < rounds; round++) begin
+      ksc_tb_ctx  ctx = env.new_ctx();
+      ksc_tb_cand cands[$];
+      placement_t placed[$];
+      for (int c = 0; c < 8; c++) ctx.deadline[c] = 4000 + 500 * c;
+      ctx.deadline[7] = 9000;
+      env.alloc(ctx);
+      for (int c = 0; c < 8; c++) begin
+        int one[$] = '{c};
+        env.pack_frames(ctx, frames[(8 * round + c) % 38:(8 * round + c) % 38], one, placed);
+      end
+      env.make_placed(ctx, placed, cands);
+      env.wait_free_ctx();
+      env.commit(ctx);
+      env.stream_all(ctx);
+      for (int c = 0; c < 7; c++) begin
+        int offset = 7 * round + c - 14;
+        env.post(cands[c]);
+        env.host.publish(c);
+        env.wait_until_cycle(ctx.expiry(c) + longint'(offset - latency - 3));
+        env.mem.ar_ready_pct = 100;
+        while (env.mem.rd_q[c].size() == 0) @(posedge env.sys.clk);
+        env.mem.ar_ready_pct = 0;
+        raced.push_back(cands[c]);
+        owner.push_back(ctx);
+      end
+    end
+    env.mem.ar_ready_pct = 70;
+    env.finish();
+    foreach (raced[i]) begin
+      longint unsigned expiry = owner[i].expiry(raced[i].carrier);
+      spread = {spread, $sformatf(" %0d", int'(raced[i].fetch_cycle) - int'(expiry))};
+      if (raced[i].code != CODE_DEADLINE) begin
+        missed++;
+        ksc_tb_log::error($sformatf("%s returned at %0d, carrier expired at %0d, retired as %s", raced[i].describe(),
+                                    raced[i].fetch_cycle, expiry, code_name(raced[i].code)));
+      end
+    end
+    ksc_tb_log::info($sformatf("deadline race: %0d descriptors, %0d not DEADLINE, returns at these cycles after the expiry:%s",
+                               raced.size(), missed, spread));
+  endtask
+
   // ABORT_DONE polled without the interrupt, so that the host leaves APB quiet
   task poll_abort_done(int c);
     bit [31:0]       done;
@@ -1873,6 +1936,7 @@ class ksc_tb_tests;
       "abort_stalled":   t_abort_stalled();
       "gapless":         t_gapless();
       "abort_race":      t_abort_race();
+      "deadline_race":   t_deadline_race();
       default:           $fatal(1, "ksc_tb: unknown test %s", name);
     endcase
   endtask
