@@ -837,7 +837,9 @@ is ready, counted from the cycle after the ABORT write or the expiry, or from th
 descriptor when that is later. The figure is the sum of three terms. The core's previous result
 is handed off and released within 68 cycles, the cancelled decode then ends within 32 cycles
 (Decoder Algorithm, section 8), and the members of the cancelled group are handed off within 68
-cycles. An entry that was not dispatched needs only the last term.
+cycles. A dispatched group whose input is still in rate recovery counts as running, because its
+decode is dropped within those 32 cycles (section 8.3). An entry that was not dispatched needs only
+the last term.
 
 9 Records and Result Ring
 =========================
