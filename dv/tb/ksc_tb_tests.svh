@@ -1356,22 +1356,28 @@ class ksc_tb_tests;
 
     for (int i = 0; i < 4; i++) cands.push_back(env.make_cand(ctx, 4, 40 + 4 * i, 2, 20 + i, 16'h0003, null));
 
-    // descriptor checks decided before the abort of their carrier
-    bad = env.make_cand(ctx, 3, 0, 1, 11, 16'h1);
-    cands.push_back(bad);
-    bad = env.make_cand(ctx, 3, 0, 1, 40, 16'h1);
-    bad.desc.slot = ctx.slot + 9;
-    cands.push_back(bad);
-    bad = env.make_cand(ctx, 3, 8, 3, 32, 16'h1);
-    bad.desc.dtype = 1;
-    bad.desc.lmax  = 1;
-    cands.push_back(bad);
     env.commit(ctx);
     env.host.consume_en = 0;
     env.post_list(cands);
     env.stream(ctx, 0);
     env.stream(ctx, 1);
     while (env.sb.records < 4 && env.sys.cycle < 100000) env.wait_cycles(10);
+
+    // descriptor checks decided before the abort of their carrier, whose records wait too
+    begin
+      ksc_tb_cand checked[$];
+      bad = env.make_cand(ctx, 3, 0, 1, 11, 16'h1);
+      checked.push_back(bad);
+      bad = env.make_cand(ctx, 3, 0, 1, 40, 16'h1);
+      bad.desc.slot = ctx.slot + 9;
+      checked.push_back(bad);
+      bad = env.make_cand(ctx, 3, 8, 3, 32, 16'h1);
+      bad.desc.dtype = 1;
+      bad.desc.lmax  = 1;
+      checked.push_back(bad);
+      env.post_list(checked);
+      cands = {cands, checked};
+    end
     env.wait_cycles(3000);
     env.sb.cg_event.sample(7);
     env.host.abort(1);
