@@ -79,28 +79,28 @@ covergroup ksc_tb_cg_record with function sample (int code, int al_log, int n_lo
 
   // Code and cancel as 8 x code + cancel
   x_code_cancel: coverpoint 8 * code + cancel {
-    bins dci_found           = {8};
-    bins no_dci              = {16};
-    bins crc_early_stop      = {24};
-    bins gate_reject         = {32};
-    bins mib_found           = {40};
-    bins mib_crc_fail        = {48};
-    bins deadline_deadline   = {65};
-    bins deadline_both       = {67};
-    bins underrun_deadline   = {73};
-    bins underrun_both       = {75};
-    bins underrun_truncation = {76};
-    bins aborted_abort       = {82};
-    bins aborted_both        = {83};
-    bins aborted_truncation  = {84};
-    bins truncated           = {92};
-    bins bus_error           = {96};
-    bins bad_descriptor      = {104};
+    bins dci_found            = {8};
+    bins no_dci               = {16};
+    bins crc_early_stop       = {24};
+    bins gate_reject          = {32};
+    bins mib_found            = {40};
+    bins mib_crc_fail         = {48};
+    bins deadline_deadline    = {65};
+    bins deadline_both        = {67};
+    bins underrun_deadline    = {73};
+    bins underrun_both        = {75};
+    bins underrun_truncation  = {76};
+    bins aborted_abort        = {82};
+    bins aborted_both         = {83};
+    bins aborted_truncation   = {84};
+    bins truncated            = {92};
+    bins bus_error            = {96};
+    bins bad_descriptor       = {104};
     bins bad_descriptor_abort = {106};
-    bins stale_slot          = {112};
-    bins stale_slot_abort    = {114};
-    bins unsupported         = {120};
-    bins unsupported_abort   = {122};
+    bins stale_slot           = {112};
+    bins stale_slot_abort     = {114};
+    bins unsupported          = {120};
+    bins unsupported_abort    = {122};
 
     // A decoded code under a deadline or an abort means that its record was handed off in the
     // cycles before the cancel reached it. The scoreboard accepts that race where it happens,
@@ -114,8 +114,8 @@ covergroup ksc_tb_cg_record with function sample (int code, int al_log, int n_lo
     // it left the candidate uncovered, which a DEADLINE record never is.
     illegal_bins deadline_without = {64, 66, 68};
     illegal_bins underrun_without = {72, 74};
-    illegal_bins aborted_without = {80, 81};
-    illegal_bins truncated_other = {[88:91]};
+    illegal_bins aborted_without  = {80, 81};
+    illegal_bins truncated_other  = {[88:91]};
 
     // A read error is final on arrival and is sampled without a cancel
     illegal_bins bus_error_cancel = {[97:100]};
