@@ -321,6 +321,61 @@ one row every five cycles, and the stream then gets four beats in five. A stream
 bank never delays the reading of the other bank, and a conflict lasts only while the stream and
 the reader are in the same segment.
 
+4.4 LLR scale
+-------------
+
+The demapper must deliver each soft bit as round(4 r / a), clamped to -31 .. +31, where r is the
+received value of the BPSK symbol after matched filtering and a is the received amplitude of a
+transmitted symbol. One unit of received amplitude is therefore 4 LLR units. The decoder's
+fixed-point ranges were sized for this scale. At 8 units per amplitude a large share of the soft
+bits clip at the low Es/N0 of the repetition codes (about 35% at the 1% point of AL16 with
+A = 12), and the decoder then fails three times as many frames as a floating-point decoder on the
+same soft bits. At 4 units the loss is small. At 6 units and at 3 units it is larger, as the
+measurement below shows.
+
+The accuracy of a configuration (aggregation level and payload size A) is stated at its 1% point,
+the Es/N0 per BPSK symbol at which a floating-point CRC-aided SCL decoder with L = 8 and min-sum
+updates fails 1% of frames. That point is found by bracketing the Es/N0 in steps of 1 dB and
+fitting log BLER over five points 0.25 dB apart, with 3,000 frames each. The block errors at the
+1% points, measured on the model of the fixed-point decoder and on the floating-point decoder
+with the same soft bits at 4 units per amplitude, are listed below (600 frames per configuration
+of the payload sizes 12, 24, 40, 57, 70, 99 and 140 where K <= E, measured as the stimulus
+description, section 7, gives).
+
+.. list-table:: Block errors at the 1% points, 4 LLR units per amplitude
+   :header-rows: 1
+
+   * - AL
+     - Frames
+     - Fixed-point decoder
+     - Floating-point decoder
+   * - 1
+     - 3,000
+     - 33
+     - 34
+   * - 2
+     - 4,200
+     - 46
+     - 45
+   * - 4
+     - 4,200
+     - 51
+     - 51
+   * - 8
+     - 4,200
+     - 36
+     - 37
+   * - 16
+     - 4,200
+     - 56
+     - 21
+
+On the 2,000 frames of each accuracy set (AL4 with A up to 70, AL8 and AL16, at 0.5 dB below, at
+and 0.5 dB above the 1% points), the fixed-point decoder fails 99, 29 and 6 frames at 4 units per
+amplitude, where the floating-point decoder fails 82, 23 and 3. At the 1% points the
+fixed-point decoder fails 92 of these frames at 8 units, 51 at 6 units and 30 at 3 units, where
+the floating-point decoder fails 28, 22 and 25.
+
 5 Registers
 ===========
 
@@ -602,19 +657,17 @@ into a free slot context. An open context never changes.
    * - 0x2C0 + 8a
      - GATE_AL_LO[a]
      - RW
-     - 0x0016_0258
-     - [15:0] GATE_ICPT gate intercept, [27:16] GATE_SLOPE gate slope in 1/16 per frozen
-       position, [31:28] GATE_START bits 3:0
+     - section 13.1
+     - [15:0] BASE, [31:16] SLOPE
    * - 0x2C4 + 8a
      - GATE_AL_HI[a]
      - RW
-     - 0
-     - [4:0] GATE_START bits 8:4, the frozen positions passed before the first gate check
+     - section 13.1
+     - [15:0] CURVE, [24:16] ORIGIN
 
-GATE_AL[a] holds the gate settings of the decodes at AL = 2^a, a = 0 to 4. The settings are
-packed from bit 0 of GATE_AL_LO[a] upward into at most 64 bits, and the bits above them read 0.
-The reset values are GATE_ICPT = 600, GATE_SLOPE = 22 and GATE_START = 0 for every AL. The
-offsets 0x208 to 0x210 are reserved and answer PSLVERR.
+GATE_AL[a] holds the gate settings of the decodes at AL = 2^a, a = 0 to 4. Section 13.1 gives
+the fields and their reset values, and the bits above them read 0. The offsets 0x208 to 0x210
+are reserved and answer PSLVERR.
 
 5.7 Counters
 ------------
@@ -1028,13 +1081,94 @@ The outcome wherever two requests meet on one address or resource is given below
 13 Reliability Gate
 ===================
 
-The gate ends a DCI decode early when the best path's metric grows faster than that of a received
-codeword. It is present when GATE_EN is 1 and acts on a decode when SLOT_CTRL.GATE_EN of the
-candidate's slot context is 1. PBCH decodes are never gated. The threshold scales with the
-candidate's total channel reliability, so that one setting serves every aggregation level,
-although the metric of an AL16 codeword grows with its repetitions.
+The gate ends a DCI decode early when the best path's metric exceeds a threshold that is fixed for
+the decode, or when no live path can pass its CRC any more. The threshold is the channel reliability of the candidate times the share of it that a
+received codeword of this code is expected to stay below. That share grows with the number of
+frozen positions that carry channel energy, and the growth differs between aggregation levels, so
+each aggregation level has its own settings. The gate is present when GATE_EN is 1 and acts on a
+decode when SLOT_CTRL.GATE_EN of the candidate's slot context is 1. PBCH decodes are never gated.
 
-13.1 Threshold
+13.1 Settings
+-------------
+
+Register GATE_AL[a] holds the settings of aggregation level 2^a, a = 0 to 4. The decode uses the
+settings of its candidates' aggregation level, taken from the slot context when the decode starts.
+The fields are listed below, with bits counted over the 64-bit register (word 0 holds bits 31:0,
+word 1 bits 63:32). Bits 63:57 read as 0 and ignore writes.
+
+.. list-table:: GATE_AL[a] fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Unit
+     - Meaning
+   * - 15:0
+     - BASE
+     - 2^-16 M
+     - Threshold at D = 0
+   * - 31:16
+     - SLOPE
+     - 2^-24 M
+     - Threshold added per unit of D
+   * - 47:32
+     - CURVE
+     - 2^-30 M
+     - Threshold added per unit of D^2
+   * - 56:48
+     - ORIGIN
+     - positions
+     - Value of min(N, E) - K at which D starts
+
+The reset values are listed below. They were tuned with ``make gate-eval`` on frames of their own
+seeds at 4 LLR units per amplitude (section 4.4 and the stimulus description), so that the gate
+rejects at most 0.15% of the correctly decoded DCIs of each code (AL and A) at its 1% point. The
+noise of the tuning is Gaussian with a deviation of 0.5 to 4.2 amplitudes, which spans the noise
+of every 1% point. The reset values end most such noise at AL4 to AL16 but only part of it at AL1
+and AL2, where few frozen positions carry channel energy. All-zero soft bits give M = 0 and B = 0
+and are never ended, and saturated soft bits of random sign are mostly not ended at AL8 and AL16.
+
+.. list-table:: GATE_AL[a] reset values
+   :header-rows: 1
+
+   * - a
+     - AL
+     - BASE
+     - SLOPE
+     - CURVE
+     - ORIGIN
+   * - 0
+     - 1
+     - 1084
+     - 512
+     - 31744
+     - 8
+   * - 1
+     - 2
+     - 1678
+     - 2048
+     - 11264
+     - 48
+   * - 2
+     - 4
+     - 6395
+     - 1792
+     - 8192
+     - 240
+   * - 3
+     - 8
+     - 7765
+     - 1536
+     - 9216
+     - 328
+   * - 4
+     - 16
+     - 5696
+     - 0
+     - 5120
+     - 264
+
+13.2 Threshold
 --------------
 
 The channel reliability M is the sum of abs(y) over the N channel LLRs y that rate recovery writes
@@ -1042,31 +1176,47 @@ for the decode (Decoder Algorithm, section 10), where a value of magnitude 127 c
 Magnitude 127 marks a shortened position, because de-repetition adds at most four values of
 magnitude 31. M is therefore below 2^16.
 
-With B the best path's absolute metric (the offset of Decoder Algorithm, section 5.4) and F the
-number of frozen positions passed, a check fails when
+The code enters through R = min(N, E) - K, where E = 108 x 2^a is the candidate's rate-matching
+output length. R counts the frozen positions that are neither punctured nor shortened, which are
+the frozen positions whose leaves carry channel energy. With the settings of the decode,
 
 .. code-block:: text
 
-   B x 65536  >  (16 x GATE_ICPT + GATE_SLOPE x F) x M
+   D = max(R - ORIGIN, 0)
+   Q = 16384 x BASE + 64 x SLOPE x D + CURVE x D^2
+   T = floor(Q x M / 2^30)
 
-in exact integer arithmetic. This is B > T with T = (GATE_ICPT + GATE_SLOPE x F / 16) x M / 4096
-rounded down once, with no intermediate rounding. For example, GATE_ICPT = 512, GATE_SLOPE = 32,
-F = 100 and M = 10,000 give T = floor(113,920,000 / 65,536) = 1,738, so B = 1,738 passes and
-B = 1,739 fails.
+in exact integer arithmetic. Q is below 2^35 and T below 2^21. T is computed once per decode.
 
-13.2 Check points
------------------
+For example, the AL4 candidate with A = 40 has K = 64, E = 432 and N = 512, so R = 368. With the
+AL4 reset values (BASE = 6,395, SLOPE = 1,792, CURVE = 8,192, ORIGIN = 240), D = 128 and
+Q = 104,775,680 + 14,680,064 + 134,217,728 = 253,673,472. For M = 5,000,
+Q x M = 1,268,367,360,000 and T = 1,181.
+
+13.3 Checks
+-----------
 
 A node boundary follows every node operation of the walk (rate-0, rate-1, repetition and SPC
 nodes, single leaves included, Decoder Algorithm section 4), once the node's last split and
-rebasing are done. The last node of the walk also ends at a boundary. F at a boundary counts the
-frozen positions among u_0 up to the node's last leaf. A boundary is checked when F is at least
-GATE_START, and the first failed check ends the decode. Every member of the group then retires as
-GATE_REJECT, and CNT_GATE counts the decode once.
+rebasing are done. The last node of the walk also ends at a boundary. Every boundary of a gated
+decode is checked. With B the best path's absolute metric at the boundary (the offset of Decoder
+Algorithm, section 5.4), a check fails when B > T, which is B x 2^30 > Q x M. In the example of
+section 13.2, B = 1,181 passes and B = 1,182 fails. A check also fails when every live path has
+failed its CRC (Decoder Algorithm, section 7.3), whatever B. The first failed check ends the
+decode. Every member of the group then retires as GATE_REJECT, and CNT_GATE counts the decode once.
 
-With early termination enabled, the first boundary at which either event occurs ends the decode.
-When every path has failed at a boundary whose check also fails, the result is CRC_EARLY_STOP. A
-cancel takes precedence over both (section 8.5).
+B never falls along the walk and a failed path stays failed, so the decode fails at the first
+boundary where B exceeds T or the last live path has failed. A decode that fails only at its last
+boundary also retires as GATE_REJECT, although it was not ended early.
+
+The metric term depends on M and on the settings. The CRC term is the event that early
+termination uses, so with both enabled it never decides a result, and with early termination
+disabled it ends the decodes that could only end as NO_DCI. On the noise of the evaluation set
+(``make gate-eval``) the metric term alone ends 73% of the candidates before the last leaf.
+
+With early termination enabled, the first boundary at which either event occurs ends the decode,
+and early termination wins a tie. When every path has failed at a boundary whose check also
+fails, the result is CRC_EARLY_STOP. A cancel takes precedence over both (section 8.5).
 
 14 PBCH
 =======

@@ -38,9 +38,10 @@ class ksc_model_scl;
   // Reliability gate of the interface specification, section 13, with the settings of the
   // candidate's aggregation level
   bit                         gate_on                                  = 0;
-  int                         gate_icpt                                = 600;
-  int                         gate_slope                               = 22;
-  int                         gate_start                               = 0;
+  int                         gate_base                                = 0;
+  int                         gate_slope                               = 0;
+  int                         gate_curve                               = 0;
+  int                         gate_origin                              = 0;
 
   // ==========================================================================
   // Results of the last decode
@@ -57,9 +58,10 @@ class ksc_model_scl;
   int                         metric_ties;
   int                         sat_hits;
   longint                     gate_m;
+  longint                     gate_q;
+  longint                     gate_t;
   int                         gate_checks;
-  int                         gate_frozen;
-  longint                     gate_best;
+  bit                         gate_by_metric;
 
   // ==========================================================================
   // Path state, copied with the path
@@ -588,7 +590,6 @@ class ksc_model_scl;
             default:    node_spc(op.stage);
           endcase
           node_finish(op.stage, op.offset);
-          for (int j = 0; j < (1 << op.stage); j++) gate_frozen += code.frozen[op.offset+j];
           if (et_en && all_failed()) begin
             status = DEC_EARLY;
             break;
@@ -607,33 +608,37 @@ class ksc_model_scl;
   // Reliability gate
   // ==========================================================================
 
-  // Channel reliability M, the sum of |y| over the N recovered LLRs. Magnitude 127 marks a
-  // shortened position and counts 0.
+  // Channel reliability M, the sum of |y| over the N recovered LLRs, in which magnitude 127
+  // marks a shortened position and counts 0. The threshold T = floor(Q M / 2^30) is fixed for
+  // the decode, with Q = 16384 BASE + 64 SLOPE D + CURVE D^2 and D = max(min(N, E) - K - ORIGIN, 0).
   function void gate_setup();
-    gate_m      = 0;
-    gate_checks = 0;
-    gate_frozen = 0;
-    gate_best   = 0;
+    longint distance;
+    gate_m         = 0;
+    gate_checks    = 0;
+    gate_by_metric = 0;
     foreach (chan[i]) begin
       longint magnitude = longint'((chan[i] < 0.0) ? -chan[i] : chan[i]);
       if (magnitude != LLR_MAX) gate_m += magnitude;
     end
+    distance = longint'((code.n < code.e) ? code.n : code.e) - longint'(code.k) - longint'(gate_origin);
+    if (distance < 0) distance = 0;
+    gate_q = 16384 * longint'(gate_base) + 64 * longint'(gate_slope) * distance + longint'(gate_curve) * distance * distance;
+    gate_t = (gate_q * gate_m) >>> 30;
   endfunction
 
   // Check at a node boundary, after the early-termination check of the same boundary. It fails
-  // when B x 65536 > (16 x GATE_ICPT + GATE_SLOPE x F) x M, B being the offset.
+  // when the offset B exceeds T or when every live path has failed its CRC.
   function bit gate_fails();
-    if (!gate_on || code.pbch || !fixed_point || gate_frozen < gate_start) return 0;
+    if (!gate_on || code.pbch || !fixed_point) return 0;
     gate_checks++;
-    gate_best = longint'(offset);
-    return gate_best * 65536 > (16 * longint'(gate_icpt) + longint'(gate_slope) * longint'(gate_frozen)) * gate_m;
+    gate_by_metric = longint'(offset) > gate_t;
+    return gate_by_metric || all_failed();
   endfunction
 
   // The check at the last boundary, whether or not the decode was gated, for PBCH decodes that
   // must never be gated
   function bit gate_would_fail();
-    return longint'(offset) * 65536 >
-           (16 * longint'(gate_icpt) + longint'(gate_slope) * longint'(gate_frozen)) * gate_m;
+    return longint'(offset) > gate_t || all_failed();
   endfunction
 
   function bit all_failed();

@@ -366,13 +366,13 @@ class ksc_tb_env;
     if (result.size() != count) $fatal(1, "ksc_tb: %s holds %0d frames, expected %0d", path, result.size(), count);
   endfunction
 
-  // The demapper's LLR scale (+LLR_SCALE, channel LLR per unit of received amplitude) is a
-  // parameter of the frame sets, which are named by it when it is not the default of 8
+  // The demapper model's scale (LLR units per unit of received amplitude) is that of the frame
+  // sets, 8 unless +LLR_SCALE names another.
   function string frame_file(string set_name, int count);
     string dir   = arg_str("STIM_DIR", "build/tb/stim");
     int    scale = arg_int("LLR_SCALE", 8);
-    string path  = (scale == 8) ? $sformatf("%s/%s_%0d.txt", dir, set_name, count) :
-                                  $sformatf("%s/%s_%0d_s%0d.txt", dir, set_name, count, scale);
+    string tag   = (scale == 8) ? "" : $sformatf("_s%0d", scale);
+    string path  = $sformatf("%s/%s_%0d%s.txt", dir, set_name, count, tag);
     int    fd    = $fopen(path, "r");
     if (fd == 0) begin
       // written under a temporary name first, because tests running in parallel may

@@ -719,10 +719,11 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
   // Gate settings of the context for an aggregation level. A PBCH decode takes those of AL8,
   // which only the check that it was not gated reads.
   function void gate_settings(ksc_tb_ctx ctx, int al_log);
-    scl.gate_on    = ctx.gate_en && gate_en;
-    scl.gate_icpt  = ctx.gate_icpt[al_log];
-    scl.gate_slope = ctx.gate_slope[al_log];
-    scl.gate_start = ctx.gate_start[al_log];
+    scl.gate_on     = ctx.gate_en && gate_en;
+    scl.gate_base   = int'(ctx.gate_al[al_log].base);
+    scl.gate_slope  = int'(ctx.gate_al[al_log].slope);
+    scl.gate_curve  = int'(ctx.gate_al[al_log].curve);
+    scl.gate_origin = int'(ctx.gate_al[al_log].origin);
   endfunction
 
   // Aggregation levels whose gate settings give the seen gate decision, for the message of a

@@ -105,13 +105,14 @@ class ksc_tb_tests;
     check_reset(A_CARRIER_CAP, 8, "CARRIER_CAP");
     check_reset(A_COAL_COUNT, 1, "COAL_COUNT");
     check_reset(A_SLOT_CTRL, 3, "SLOT_CTRL");
-    begin
-      ksc_tb_ctx defaults = new;
-      for (int a = 0; a < 5; a++) begin
-        bit [63:0] bits = defaults.gate_al_word(a);
-        check_reset(A_GATE_AL + 12'(8 * a), bits[31:0], $sformatf("GATE_AL[%0d] LO", a));
-        check_reset(A_GATE_AL + 12'(8 * a + 4), bits[63:32], $sformatf("GATE_AL[%0d] HI", a));
-      end
+    // reset values of the interface specification, section 13.1: BASE, SLOPE, CURVE, ORIGIN
+    for (int a = 0; a < ksc_pkg::GATE_AL_NUM; a++) begin
+      int        reset_values[5][4] = '{'{1084, 512, 31744, 8}, '{1678, 2048, 11264, 48}, '{6395, 1792, 8192, 240},
+                                        '{7765, 1536, 9216, 328}, '{5696, 0, 5120, 264}};
+      bit [63:0] bits;
+      bits = {7'h0, 9'(reset_values[a][3]), 16'(reset_values[a][2]), 16'(reset_values[a][1]), 16'(reset_values[a][0])};
+      check_reset(A_GATE_AL + 12'(8 * a), bits[31:0], $sformatf("GATE_AL[%0d] LO", a));
+      check_reset(A_GATE_AL + 12'(8 * a + 4), bits[63:32], $sformatf("GATE_AL[%0d] HI", a));
     end
     check_reset(A_CTX_STATUS, 0, "CTX_STATUS");
     check_reset(A_RES_PROD, 0, "RES_PROD");
@@ -1630,34 +1631,119 @@ class ksc_tb_tests;
                                set_name, py_decoded, rtl_on_py, py_errors));
     ksc_tb_log::check(env.sb.dci_expected == count, $sformatf("%0d frames decoded, expected %0d", env.sb.dci_expected, count));
     ksc_tb_log::check(py_decoded > 0, "py3gpp decoded no frame");
-    ksc_tb_log::check(real'(rtl_on_py) <= 1.25 * real'(py_errors) + 3.0,
-                      $sformatf("RTL block errors %0d above 1.25 x %0d + 3 of py3gpp", rtl_on_py, py_errors));
+
+    // use case 3: the floating-point L = 8 decoder is the reference, because nrPolarDecode
+    // ignores its list size. The gate's errors have a budget of their own, checked below.
+    if (!arg_int("UC3_GATE", 0)) begin
+      ksc_tb_log::check(real'(rtl_errors) <= 1.25 * real'(float_errors) + 3.0,
+                        $sformatf("RTL block errors %0d above 1.25 x %0d + 3 of the floating-point L = 8 decoder",
+                                  rtl_errors, float_errors));
+    end
+
+    // use case 3: a gate reject adds a block error where the ungated decode finds the DCI
+    if (arg_int("UC3_GATE", 0)) begin
+      int        rejected = 0;
+      int        added = 0;
+      ksc_tb_scl ungated = new;
+      foreach (all[i]) begin
+        if (all[i].code == CODE_GATE_REJECT && should_find(all[i])) begin
+          ksc_model_code code = new(all[i].frame.a, all[i].frame.e);
+          int            llr[];
+          real           chan[];
+          bit            bits[];
+          bit            ok;
+          rejected++;
+          llr = new[all[i].frame.e];
+          foreach (llr[m]) llr[m] = all[i].frame.llr[m];
+          code.recover_fixed(llr, chan);
+          ungated.et_en         = 1;
+          ungated.gate_on       = 0;
+          ungated.group_mask    = 16'h1;
+          ungated.rnti_table[0] = all[i].frame.rnti;
+          ungated.decode_gated(code, chan);
+          ok = ungated.result[0].found;
+          if (ok) begin
+            ungated.payload(ungated.result[0].path, bits);
+            foreach (bits[b]) if (bits[b] != all[i].frame.payload[b]) ok = 0;
+          end
+          if (ok) added++;
+        end
+      end
+      ksc_tb_log::info($sformatf("use case 3 (%s): the gate rejected %0d transmitted DCIs, %0d of which decode without it",
+                                 set_name, rejected, added));
+      ksc_tb_log::check(env.gate_en && added <= 5, $sformatf("the gate added %0d block errors, above the specification's 5",
+                                                             added));
+    end
   endtask
 
-  // Pure-noise candidates: at most one false DCI, every one listed
+  // Pure-noise candidates: at most one false DCI, every one listed. A candidate counts as ended
+  // early only when its decode stopped at a boundary before the walk's last one, which the
+  // model's gated walk decides; the scoreboard has already matched every GATE_REJECT and
+  // CRC_EARLY_STOP against the model.
   task t_noise();
     ksc_model_frame frames[$];
-    ksc_tb_ctx      ctx;
     ksc_tb_cand     cands[$];
     int             count = arg_int("FRAMES", 48);
-    int             ended = 0;
-    begin_test(2000000);
+    bit             et_en = arg_int("NOISE_ET", 0);
+    bit             gate_en = arg_int("NOISE_GATE", 1);
+    int             ended[5];
+    int             total[5];
+    int             ended_all = 0;
+    int             ended_metric = 0;
+    int             stopped_last = 0;
+    ksc_tb_scl      scl = new;
+    begin_test(count * 10000 + 2000000);
     env.frames("noise", count, frames);
-    frame_slots(frames, arg_int("NOISE_ET", 0), arg_int("NOISE_GATE", 1), cands);
+    frame_slots(frames, et_en, gate_en, cands);
     env.finish();
-    foreach (cands[i]) if (cands[i].code == CODE_CRC_EARLY_STOP || cands[i].code == CODE_GATE_REJECT) ended++;
-    ksc_tb_log::info($sformatf("noise: %0d candidates, %0d ended early by the gate or early termination, %0d false DCIs",
-                               cands.size(), ended, env.sb.dci_false));
+
+    foreach (cands[i]) begin
+      int al_log = cands[i].desc.al_log;
+      total[al_log]++;
+      if (cands[i].code == CODE_CRC_EARLY_STOP || cands[i].code == CODE_GATE_REJECT) begin
+        ksc_model_code code = new(cands[i].frame.a, cands[i].frame.e);
+        ksc_tb_ctx     ctx;
+        int            llr[];
+        real           chan[];
+        foreach (env.sb.ctxs[c]) if (env.sb.ctxs[c].slot == cands[i].desc.slot) ctx = env.sb.ctxs[c];
+        llr = new[cands[i].frame.e];
+        foreach (llr[m]) llr[m] = cands[i].frame.llr[m];
+        code.recover_fixed(llr, chan);
+        scl.et_en      = et_en;
+        scl.gate_on    = env.gate_en && gate_en;
+        scl.gate_al    = ctx.gate_al;
+        scl.al_log     = al_log;
+        scl.group_mask = cands[i].desc.mask;
+        foreach (scl.rnti_table[r]) scl.rnti_table[r] = ctx.rnti[r];
+        scl.decode_gated(code, chan);
+        if (scl.before_last) begin
+          ended[al_log]++;
+          ended_all++;
+          if (scl.status == ksc_pkg::DEC_GATE && scl.by_metric) ended_metric++;
+        end else begin
+          stopped_last++;
+        end
+      end
+    end
+    ksc_tb_log::info($sformatf("noise: %0d candidates, %0d ended before the last leaf, %0d stopped at the last boundary, %0d false DCIs",
+                               cands.size(), ended_all, stopped_last, env.sb.dci_false));
+    ksc_tb_log::info($sformatf("noise: %0d ended by the gate's metric term, the rest by a failed CRC on every path",
+                               ended_metric));
+    foreach (total[a]) begin
+      if (total[a] > 0) begin
+        ksc_tb_log::info($sformatf("noise: AL%0d ended %0d of %0d before the last leaf (%0d%%)", 1 << a, ended[a], total[a],
+                                   100 * ended[a] / total[a]));
+      end
+    end
     ksc_tb_log::check(env.sb.dci_false <= 1, $sformatf("%0d false DCIs on noise", env.sb.dci_false));
 
-    // use case 2: the gate ends at least 90% of noise candidates before the last leaf
-    if (env.gate_en && arg_int("NOISE_GATE", 1) && !arg_int("NOISE_ET", 0)) begin
-      int gated = env.sb.code_count[CODE_GATE_REJECT];
-      ksc_tb_log::info($sformatf("noise: the gate ended %0d of %0d (%0d%%), target 90%%", gated, cands.size(),
-                                 100 * gated / cands.size()));
-      ksc_tb_log::check(10 * gated >= 9 * cands.size(),
-                        $sformatf("the gate ended %0d of %0d noise candidates, below the specification's 90%%", gated,
-                                  cands.size()));
+    // use case 2: the gate alone ends at least 90% of noise candidates before the last leaf
+    if (env.gate_en && gate_en && !et_en) begin
+      ksc_tb_log::info($sformatf("noise: the gate ended %0d of %0d before the last leaf (%0d%%), target 90%%", ended_all,
+                                 cands.size(), 100 * ended_all / cands.size()));
+      ksc_tb_log::check(10 * ended_all >= 9 * cands.size(),
+                        $sformatf("the gate ended %0d of %0d noise candidates before the last leaf, below the specification's 90%%",
+                                  ended_all, cands.size()));
     end
   endtask
 
@@ -1678,11 +1764,12 @@ class ksc_tb_tests;
     ctx.gate_en    = 1;
     // with +GATE_PER_AL=1 the settings differ per aggregation level, so that a decode under
     // another level's settings is found
-    for (int a = 0; a < 5; a++) begin
+    foreach (ctx.gate_al[a]) begin
       int step = arg_int("GATE_PER_AL", 0) ? a : 0;
-      ctx.gate_icpt[a]  = arg_int("GATE_ICPT", 200) + 25 * step;
-      ctx.gate_slope[a] = arg_int("GATE_SLOPE", 16) + (step % 3) - (step != 0);
-      ctx.gate_start[a] = arg_int("GATE_START", 8) + 2 * step;
+      ctx.gate_al[a].base   = 16'(arg_int("GATE_BASE", 8000) * (4 - step) / 4 + 500 * step);
+      ctx.gate_al[a].slope  = 16'(arg_int("GATE_SLOPE", 0) + 512 * step);
+      ctx.gate_al[a].curve  = 16'(arg_int("GATE_CURVE", 0) + 1024 * step);
+      ctx.gate_al[a].origin = 9'(arg_int("GATE_ORIGIN", 0) + 40 * step);
     end
     frame_slot(frames, all_carriers, ctx, cands);
     env.finish();
@@ -1724,9 +1811,7 @@ class ksc_tb_tests;
         ctx            = env.new_ctx();
         ctx.et_en      = (s == 0);
         ctx.gate_en    = (s == 0);
-        ctx.gate_icpt  = '{default: 1};
-        ctx.gate_slope = '{default: 0};
-        ctx.gate_start = '{default: 0};
+        ctx.gate_al    = '0;
         for (int c = 0; c < 8; c++) ctx.deadline[c] = arg_int("SLOT_DEADLINE", 60000);
         pbch_slot(ctx, chosen, beside, cands);
         env.wait_free_ctx();

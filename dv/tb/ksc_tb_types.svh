@@ -223,9 +223,7 @@ class ksc_tb_ctx;
   longint unsigned close_cycle = NEVER;
   bit              et_en;
   bit              gate_en;
-  int              gate_icpt[5]  = '{default: 600};
-  int              gate_slope[5] = '{default: 22};
-  int              gate_start[5] = '{default: 0};
+  ksc_pkg::gate_al_cfg_t [ksc_pkg::GATE_AL_NUM-1:0] gate_al = ksc_pkg::GATE_AL_RESET;
   int              region_base[8];
   int              region_size[8];
   int              deadline[8];
@@ -241,13 +239,14 @@ class ksc_tb_ctx;
   bit              truncated[8];
   longint unsigned trunc_cycle[8];
 
-  // GATE_AL[a] as the interface specification, section 5.6, lays it out: GATE_ICPT in bits
-  // 15:0, GATE_SLOPE in 27:16 and GATE_START in 36:28
+  // GATE_AL[a] as the interface specification, section 13.1, lays it out: BASE in bits 15:0,
+  // SLOPE in 31:16, CURVE in 47:32 and ORIGIN in 56:48
   function bit [63:0] gate_al_word(int a);
     bit [63:0] word = '0;
-    word[15:0]  = 16'(gate_icpt[a]);
-    word[27:16] = 12'(gate_slope[a]);
-    word[36:28] = 9'(gate_start[a]);
+    word[15:0]  = 16'(gate_al[a].base);
+    word[31:16] = 16'(gate_al[a].slope);
+    word[47:32] = 16'(gate_al[a].curve);
+    word[56:48] = 9'(gate_al[a].origin);
     return word;
   endfunction
 
