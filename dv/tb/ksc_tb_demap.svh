@@ -37,6 +37,10 @@ class ksc_tb_demap;
   ksc_tb_packet          current;
   bit                    stop_now;
   int                    beats_sent;
+  int                    stalls;
+
+  // A gapless demapper never drops TVALID on its own, within or between packets
+  bit                    gapless;
 
   function new(virtual ksc_tb_axis_if vif, virtual ksc_tb_sys_if sys);
     this.vif = vif;
@@ -68,9 +72,13 @@ class ksc_tb_demap;
     join_none
   endtask
 
+  // The next packet of a gapless stream is driven in the cycle of the last handshake, so that
+  // TVALID stays high and the last beat is not presented twice
   task drive();
+    bit chained = 0;
     forever begin
-      @(posedge vif.clk);
+      if (!chained) @(posedge vif.clk);
+      chained = 0;
       if (stop_now) begin
         if (current != null) current.killed = 1;
         foreach (queue[i]) queue[i].killed = 1;
@@ -86,12 +94,14 @@ class ksc_tb_demap;
       if (stop_now) current.killed = 1;
       else current.done = 1;
       current = null;
+      if (gapless && !stop_now && queue.size() != 0 && queue[0].start_cycle <= sys.cycle) chained = 1;
+      else vif.tvalid <= 0;
     end
   endtask
 
   task send_packet(ksc_tb_packet packet);
     for (int b = 0; b < packet.send_beats; b++) begin
-      while (chance(packet.gap_pct)) begin
+      while (!gapless && chance(packet.gap_pct)) begin
         vif.tvalid <= 0;
         @(posedge vif.clk);
         if (stop_now) return;
@@ -104,11 +114,11 @@ class ksc_tb_demap;
       do begin
         @(posedge vif.clk);
         if (stop_now) return;
+        if (!vif.tready) stalls++;
       end while (!(vif.tvalid && vif.tready));
       packet.accept_cycle[b] = sys.cycle;
       beats_sent++;
       if (listener != null) listener.on_beat(packet, b, sys.cycle);
     end
-    vif.tvalid <= 0;
   endtask
 endclass

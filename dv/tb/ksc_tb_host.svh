@@ -99,11 +99,8 @@ class ksc_tb_host;
   task commit(ksc_tb_ctx ctx, bit expect_reject = 0);
     apb.write(A_SLOT_NUM, 32'(ctx.slot));
     apb.write(A_SLOT_CTRL, {30'h0, ctx.gate_en, ctx.et_en});
-    for (int a = 0; a < ksc_pkg::GATE_AL_NUM; a++) begin
-      ksc_pkg::gate_al_cfg_t gate;
-      bit [63:0]             bits;
-      gate = ctx.gate_al[a];
-      bits = 64'(gate);
+    for (int a = 0; a < 5; a++) begin
+      bit [63:0] bits = ctx.gate_al_word(a);
       apb.write(A_GATE_AL + 12'(8 * a), bits[31:0]);
       apb.write(A_GATE_AL + 12'(8 * a + 4), bits[63:32]);
     end
@@ -191,6 +188,7 @@ class ksc_tb_host;
   task abort(int c);
     sb.abort(c, published[c]);
     apb.write(A_ABORT, 32'(1 << c));
+    sb.aborts[$].write_cycle = apb.last_access_cycle;
     ksc_tb_log::info($sformatf("host aborts carrier %0d at RING_PROD %0d", c, published[c]));
   endtask
 
@@ -251,9 +249,12 @@ class ksc_tb_host;
     while (apb.busy) @(posedge sys.clk);
   endtask
 
+  // IRQ_STATUS is cleared before the sources are read, so that an event between the two
+  // accesses raises the interrupt again instead of being cleared unseen
   task handle_status(bit [31:0] status);
     bit [31:0] value;
     irq_seen |= status[3:0];
+    if (status != 0) apb.write(A_IRQ_STATUS, status);
     if (status[IRQ_SLOT_DONE]) begin
       apb.read(A_SLOT_DONE, value);
       for (int x = 0; x < 2; x++) if (value[x]) sb.ctx_closed(x);
@@ -275,7 +276,6 @@ class ksc_tb_host;
       if (value != 0) apb.write(A_ERR_STATUS, value);
     end
     if (status[IRQ_RESULT]) consume_request = 1;
-    if (status != 0) apb.write(A_IRQ_STATUS, status);
   endtask
 
   task irq_loop();

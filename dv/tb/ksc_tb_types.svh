@@ -239,6 +239,17 @@ class ksc_tb_ctx;
   bit              truncated[8];
   longint unsigned trunc_cycle[8];
 
+  // GATE_AL[a] as the interface specification, section 13.1, lays it out: BASE in bits 15:0,
+  // SLOPE in 31:16, CURVE in 47:32 and ORIGIN in 56:48
+  function bit [63:0] gate_al_word(int a);
+    bit [63:0] word = '0;
+    word[15:0]  = 16'(gate_al[a].base);
+    word[31:16] = 16'(gate_al[a].slope);
+    word[47:32] = 16'(gate_al[a].curve);
+    word[56:48] = 9'(gate_al[a].origin);
+    return word;
+  endfunction
+
   function int rows(int carrier);
     return (LLRS_PER_CCE * region_size[carrier] + 15) / 16;
   endfunction
@@ -286,6 +297,7 @@ class ksc_tb_cand;
   bit [1:0]        fetch_resp;
   bit [127:0]      fetch_data;
   int              writes;
+  longint unsigned aw_cycle;
   int              seq = -1;
   int              code = -1;
   int              metric;
