@@ -321,7 +321,7 @@ one row every five cycles, and the stream then gets four beats in five. A stream
 bank never delays the reading of the other bank, and a conflict lasts only while the stream and
 the reader are in the same segment.
 
-4.4 LLR scale
+4.5 LLR scale
 -------------
 
 The demapper must deliver each soft bit as round(4 r / a), clamped to -31 .. +31, where r is the
@@ -1121,7 +1121,7 @@ word 1 bits 63:32). Bits 63:57 read as 0 and ignore writes.
      - Value of min(N, E) - K at which D starts
 
 The reset values are listed below. They were tuned with ``make gate-eval`` on frames of their own
-seeds at 4 LLR units per amplitude (section 4.4 and the stimulus description), so that the gate
+seeds at 4 LLR units per amplitude (section 4.5 and the stimulus description), so that the gate
 rejects none of 1,000 correctly decoded DCIs of each code (AL and A) at its 1% point, with Q at
 least 1% above what each of them needs. The
 noise of the tuning is Gaussian with a deviation of 0.5 to 4.2 amplitudes, which spans the noise

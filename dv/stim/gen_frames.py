@@ -40,7 +40,7 @@ REPETITION_OFFSET = 2.0
 ALL_PAYLOADS = (12, 40, 70, 140)
 
 # LLR units per unit of received amplitude. The interface specification asks the demapper for 4
-# (section 4.1); the sets keep 8 unless --scale is given, and the tests at 4 say so.
+# (section 4.5); the sets keep 8 unless --scale is given, and the tests at 4 say so.
 SCALE_DEFAULT = 8
 NOISE_SIGMA = (0.5, 4.2)
 
