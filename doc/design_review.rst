@@ -161,15 +161,16 @@ The findings and their coverage are listed below.
        threshold on the best metric ends them. The best threshold per code bounds the noise
        ended before the last leaf at 82.9%, against 90%.
      - Serious
-     - None in this release. A statistic that also uses the CRC state of each live path needs the
-       CRC unit's per-path failure flags. The miss is a known issue with its figure per AL
-     - top_noise (listed as failing), full_uc2_noise_gate
+     - A gate check also fails when every live path has failed its CRC. The metric term alone
+       ends 60% of the evaluation noise (make gate-eval), the gate with both terms all 4,000
+       candidates of the full run (make full)
+     - top_noise, full_uc2_noise_gate, core_unit_gate, gate_unit
    * - G-3
      - Defaults tuned on the pooled DCIs of each aggregation level add 19 and 15 block errors in
        2,000 frames of AL2 with A = 99, against 5.
      - Serious
-     - The tuning limits the added errors of each code (AL and A) to 0.15% of its correct frames,
-       and the evaluation checks each code on 2,000 frames of other seeds
+     - The tuning rejects none of the 1,000 correct frames of each code (AL and A), with Q 1%
+       above what each needs, and the evaluation checks each code on 2,000 frames of other seeds
      - make gate-eval, full_uc3_mid_gate
    * - G-4
      - The register table still gave GATE_AL[a] the fields and reset values of the previous rule.
