@@ -35,6 +35,14 @@ class ksc_model_scl;
   logic        [  RNTI_W-1:0] rnti_table        [ NUM_RNTI];
   logic        [NUM_RNTI-1:0] group_mask;
 
+  // Reliability gate of the interface specification, section 13, with the settings of the
+  // candidate's aggregation level
+  bit                         gate_on                                  = 0;
+  int                         gate_base                                = 0;
+  int                         gate_slope                               = 0;
+  int                         gate_curve                               = 0;
+  int                         gate_origin                              = 0;
+
   // ==========================================================================
   // Results of the last decode
   // ==========================================================================
@@ -49,6 +57,11 @@ class ksc_model_scl;
   int                         rate1_full_splits;
   int                         metric_ties;
   int                         sat_hits;
+  longint                     gate_m;
+  longint                     gate_q;
+  longint                     gate_t;
+  int                         gate_checks;
+  bit                         gate_by_metric;
 
   // ==========================================================================
   // Path state, copied with the path
@@ -560,6 +573,7 @@ class ksc_model_scl;
     metric_ties       = 0;
     sat_hits          = 0;
     status            = DEC_DONE;
+    gate_setup();
 
     foreach (schedule[i]) begin
       sched_op_t op = schedule[i];
@@ -580,10 +594,51 @@ class ksc_model_scl;
             status = DEC_EARLY;
             break;
           end
+          if (gate_fails()) begin
+            status = DEC_GATE;
+            break;
+          end
         end
       endcase
     end
     choose();
+  endfunction
+
+  // ==========================================================================
+  // Reliability gate
+  // ==========================================================================
+
+  // Channel reliability M, the sum of |y| over the N recovered LLRs, in which magnitude 127
+  // marks a shortened position and counts 0. The threshold T = floor(Q M / 2^30) is fixed for
+  // the decode, with Q = 16384 BASE + 64 SLOPE D + CURVE D^2 and D = max(min(N, E) - K - ORIGIN, 0).
+  function void gate_setup();
+    longint distance;
+    gate_m         = 0;
+    gate_checks    = 0;
+    gate_by_metric = 0;
+    foreach (chan[i]) begin
+      longint magnitude = longint'((chan[i] < 0.0) ? -chan[i] : chan[i]);
+      if (magnitude != LLR_MAX) gate_m += magnitude;
+    end
+    distance = longint'((code.n < code.e) ? code.n : code.e) - longint'(code.k) - longint'(gate_origin);
+    if (distance < 0) distance = 0;
+    gate_q = 16384 * longint'(gate_base) + 64 * longint'(gate_slope) * distance + longint'(gate_curve) * distance * distance;
+    gate_t = (gate_q * gate_m) >>> 30;
+  endfunction
+
+  // Check at a node boundary, after the early-termination check of the same boundary. It fails
+  // when the offset B exceeds T or when every live path has failed its CRC.
+  function bit gate_fails();
+    if (!gate_on || code.pbch || !fixed_point) return 0;
+    gate_checks++;
+    gate_by_metric = longint'(offset) > gate_t;
+    return gate_by_metric || all_failed();
+  endfunction
+
+  // The check at the last boundary, whether or not the decode was gated, for PBCH decodes that
+  // must never be gated
+  function bit gate_would_fail();
+    return longint'(offset) > gate_t || all_failed();
   endfunction
 
   function bit all_failed();

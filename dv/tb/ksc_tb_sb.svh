@@ -19,6 +19,7 @@ typedef struct {
   longint unsigned cycle;
   int              snapshot;
   longint unsigned done_cycle;
+  longint unsigned write_cycle;
 } abort_t;
 
 typedef struct {
@@ -54,6 +55,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
   int                   published[8];
   int                   issued[8];
   int                   returned[8];
+  int                   burst_ids[$];
+  int                   burst_beats[$];
 
   // result ring
   bit [39:0]            res_base;
@@ -84,6 +87,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
   // results
   int                   code_count[16];
   int                   records;
+  int                   gate_checked;
   int                   dci_expected;
   int                   dci_true;
   int                   dci_false;
@@ -91,11 +95,21 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
   int                   block_error_frames[$];
   int                   decoded_frames[$];
   longint unsigned      last_record_cycle;
+  longint unsigned      b_cycles[$];
 
   // model
-  ksc_tb_scl            scl;
+  ksc_model_scl         scl;
   outcome_t             cache[string];
   bit                   mib_cache[string][];
+
+  // cancel-to-record latency in cycles in which the writer can accept
+  bit                   cancel_check;
+  int                   cancel_bound = 168;
+  int                   ready_count[$];
+  longint unsigned      ready_base;
+  int                   cancel_measured;
+  int                   cancel_worst = -1;
+  string                cancel_worst_text;
 
   ksc_tb_cg_record      cg_record;
   ksc_tb_cg_event       cg_event;
@@ -118,6 +132,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     cands.delete();
     ctxs.delete();
     aborts.delete();
+    burst_ids.delete();
+    burst_beats.delete();
     foreach (posted[c]) begin
       posted[c]   = 0;
       published[c] = 0;
@@ -207,6 +223,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     event_.cycle      = sys.cycle;
     event_.snapshot   = snapshot;
     event_.done_cycle = NEVER;
+    event_.write_cycle = NEVER;
     aborts.push_back(event_);
   endfunction
 
@@ -305,6 +322,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
                       $sformatf("AR ring %0d reads entries %0d..%0d beyond RING_PROD %0d", id, issued[id],
                                 issued[id] + len, published[id]));
     issued[id] += len + 1;
+    burst_ids.push_back(id);
+    burst_beats.push_back(len + 1);
   endfunction
 
   virtual function void on_read_beat(longint unsigned cycle, int id, bit [39:0] addr, bit [127:0] data,
@@ -315,11 +334,24 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     index = returned[id];
     returned[id]++;
     cnt_desc++;
+
+    // a beat of a burst other than the oldest outstanding one
+    foreach (burst_ids[b]) begin
+      if (burst_ids[b] != id) continue;
+      if (b != 0) cg_event.sample(14);
+      burst_beats[b]--;
+      if (burst_beats[b] == 0) begin
+        burst_ids.delete(b);
+        burst_beats.delete(b);
+      end
+      break;
+    end
     if (!cands.exists(key(id, index))) begin
       ksc_tb_log::error($sformatf("descriptor read of ring %0d entry %0d, which was never posted", id, index));
       return;
     end
     cand             = cands[key(id, index)];
+    ksc_tb_log::debug($sformatf("descriptor returned: %s, response %0d", cand.describe(), resp));
     cand.fetched     = 1;
     cand.fetch_cycle = cycle;
     cand.fetch_resp  = resp;
@@ -346,6 +378,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     next_seq++;
     records++;
     last_record_cycle = b_cycle;
+    b_cycles.push_back(b_cycle);
     write_resp[p]     = resp;
     if (resp != 0) begin
       err_expected[ERRB_REC_WRITE] = 1;
@@ -368,6 +401,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     if (rec.code == CODE_BAD_DESCRIPTOR || rec.code == CODE_STALE_SLOT || rec.code == CODE_UNSUPPORTED)
       err_expected[ERRB_DESC_INVALID] = 1;
     check_record(rec, aw_cycle);
+    if (cancel_check) measure_cancel(rec, aw_cycle);
   endfunction
 
   // RES_CONS as the block saw it at a cycle; a write counts from the next cycle
@@ -397,8 +431,89 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
   endfunction
 
   // ==========================================================================
+  // Cancel-to-record latency (interface specification, section 8.5)
+  // ==========================================================================
+
+  // Called once per cycle by the environment with the writer's readiness as seen at the ports
+  function void writer_cycle(longint unsigned cycle, bit ready);
+    if (ready_count.size() == 0) begin
+      ready_base = cycle;
+      ready_count.push_back(ready);
+      return;
+    end
+    while (ready_base + longint'(ready_count.size()) <= cycle) ready_count.push_back(ready_count[$] + ready);
+  endfunction
+
+  function int ready_between(longint unsigned from, longint unsigned to);
+    int last = ready_count.size() - 1;
+    int lo   = (from < ready_base) ? 0 : int'(from - ready_base);
+    int hi   = (to < ready_base) ? 0 : int'(to - ready_base);
+    if (lo > last) lo = last;
+    if (hi > last) hi = last;
+    return (hi > lo) ? ready_count[hi] - ready_count[lo] : 0;
+  endfunction
+
+  // A record of a descriptor that an abort or a deadline cancelled is measured from the later
+  // of the cancel and the return of its descriptor to its AW handshake
+  function void measure_cancel(ksc_tb_record rec, longint unsigned aw);
+    ksc_tb_cand      cand;
+    longint unsigned start = NEVER;
+    string           cause;
+    string           text;
+    int              latency;
+    if (!cands.exists(key(rec.carrier, rec.ring_idx))) return;
+    cand = cands[key(rec.carrier, rec.ring_idx)];
+    if (!cand.fetched || cand.fetch_resp != 0) return;
+    foreach (aborts[i]) begin
+      int below = ((aborts[i].snapshot - cand.ring_idx) & 16'hFFFF);
+      if (aborts[i].carrier != cand.carrier || aborts[i].write_cycle == NEVER || aborts[i].write_cycle >= aw) continue;
+      if (below < 1 || below > 32768) continue;
+      if (start == NEVER || aborts[i].write_cycle > start) begin
+        start = aborts[i].write_cycle;
+        cause = "abort";
+      end
+    end
+    if (rec.code == CODE_DEADLINE || rec.code == CODE_UNDERRUN) begin
+      foreach (ctxs[i]) begin
+        if (ctxs[i].slot == (cand.desc.slot & 255) && ctxs[i].commit_cycle <= cand.fetch_cycle &&
+            ctxs[i].expiry(cand.carrier) < aw) begin
+          start = ctxs[i].expiry(cand.carrier);
+          cause = "deadline";
+        end
+      end
+    end
+    if (start == NEVER) return;
+    if (cand.fetch_cycle > start) begin
+      start = cand.fetch_cycle;
+      cause = {cause, ", descriptor returned after it"};
+    end
+    latency = ready_between(start, aw);
+    text    = $sformatf("%s at %0d, record AW at %0d (%0d cycles, %0d with the writer ready): %s", cause, start, aw,
+                        aw - start, latency, rec.describe());
+    cancel_measured++;
+    if (latency > cancel_worst) begin
+      cancel_worst      = latency;
+      cancel_worst_text = text;
+    end
+    ksc_tb_log::check(latency <= cancel_bound, $sformatf("cancelled record above the bound of %0d: %s", cancel_bound,
+                                                         text));
+  endfunction
+
+  function void cancel_report();
+    if (!cancel_check) return;
+    ksc_tb_log::info($sformatf("cancel latency: %0d records measured, worst %0d of %0d cycles with the writer ready%s",
+                               cancel_measured, cancel_worst, cancel_bound,
+                               (cancel_worst >= 0) ? {", ", cancel_worst_text} : ""));
+    ksc_tb_log::check(cancel_measured > 0, "no cancelled record was measured");
+  endfunction
+
+  // ==========================================================================
   // Expected outcome of one record
   // ==========================================================================
+
+  function longint unsigned aw_cycle_of(ksc_tb_cand cand);
+    return (cand.writes == 0) ? NEVER : cand.aw_cycle;
+  endfunction
 
   function void check_record(ksc_tb_record rec, longint unsigned aw);
     ksc_tb_cand      cand;
@@ -425,6 +540,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     cand = cands[key(rec.carrier, rec.ring_idx)];
     d    = cand.desc;
     cand.writes++;
+    cand.aw_cycle = aw;
     cand.seq    = rec.seq;
     cand.code   = rec.code;
     cand.metric = rec.metric;
@@ -600,6 +716,37 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     return size;
   endfunction
 
+  // Gate settings of the context for an aggregation level. A PBCH decode takes those of AL8,
+  // which only the check that it was not gated reads.
+  function void gate_settings(ksc_tb_ctx ctx, int al_log);
+    scl.gate_on     = ctx.gate_en && gate_en;
+    scl.gate_base   = int'(ctx.gate_al[al_log].base);
+    scl.gate_slope  = int'(ctx.gate_al[al_log].slope);
+    scl.gate_curve  = int'(ctx.gate_al[al_log].curve);
+    scl.gate_origin = int'(ctx.gate_al[al_log].origin);
+  endfunction
+
+  // Aggregation levels whose gate settings give the seen gate decision, for the message of a
+  // gate mismatch
+  function string gate_levels(ksc_tb_ctx ctx, ksc_tb_cand cand, bit gated);
+    ksc_model_code code = new(cand.desc.a, LLRS_PER_CCE << cand.desc.al_log);
+    int            llr[];
+    real           chan[];
+    string         text = "";
+    llr = new[code.e];
+    foreach (llr[m]) llr[m] = ctx.llr[cand.carrier][LLRS_PER_CCE*cand.desc.cce+m];
+    code.recover_fixed(llr, chan);
+    for (int a = 0; a < 5; a++) begin
+      scl.et_en      = ctx.et_en;
+      scl.group_mask = cand.desc.mask;
+      gate_settings(ctx, a);
+      foreach (scl.rnti_table[r]) scl.rnti_table[r] = ctx.rnti[r];
+      scl.decode(code, chan);
+      if ((scl.status == ksc_pkg::DEC_GATE) == gated) text = {text, $sformatf(" %0d", 1 << a)};
+    end
+    return (text == "") ? " (no level's settings give it)" : {" (as under the settings of AL", text, ")"};
+  endfunction
+
   function outcome_t predict(ksc_tb_ctx ctx, ksc_tb_cand cand, bit [15:0] group_mask);
     outcome_t       result;
     ksc_model_code  code;
@@ -618,16 +765,13 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     code.recover_fixed(llr, chan);
     scl.et_en      = ctx.et_en;
     scl.group_mask = group_mask;
-    scl.gate_on    = ctx.gate_en && gate_en;
-    scl.gate_icpt  = ctx.gate_icpt;
-    scl.gate_slope = ctx.gate_slope;
-    scl.gate_start = ctx.gate_start;
+    gate_settings(ctx, cand.desc.al_log);
     foreach (scl.rnti_table[r]) scl.rnti_table[r] = ctx.rnti[r];
-    scl.decode_gated(code, chan);
+    scl.decode(code, chan);
     foreach (result.payload[i]) result.payload[i] = 0;
     result.rnti_idx      = 0;
     result.metric        = 0;
-    result.gate_exceeded = 0;
+    result.gate_exceeded = scl.status == ksc_pkg::DEC_GATE;
     result.early         = scl.status == ksc_pkg::DEC_EARLY;
     if (scl.status == ksc_pkg::DEC_EARLY) begin
       result.code = CODE_CRC_EARLY_STOP;
@@ -677,6 +821,17 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     if (rec.code == CODE_GATE_REJECT || rec.code == CODE_CRC_EARLY_STOP || rec.code == CODE_NO_DCI) begin
       match = match && rec.rnti_idx == 0 && rec.metric == 0;
     end
+
+    // gate decisions against the model's gate
+    if (rec.code == CODE_GATE_REJECT && !own.gate_exceeded && !all.gate_exceeded) begin
+      ksc_tb_log::error($sformatf("GATE_REJECT where the model's gate does not end the decode of %s%s", cand.describe(),
+                                  gate_levels(ctx, cand, 1)));
+    end
+    if (own.gate_exceeded && all.gate_exceeded && rec.code != CODE_GATE_REJECT) begin
+      ksc_tb_log::error($sformatf("the model's gate ends the decode of %s, seen %s%s", cand.describe(), rec.describe(),
+                                  gate_levels(ctx, cand, 0)));
+    end
+    if (rec.code == CODE_GATE_REJECT) gate_checked++;
 
     if (match && rec.code == CODE_GATE_REJECT) check_empty_payload(rec);
     if (!match) begin
@@ -756,7 +911,6 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     ksc_model_code code;
     int            llr[];
     real           chan[];
-    longint        frozen;
     int            first = LLRS_PER_CCE * cand.desc.cce;
     string         name = $sformatf("pbch.%0d.%0d.%0d.%0d", epoch, ctx.id, cand.carrier, cand.desc.cce);
     if (cache.exists(name) && mib_cache.exists(name)) begin
@@ -769,11 +923,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     code.recover_fixed(llr, chan);
     scl.et_en      = ctx.et_en;
     scl.group_mask = 16'h0001;
-    scl.gate_on    = ctx.gate_en && gate_en;
-    scl.gate_icpt  = ctx.gate_icpt;
-    scl.gate_slope = ctx.gate_slope;
-    scl.gate_start = ctx.gate_start;
-    scl.decode_gated(code, chan);
+    gate_settings(ctx, 3);
+    scl.decode(code, chan);
     foreach (result.payload[i]) result.payload[i] = 0;
     result.rnti_idx = 0;
     result.metric   = 0;
@@ -782,9 +933,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     decoded         = new[0];
 
     // the last boundary's gate check, which a PBCH decode must not make
-    frozen               = longint'(ksc_pkg::N_MAX) - longint'(ksc_pkg::PBCH_K);
-    result.gate_exceeded = scl.gate_on && longint'(scl.offset) * 65536 >
-                           (16 * longint'(ctx.gate_icpt) + longint'(ctx.gate_slope) * frozen) * scl.gate_m;
+    result.gate_exceeded = scl.gate_on && scl.gate_would_fail();
     if (scl.status == ksc_pkg::DEC_DONE && scl.result[0].found) begin
       result.code   = CODE_MIB_FOUND;
       result.metric = int'(scl.result[0].metric);

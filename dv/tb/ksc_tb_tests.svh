@@ -105,14 +105,12 @@ class ksc_tb_tests;
     check_reset(A_CARRIER_CAP, 8, "CARRIER_CAP");
     check_reset(A_COAL_COUNT, 1, "COAL_COUNT");
     check_reset(A_SLOT_CTRL, 3, "SLOT_CTRL");
+    // reset values of the interface specification, section 13.1: BASE, SLOPE, CURVE, ORIGIN
     for (int a = 0; a < ksc_pkg::GATE_AL_NUM; a++) begin
-      ksc_pkg::gate_al_cfg_t gate;
-      bit [63:0]             bits;
-      gate       = '0;
-      gate.icpt  = 600;
-      gate.slope = 22;
-      gate.start = 0;
-      bits       = 64'(gate);
+      int        reset_values[5][4] = '{'{1113, 768, 33792, 8}, '{1632, 2048, 12288, 48}, '{6287, 512, 8192, 232},
+                                        '{8388, 1024, 9216, 328}, '{7159, 1024, 6144, 296}};
+      bit [63:0] bits;
+      bits = {7'h0, 9'(reset_values[a][3]), 16'(reset_values[a][2]), 16'(reset_values[a][1]), 16'(reset_values[a][0])};
       check_reset(A_GATE_AL + 12'(8 * a), bits[31:0], $sformatf("GATE_AL[%0d] LO", a));
       check_reset(A_GATE_AL + 12'(8 * a + 4), bits[63:32], $sformatf("GATE_AL[%0d] HI", a));
     end
@@ -326,6 +324,7 @@ class ksc_tb_tests;
     placement_t     placed[$];
     int             zero[$] = '{0};
     int             one[$] = '{1};
+    env.sb.cancel_check = 1;
     begin_test(400000);
     env.frames("uc1", 48, frames);
     ctx = env.new_ctx();
@@ -689,6 +688,7 @@ class ksc_tb_tests;
     placement_t     placed[$];
     int             two[$] = '{2};
     int             others[$] = '{0, 1, 4};
+    env.sb.cancel_check = 1;
     begin_test(600000);
     env.mem.rd_lat_min = arg_int("ABORT_LAT_MIN", 100);
     env.mem.rd_lat_max = arg_int("ABORT_LAT_MAX", 300);
@@ -724,12 +724,178 @@ class ksc_tb_tests;
     env.stream(ctx, 2);
     env.wait_drained("records after the abort");
     wait_abort_done(2);
+
+    // a second abort meets carrier 2's entries waiting, decoding and holding results
+    begin
+      ksc_tb_cand busy[$];
+      int         aborted = 0;
+      foreach (again[i]) begin
+        busy.push_back(env.make_cand(ctx, 2, again[i].desc.cce, again[i].desc.al_log, again[i].desc.a,
+                                     again[i].desc.mask, again[i].frame));
+      end
+      env.post_list(busy);
+      while (busy[0].writes == 0 && busy[1].writes == 0) env.wait_cycles(1);
+      env.wait_cycles(arg_int("ABORT_DELAY", 0));
+      env.host.abort(2);
+      env.wait_drained("records after the second abort");
+      wait_abort_done(2);
+      foreach (busy[i]) if (busy[i].code == CODE_ABORTED) aborted++;
+      ksc_tb_log::info($sformatf("second abort: %0d of %0d descriptors retired as ABORTED", aborted, busy.size()));
+      ksc_tb_log::check(aborted > 0 && aborted < busy.size(),
+                        "the second abort did not meet both finished and unfinished descriptors");
+    end
     env.finish();
     foreach (again[i]) begin
       ksc_tb_log::check(is_decode(again[i].code), $sformatf("reposted candidate after abort retired as %s: %s",
                                                           code_name(again[i].code), again[i].describe()));
     end
     expect_all_found(again);
+  endtask
+
+  // An abort written in the cycles around the return of a descriptor of its ring. Every such
+  // descriptor must retire as ABORTED: one that returns after the write meets check 2, and one
+  // that returns before it is in the table and long from a finished decode.
+  task t_abort_race();
+    ksc_model_frame  frames[$];
+    ksc_tb_ctx       ctx;
+    ksc_tb_cand      cands[$];
+    ksc_tb_cand      raced[$];
+    placement_t      placed[$];
+    int              latency = 20;
+    int              rounds = arg_int("RACE_ROUNDS", 3);
+    int              escaped = 0;
+    string           spread = "";
+    env.sb.cancel_check = 1;
+    begin_test(800000);
+    env.mem.rd_lat_min   = latency;
+    env.mem.rd_lat_max   = latency;
+    env.mem.r_gap_pct    = 0;
+    env.mem.ar_ready_pct = 100;
+    env.host.poll_period = 1000000;
+    env.host.irq_enable  = 0;
+    env.apb.write(A_IRQ_ENABLE, 32'h0);
+    env.frames("smoke", 38, frames);
+    ctx = env.new_ctx();
+    env.alloc(ctx);
+    for (int c = 0; c < 8; c++) begin
+      int one[$] = '{c};
+      env.pack_frames(ctx, frames[c:c], one, placed);
+    end
+    env.make_placed(ctx, placed, cands);
+    env.commit(ctx);
+    env.stream_all(ctx);
+    env.wait_cycles(6000);
+
+    // the abort's write lands from 8 cycles before the read data to 15 cycles after it
+    for (int i = 0; i < 8 * rounds; i++) begin
+      int              c = i % 8;
+      int              offset = i - 8;
+      ksc_tb_cand      cand = cands[c];
+      ksc_tb_cand      copy;
+      longint unsigned ar;
+      if (i >= 8) poll_abort_done(c);
+      copy = env.make_cand(ctx, c, cand.desc.cce, cand.desc.al_log, cand.desc.a, cand.desc.mask, cand.frame);
+      raced.push_back(copy);
+      env.post(copy);
+      env.host.publish(c);
+      while (env.mem.rd_q[c].size() == 0) @(posedge env.sys.clk);
+      ar = env.sys.cycle;
+      env.wait_until_cycle(ar + longint'(latency + offset - 2));
+      env.host.abort(c);
+    end
+    for (int c = 0; c < 8; c++) poll_abort_done(c);
+    env.apb.write(A_IRQ_STATUS, 32'hF);
+    env.host.enable();
+    env.finish();
+    foreach (raced[i]) begin
+      abort_t ab = env.sb.aborts[i];
+      spread = {spread, $sformatf(" %0d", int'(raced[i].fetch_cycle) - int'(ab.write_cycle))};
+      if (raced[i].code != CODE_ABORTED) begin
+        escaped++;
+        ksc_tb_log::error($sformatf("%s returned at %0d, abort written at %0d, retired as %s", raced[i].describe(),
+                                    raced[i].fetch_cycle, ab.write_cycle, code_name(raced[i].code)));
+      end
+    end
+    ksc_tb_log::info($sformatf("abort race: %0d descriptors, %0d not ABORTED, returns at these cycles after the ABORT write:%s",
+                               raced.size(), escaped, spread));
+  endtask
+
+  // A deadline that expires in the cycles around the return of a descriptor of its carrier.
+  // Every such descriptor must retire as DEADLINE: one that returns after the expiry meets
+  // check 7 with its region covered, and one that returns before it is a table entry far from
+  // a finished decode. The AR handshake is held back so that the return falls where wanted.
+  // Carrier 7 expires last and races nothing, because its expiry closes the context, after
+  // which a descriptor is STALE_SLOT.
+  task t_deadline_race();
+    ksc_model_frame  frames[$];
+    ksc_tb_cand      raced[$];
+    ksc_tb_ctx       owner[$];
+    int              latency = 20;
+    int              rounds = arg_int("RACE_ROUNDS", 4);
+    int              missed = 0;
+    string           spread = "";
+    env.sb.cancel_check = 1;
+    begin_test(800000);
+    env.mem.rd_lat_min   = latency;
+    env.mem.rd_lat_max   = latency;
+    env.mem.r_gap_pct    = 0;
+    env.mem.ar_ready_pct = 0;
+    env.frames("smoke", 38, frames);
+    for (int round = 0; round < rounds; round++) begin
+      ksc_tb_ctx  ctx = env.new_ctx();
+      ksc_tb_cand cands[$];
+      placement_t placed[$];
+      for (int c = 0; c < 8; c++) ctx.deadline[c] = 4000 + 500 * c;
+      ctx.deadline[7] = 9000;
+      env.alloc(ctx);
+      for (int c = 0; c < 8; c++) begin
+        int one[$] = '{c};
+        env.pack_frames(ctx, frames[(8 * round + c) % 38:(8 * round + c) % 38], one, placed);
+      end
+      env.make_placed(ctx, placed, cands);
+      env.wait_free_ctx();
+      env.commit(ctx);
+      env.stream_all(ctx);
+      for (int c = 0; c < 7; c++) begin
+        int offset = 7 * round + c - 14;
+        env.post(cands[c]);
+        env.host.publish(c);
+        env.wait_until_cycle(ctx.expiry(c) + longint'(offset - latency - 3));
+        env.mem.ar_ready_pct = 100;
+        while (env.mem.rd_q[c].size() == 0) @(posedge env.sys.clk);
+        env.mem.ar_ready_pct = 0;
+        raced.push_back(cands[c]);
+        owner.push_back(ctx);
+      end
+    end
+    env.mem.ar_ready_pct = 70;
+    env.finish();
+    foreach (raced[i]) begin
+      longint unsigned expiry = owner[i].expiry(raced[i].carrier);
+      spread = {spread, $sformatf(" %0d", int'(raced[i].fetch_cycle) - int'(expiry))};
+      if (raced[i].code != CODE_DEADLINE) begin
+        missed++;
+        ksc_tb_log::error($sformatf("%s returned at %0d, carrier expired at %0d, retired as %s", raced[i].describe(),
+                                    raced[i].fetch_cycle, expiry, code_name(raced[i].code)));
+      end
+    end
+    ksc_tb_log::info($sformatf("deadline race: %0d descriptors, %0d not DEADLINE, returns at these cycles after the expiry:%s",
+                               raced.size(), missed, spread));
+  endtask
+
+  // ABORT_DONE polled without the interrupt, so that the host leaves APB quiet
+  task poll_abort_done(int c);
+    bit [31:0]       done;
+    longint unsigned limit = env.sys.cycle + 20000;
+    do begin
+      env.wait_cycles(20);
+      env.apb.read(A_ABORT_DONE, done);
+    end while (!done[c] && env.sys.cycle < limit);
+    ksc_tb_log::check(done[c] == 1, $sformatf("no ABORT_DONE for carrier %0d", c));
+    if (done[c]) begin
+      env.apb.write(A_ABORT_DONE, 32'(1 << c));
+      env.sb.abort_done(c);
+    end
   endtask
 
   // ABORT_DONE must follow once every descriptor below the snapshot has retired
@@ -919,6 +1085,392 @@ class ksc_tb_tests;
   endtask
 
   // ==========================================================================
+  // Stream and register corners
+  // ==========================================================================
+
+  // One-beat packets: one ends with TLAST, one is cut by the next first beat, one is for a
+  // slot that is not open and one follows a complete packet; the other regions decode
+  task t_one_beat();
+    ksc_model_frame frames[$];
+    ksc_tb_ctx      ctx;
+    ksc_tb_cand     cands[$];
+    ksc_tb_cand     good[$];
+    placement_t     placed[$];
+    ksc_tb_packet   p;
+    int             cut = 0;
+    begin_test(400000);
+    env.frames("smoke", 38, frames);
+    ctx = env.new_ctx();
+    for (int c = 0; c < 8; c++) ctx.deadline[c] = 60000;
+    env.alloc(ctx);
+    env.pack_frames(ctx, frames[0:23], all_carriers, placed);
+    env.make_placed(ctx, placed, cands);
+    env.commit(ctx);
+    env.post_list(cands);
+
+    p = env.packet(ctx, 0);
+    p.send_beats = 1;
+    env.demap.send(p);
+    p = env.packet(ctx, 1);
+    p.send_beats = 1;
+    p.no_last    = 1;
+    env.demap.send(p);
+    p = env.packet(ctx, 2);
+    p.slot       = ctx.slot + 50;
+    p.send_beats = 1;
+    env.demap.send(p);
+    for (int c = 2; c < 8; c++) begin
+      env.stream(ctx, c);
+      if (c == 3) begin
+        p = env.packet(ctx, 3);
+        p.send_beats = 1;
+        env.demap.send(p);
+      end
+    end
+    env.finish();
+    foreach (cands[i]) begin
+      if (cands[i].carrier < 2) begin
+        cut++;
+        ksc_tb_log::check(cands[i].code == CODE_TRUNCATED, $sformatf("candidate in a one-beat region retired as %s: %s",
+                                                                    code_name(cands[i].code), cands[i].describe()));
+      end else begin
+        good.push_back(cands[i]);
+      end
+    end
+    ksc_tb_log::check(cut > 0, "no candidate in a one-beat region");
+    expect_all_found(good);
+  endtask
+
+  // COMMIT of the next slot while the demapper streams the current one
+  task t_commit_stream();
+    ksc_model_frame  frames[$];
+    ksc_tb_ctx       first;
+    ksc_tb_ctx       second;
+    ksc_tb_cand      cands[$];
+    ksc_tb_cand      later[$];
+    placement_t      placed[$];
+    ksc_tb_packet    streaming;
+    int              waited = 0;
+    bit              mid_packet = 0;
+    begin_test(600000);
+    env.frames("smoke", 38, frames);
+    first = env.new_ctx();
+    env.alloc(first);
+    env.pack_frames(first, frames[0:18], all_carriers, placed);
+    env.make_placed(first, placed, cands);
+    env.commit(first);
+    env.post_list(cands);
+    env.stream_all(first);
+
+    second = env.new_ctx();
+    env.alloc(second);
+    placed.delete();
+    env.pack_frames(second, frames[19:37], all_carriers, placed);
+    env.make_placed(second, placed, later);
+    while (!(env.demap.current != null && env.demap.current.carrier == 3) && waited < 100000) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    env.wait_cycles(40);
+    streaming = env.demap.current;
+    env.commit(second);
+    env.post_list(later);
+    env.stream_all(second);
+    env.finish();
+    if (streaming != null) begin
+      mid_packet = streaming.accept_cycle[0] < second.commit_cycle &&
+               streaming.accept_cycle[streaming.send_beats-1] > second.commit_cycle;
+    end
+    ksc_tb_log::check(mid_packet, "the COMMIT did not fall inside a packet of the first slot");
+    expect_all_found(cands);
+    expect_all_found(later);
+  endtask
+
+  // Finished results wait on a full result ring for longer than the core's 16-bit
+  // res_cycles count, then retire
+  task t_res_hold();
+    ksc_model_frame  frames[$];
+    ksc_tb_ctx       ctx;
+    ksc_tb_cand      cands[$];
+    longint unsigned full_at;
+    int              hold = arg_int("HOLD", 70000);
+    int              held;
+    bit [31:0]       value;
+    begin_test(600000, -1, 2);
+    env.frames("smoke", 19, frames);
+    ctx = env.new_ctx();
+    for (int c = 0; c < 8; c++) ctx.deadline[c] = 200000;
+    env.host.consume_en = 0;
+    frame_slot(frames, all_carriers, ctx, cands);
+    while (env.sb.records < 4 && env.sys.cycle < 100000) env.wait_cycles(10);
+    full_at = env.sys.cycle;
+    env.wait_cycles(hold);
+    env.apb.read(A_STATUS, value);
+    ksc_tb_log::check(value[1] == 1, $sformatf("STATUS.RES_FULL is 0 with the result ring full (%h)", value));
+    ksc_tb_log::check(env.sb.records == 4, $sformatf("%0d records written to a ring of 4 that the host left full",
+                                                     env.sb.records));
+    held = 0;
+    foreach (cands[i]) if (cands[i].writes == 0) held++;
+    ksc_tb_log::info($sformatf("%0d descriptors held for %0d cycles behind a full result ring", held,
+                               env.sys.cycle - full_at));
+    ksc_tb_log::check(held >= 2 * env.num_cores, "too few results waited behind the full ring");
+    env.host.consume_en = 1;
+    env.finish();
+    expect_all_found(cands);
+  endtask
+
+  // Channel LLRs of -128, which must clamp to -31 like any value below it
+  task t_llr_min();
+    ksc_model_frame frames[$];
+    ksc_tb_ctx      ctx;
+    ksc_tb_cand     cands[$];
+    placement_t     placed[$];
+    begin_test(400000);
+    env.frames("smoke", 38, frames);
+    foreach (frames[i]) begin
+      foreach (frames[i].llr[m]) begin
+        if (frames[i].llr[m] < 0) frames[i].llr[m] = -128;
+        else if (i % 2 == 1) frames[i].llr[m] = 127;
+      end
+    end
+    ctx = env.new_ctx();
+    ctx.et_en = 0;
+    env.alloc(ctx);
+    for (int c = 0; c < 8; c++) begin
+      for (int m = 0; m < ctx.llr[c].size(); m++) if (chance(20)) ctx.llr[c][m] = -128;
+    end
+    env.pack_frames(ctx, frames[0:29], all_carriers, placed);
+    env.make_placed(ctx, placed, cands);
+
+    // every LLR of carrier 7's last 8 CCEs is -128
+    for (int m = 56 * LLRS_PER_CCE; m < 64 * LLRS_PER_CCE; m++) ctx.llr[7][m] = -128;
+    cands.push_back(env.make_cand(ctx, 7, 56, 3, 40, 16'h00FF));
+    cands.push_back(env.make_cand(ctx, 7, 60, 2, 12, 16'hFF00));
+    env.commit(ctx);
+    env.post_list(cands);
+    env.stream_all(ctx);
+    env.finish();
+    expect_all_found(cands);
+  endtask
+
+  // RESULT by COAL_TIMER, once with a short timer and once at its largest value. At the
+  // largest value the reduced run checks that no RESULT comes in the first +COAL_WINDOW
+  // cycles, and +COAL_FULL=1 waits the 16,777,215 cycles for it.
+  task t_coal_timer();
+    ksc_model_frame frames[$];
+    ksc_tb_ctx      ctx;
+    ksc_tb_cand     cands[$];
+    placement_t     placed[$];
+    bit [31:0]      value;
+    int             one[$] = '{1};
+    int             timers[2];
+    begin_test(20000000);
+    timers[0] = arg_int("COAL_SHORT", 700);
+    timers[1] = 32'h00FF_FFFF;
+    env.apb.write(A_COAL_TIMER, 32'hFFFF_FFFF);
+    check_reset(A_COAL_TIMER, 32'h00FF_FFFF, "COAL_TIMER after writing all ones");
+    env.apb.write(A_COAL_COUNT, 32'h0000_01FF);
+    check_reset(A_COAL_COUNT, 32'h0000_00FF, "COAL_COUNT after writing 1FF");
+    env.frames("smoke", 19, frames);
+    ctx = env.new_ctx();
+    for (int c = 0; c < 8; c++) ctx.deadline[c] = 18000000;
+    env.alloc(ctx);
+    env.pack_frames(ctx, frames[0:7], one, placed);
+    env.make_placed(ctx, placed, cands);
+    env.commit(ctx);
+    env.stream(ctx, 1);
+
+    // the host stops, so that only the timer raises RESULT and nothing clears it
+    env.host.stop();
+    env.host.irq_enable = 32'h1;
+    env.apb.write(A_IRQ_ENABLE, 32'h1);
+    foreach (timers[t]) begin
+      ksc_tb_cand      batch[$];
+      int              first_record = env.sb.records;
+      longint unsigned first_b;
+      longint unsigned rise;
+      longint unsigned limit;
+      env.apb.write(A_COAL_TIMER, 32'(timers[t]));
+      env.apb.write(A_IRQ_STATUS, 32'hF);
+      for (int i = 4 * t; i < 4 * t + 4; i++) batch.push_back(cands[i]);
+      env.post_list(batch);
+      while (env.sb.records == first_record) env.wait_cycles(1);
+      first_b = env.sb.b_cycles[first_record];
+      limit   = first_b + longint'(timers[t]) + 64;
+      if (t == 1 && !arg_int("COAL_FULL", 0)) limit = first_b + longint'(arg_int("COAL_WINDOW", 300000));
+      while (env.sys.irq !== 1'b1 && env.sys.cycle < limit) @(posedge env.sys.clk);
+      rise = env.sys.cycle;
+      if (t == 1 && !arg_int("COAL_FULL", 0)) begin
+        ksc_tb_log::info($sformatf("COAL_TIMER %0d: %0d records, no RESULT in the %0d cycles after the first completion (reduced run)",
+                                   timers[t], env.sb.records - first_record, rise - first_b));
+        ksc_tb_log::check(env.sys.irq !== 1'b1, $sformatf("RESULT %0d cycles after the first completion with COAL_TIMER %0d",
+                                                        rise - first_b, timers[t]));
+        break;
+      end
+      ksc_tb_log::info($sformatf("COAL_TIMER %0d: first record completed at %0d, irq at %0d (%0d cycles), %0d records",
+                                 timers[t], first_b, rise, rise - first_b, env.sb.records - first_record));
+      ksc_tb_log::check(env.sys.irq === 1'b1 && rise >= first_b + longint'(timers[t]) &&
+                        rise <= first_b + longint'(timers[t]) + 3,
+                        $sformatf("RESULT by COAL_TIMER %0d: irq at %0d cycles after the first completion", timers[t],
+                                  rise - first_b));
+      env.apb.read(A_IRQ_STATUS, value);
+      ksc_tb_log::check(value[IRQ_RESULT] == 1, $sformatf("IRQ_STATUS %h without RESULT", value));
+
+      // the next timer must start from the next batch, not from a late record of this one
+      while (env.sb.records < first_record + batch.size()) env.wait_cycles(1);
+      if (t == 0) env.wait_cycles(timers[0] + 100);
+    end
+    env.apb.write(A_IRQ_STATUS, 32'hF);
+    env.apb.write(A_COAL_COUNT, 32'h1);
+    env.host.enable();
+    env.host.start();
+    env.finish();
+    expect_all_found(cands);
+  endtask
+
+  // Records stalled on a full result ring meet aborts, deadlines and truncations. Carrier 1 is
+  // aborted while its results wait and then expires. Carrier 2, without soft bits, expires and
+  // is then aborted. Carrier 3 is aborted before a short packet truncates it. Carrier 4 expires
+  // with its packet half written, is aborted, and is then truncated by the next first beat.
+  task t_abort_stalled();
+    ksc_model_frame frames[$];
+    ksc_tb_ctx      ctx;
+    ksc_tb_cand     cands[$];
+    ksc_tb_cand     bad;
+    placement_t     placed[$];
+    ksc_tb_packet   p;
+    int             zero_one[$] = '{0, 1};
+    int             later[$] = '{2, 3, 4};
+    int             codes[16];
+    env.sb.cancel_check = 1;
+    begin_test(600000, -1, 2);
+    env.frames("smoke", 38, frames);
+    ctx = env.new_ctx();
+    for (int c = 0; c < 8; c++) ctx.deadline[c] = 30000;
+    ctx.deadline[1] = 15000;
+    ctx.deadline[2] = 12000;
+    ctx.deadline[4] = 12000;
+    env.alloc(ctx);
+    env.pack_frames(ctx, frames[0:13], zero_one, placed);
+    env.pack_frames(ctx, frames[14:28], later, placed);
+    env.make_placed(ctx, placed, cands);
+
+    for (int i = 0; i < 4; i++) cands.push_back(env.make_cand(ctx, 4, 40 + 4 * i, 2, 20 + i, 16'h0003, null));
+
+    env.commit(ctx);
+    env.host.consume_en = 0;
+    env.post_list(cands);
+    env.stream(ctx, 0);
+    env.stream(ctx, 1);
+    while (env.sb.records < 4 && env.sys.cycle < 100000) env.wait_cycles(10);
+
+    // descriptor checks decided before the abort of their carrier, whose records wait too
+    begin
+      ksc_tb_cand checked[$];
+      bad = env.make_cand(ctx, 3, 0, 1, 11, 16'h1);
+      checked.push_back(bad);
+      bad = env.make_cand(ctx, 3, 0, 1, 40, 16'h1);
+      bad.desc.slot = ctx.slot + 9;
+      checked.push_back(bad);
+      bad = env.make_cand(ctx, 3, 8, 3, 32, 16'h1);
+      bad.desc.dtype = 1;
+      bad.desc.lmax  = 1;
+      checked.push_back(bad);
+      env.post_list(checked);
+      cands = {cands, checked};
+    end
+    env.wait_cycles(3000);
+    env.sb.cg_event.sample(7);
+    env.host.abort(1);
+    env.host.abort(3);
+    env.wait_cycles(200);
+    p = env.packet(ctx, 3);
+    p.send_beats = p.send_beats / 3;
+    env.demap.send(p);
+    p = env.packet(ctx, 4);
+    p.send_beats = p.send_beats / 2;
+    p.no_last    = 1;
+    env.demap.send(p);
+    env.wait_until_cycle(ctx.expiry(2) + 1000);
+    env.host.abort(2);
+    env.host.abort(4);
+    env.wait_cycles(1000);
+    p = env.packet(ctx, 5);
+    p.slot       = ctx.slot + 60;
+    p.send_beats = 1;
+    env.demap.send(p);
+    env.wait_until_cycle(ctx.expiry(1) + 1000);
+    ksc_tb_log::check(env.sb.records <= 4, $sformatf("%0d records written to a ring of 4 that the host left full",
+                                                     env.sb.records));
+    env.host.consume_en = 1;
+    env.wait_drained("stalled records");
+    for (int c = 1; c <= 4; c++) wait_abort_done(c);
+    env.finish();
+    for (int c = 1; c <= 4; c++) begin
+      string text = "";
+      foreach (codes[i]) codes[i] = 0;
+      foreach (cands[i]) if (cands[i].carrier == c) codes[cands[i].code]++;
+      foreach (codes[i]) if (codes[i] != 0) text = {text, $sformatf(" %s %0d", code_name(i), codes[i])};
+      ksc_tb_log::info($sformatf("carrier %0d:%s", c, text));
+      case (c)
+        1: ksc_tb_log::check(codes[CODE_ABORTED] > 0, "no result of carrier 1 that waited on the full ring was aborted");
+        2: ksc_tb_log::check(codes[CODE_UNDERRUN] > 0, "no UNDERRUN on carrier 2");
+        3: ksc_tb_log::check(codes[CODE_ABORTED] > 0, "no ABORTED on carrier 3");
+        default: ksc_tb_log::check(codes[CODE_DEADLINE] > 0 && codes[CODE_UNDERRUN] > 0,
+                                   "carrier 4 did not retire both DEADLINE and UNDERRUN");
+      endcase
+    end
+  endtask
+
+  // A demapper that never pauses streams two slots back to back. Candidates whose region is
+  // complete must decode while the stream still writes their bank, so every slot must have
+  // records written before its own stream ends.
+  task t_gapless();
+    ksc_model_frame frames[$];
+    ksc_tb_ctx      slots[2];
+    ksc_tb_cand     cands[2][$];
+    placement_t     placed[$];
+    ksc_tb_packet   last[2];
+    begin_test(600000);
+    env.demap.gapless = 1;
+    env.frames("smoke", 38, frames);
+    foreach (slots[x]) begin
+      slots[x] = env.new_ctx();
+      env.alloc(slots[x]);
+      placed.delete();
+      if (x == 0) env.pack_frames(slots[x], frames[0:18], all_carriers, placed);
+      else env.pack_frames(slots[x], frames[19:37], all_carriers, placed);
+      env.make_placed(slots[x], placed, cands[x]);
+      env.commit(slots[x]);
+      env.post_list(cands[x]);
+    end
+    foreach (slots[x]) begin
+      env.stream_all(slots[x]);
+      last[x] = env.demap.queue[$];
+    end
+    env.finish();
+    foreach (slots[x]) begin
+      longint unsigned stream_end = last[x].accept_cycle[last[x].send_beats-1];
+      int              early = 0;
+      int              ready = 0;
+      for (int i = 0; i < cands[x].size(); i++) begin
+        ksc_tb_cand      cand = cands[x][i];
+        longint unsigned cov = slots[x].covered(cand.carrier, LLRS_PER_CCE * cand.desc.cce,
+                                                LLRS_PER_CCE << cand.desc.al_log);
+        if (cov + 1000 < stream_end) ready++;
+        if (env.sb.aw_cycle_of(cand) < stream_end) early++;
+      end
+      ksc_tb_log::info($sformatf("slot %0d: stream of its bank ends at %0d, %0d candidates complete 1,000 cycles before that, %0d records written before it",
+                                 slots[x].slot, stream_end, ready, early));
+      ksc_tb_log::check(ready == 0 || early > 0,
+                        $sformatf("slot %0d: no record before the gapless stream of its bank ended", slots[x].slot));
+    end
+    ksc_tb_log::info($sformatf("gapless stream: %0d beats, TREADY low in %0d cycles with TVALID high",
+                               env.demap.beats_sent, env.demap.stalls));
+    foreach (slots[x]) expect_all_found(cands[x]);
+  endtask
+
+  // ==========================================================================
   // Use cases
   // ==========================================================================
 
@@ -1045,7 +1597,7 @@ class ksc_tb_tests;
 
     // py3gpp nrPolarDecode, per frame
     begin
-      string path = $sformatf("%s/%s_%0d.txt", arg_str("STIM_DIR", "build/tb/stim"), set_name, count);
+      string path = env.frame_file(set_name, count);
       string out  = {path, ".py3gpp"};
       int    fd;
       string token;
@@ -1079,34 +1631,119 @@ class ksc_tb_tests;
                                set_name, py_decoded, rtl_on_py, py_errors));
     ksc_tb_log::check(env.sb.dci_expected == count, $sformatf("%0d frames decoded, expected %0d", env.sb.dci_expected, count));
     ksc_tb_log::check(py_decoded > 0, "py3gpp decoded no frame");
-    ksc_tb_log::check(real'(rtl_on_py) <= 1.25 * real'(py_errors) + 3.0,
-                      $sformatf("RTL block errors %0d above 1.25 x %0d + 3 of py3gpp", rtl_on_py, py_errors));
+
+    // use case 3: the floating-point L = 8 decoder is the reference, because nrPolarDecode
+    // ignores its list size. The gate's errors have a budget of their own, checked below.
+    if (!arg_int("UC3_GATE", 0)) begin
+      ksc_tb_log::check(real'(rtl_errors) <= 1.25 * real'(float_errors) + 3.0,
+                        $sformatf("RTL block errors %0d above 1.25 x %0d + 3 of the floating-point L = 8 decoder",
+                                  rtl_errors, float_errors));
+    end
+
+    // use case 3: a gate reject adds a block error where the ungated decode finds the DCI
+    if (arg_int("UC3_GATE", 0)) begin
+      int        rejected = 0;
+      int        added = 0;
+      ksc_tb_scl ungated = new;
+      foreach (all[i]) begin
+        if (all[i].code == CODE_GATE_REJECT && should_find(all[i])) begin
+          ksc_model_code code = new(all[i].frame.a, all[i].frame.e);
+          int            llr[];
+          real           chan[];
+          bit            bits[];
+          bit            ok;
+          rejected++;
+          llr = new[all[i].frame.e];
+          foreach (llr[m]) llr[m] = all[i].frame.llr[m];
+          code.recover_fixed(llr, chan);
+          ungated.et_en         = 1;
+          ungated.gate_on       = 0;
+          ungated.group_mask    = 16'h1;
+          ungated.rnti_table[0] = all[i].frame.rnti;
+          ungated.decode_gated(code, chan);
+          ok = ungated.result[0].found;
+          if (ok) begin
+            ungated.payload(ungated.result[0].path, bits);
+            foreach (bits[b]) if (bits[b] != all[i].frame.payload[b]) ok = 0;
+          end
+          if (ok) added++;
+        end
+      end
+      ksc_tb_log::info($sformatf("use case 3 (%s): the gate rejected %0d transmitted DCIs, %0d of which decode without it",
+                                 set_name, rejected, added));
+      ksc_tb_log::check(env.gate_en && added <= 5, $sformatf("the gate added %0d block errors, above the specification's 5",
+                                                             added));
+    end
   endtask
 
-  // Pure-noise candidates: at most one false DCI, every one listed
+  // Pure-noise candidates: at most one false DCI, every one listed. A candidate counts as ended
+  // early only when its decode stopped at a boundary before the walk's last one, which the
+  // model's gated walk decides; the scoreboard has already matched every GATE_REJECT and
+  // CRC_EARLY_STOP against the model.
   task t_noise();
     ksc_model_frame frames[$];
-    ksc_tb_ctx      ctx;
     ksc_tb_cand     cands[$];
     int             count = arg_int("FRAMES", 48);
-    int             ended = 0;
-    begin_test(2000000);
+    bit             et_en = arg_int("NOISE_ET", 0);
+    bit             gate_en = arg_int("NOISE_GATE", 1);
+    int             ended[5];
+    int             total[5];
+    int             ended_all = 0;
+    int             ended_metric = 0;
+    int             stopped_last = 0;
+    ksc_tb_scl      scl = new;
+    begin_test(count * 10000 + 2000000);
     env.frames("noise", count, frames);
-    frame_slots(frames, arg_int("NOISE_ET", 0), arg_int("NOISE_GATE", 1), cands);
+    frame_slots(frames, et_en, gate_en, cands);
     env.finish();
-    foreach (cands[i]) if (cands[i].code == CODE_CRC_EARLY_STOP || cands[i].code == CODE_GATE_REJECT) ended++;
-    ksc_tb_log::info($sformatf("noise: %0d candidates, %0d ended early by the gate or early termination, %0d false DCIs",
-                               cands.size(), ended, env.sb.dci_false));
+
+    foreach (cands[i]) begin
+      int al_log = cands[i].desc.al_log;
+      total[al_log]++;
+      if (cands[i].code == CODE_CRC_EARLY_STOP || cands[i].code == CODE_GATE_REJECT) begin
+        ksc_model_code code = new(cands[i].frame.a, cands[i].frame.e);
+        ksc_tb_ctx     ctx;
+        int            llr[];
+        real           chan[];
+        foreach (env.sb.ctxs[c]) if (env.sb.ctxs[c].slot == cands[i].desc.slot) ctx = env.sb.ctxs[c];
+        llr = new[cands[i].frame.e];
+        foreach (llr[m]) llr[m] = cands[i].frame.llr[m];
+        code.recover_fixed(llr, chan);
+        scl.et_en      = et_en;
+        scl.gate_on    = env.gate_en && gate_en;
+        scl.gate_al    = ctx.gate_al;
+        scl.al_log     = al_log;
+        scl.group_mask = cands[i].desc.mask;
+        foreach (scl.rnti_table[r]) scl.rnti_table[r] = ctx.rnti[r];
+        scl.decode_gated(code, chan);
+        if (scl.before_last) begin
+          ended[al_log]++;
+          ended_all++;
+          if (scl.status == ksc_pkg::DEC_GATE && scl.by_metric) ended_metric++;
+        end else begin
+          stopped_last++;
+        end
+      end
+    end
+    ksc_tb_log::info($sformatf("noise: %0d candidates, %0d ended before the last leaf, %0d stopped at the last boundary, %0d false DCIs",
+                               cands.size(), ended_all, stopped_last, env.sb.dci_false));
+    ksc_tb_log::info($sformatf("noise: %0d ended by the gate's metric term, the rest by a failed CRC on every path",
+                               ended_metric));
+    foreach (total[a]) begin
+      if (total[a] > 0) begin
+        ksc_tb_log::info($sformatf("noise: AL%0d ended %0d of %0d before the last leaf (%0d%%)", 1 << a, ended[a], total[a],
+                                   100 * ended[a] / total[a]));
+      end
+    end
     ksc_tb_log::check(env.sb.dci_false <= 1, $sformatf("%0d false DCIs on noise", env.sb.dci_false));
 
-    // use case 2: the gate ends at least 90% of noise candidates before the last leaf
-    if (env.gate_en && arg_int("NOISE_GATE", 1) && !arg_int("NOISE_ET", 0)) begin
-      int gated = env.sb.code_count[CODE_GATE_REJECT];
-      ksc_tb_log::info($sformatf("noise: the gate ended %0d of %0d (%0d%%), target 90%%", gated, cands.size(),
-                                 100 * gated / cands.size()));
-      ksc_tb_log::check(10 * gated >= 9 * cands.size(),
-                        $sformatf("the gate ended %0d of %0d noise candidates, below the specification's 90%%", gated,
-                                  cands.size()));
+    // use case 2: the gate alone ends at least 90% of noise candidates before the last leaf
+    if (env.gate_en && gate_en && !et_en) begin
+      ksc_tb_log::info($sformatf("noise: the gate ended %0d of %0d before the last leaf (%0d%%), target 90%%", ended_all,
+                                 cands.size(), 100 * ended_all / cands.size()));
+      ksc_tb_log::check(10 * ended_all >= 9 * cands.size(),
+                        $sformatf("the gate ended %0d of %0d noise candidates before the last leaf, below the specification's 90%%",
+                                  ended_all, cands.size()));
     end
   endtask
 
@@ -1125,12 +1762,19 @@ class ksc_tb_tests;
     ctx = env.new_ctx();
     ctx.et_en      = 0;
     ctx.gate_en    = 1;
-    ctx.gate_icpt  = arg_int("GATE_ICPT", 200);
-    ctx.gate_slope = arg_int("GATE_SLOPE", 16);
-    ctx.gate_start = arg_int("GATE_START", 8);
+    // with +GATE_PER_AL=1 the settings differ per aggregation level, so that a decode under
+    // another level's settings is found
+    foreach (ctx.gate_al[a]) begin
+      int step = arg_int("GATE_PER_AL", 0) ? a : 0;
+      ctx.gate_al[a].base   = 16'(arg_int("GATE_BASE", 8000) * (4 - step) / 4 + 500 * step);
+      ctx.gate_al[a].slope  = 16'(arg_int("GATE_SLOPE", 0) + 512 * step);
+      ctx.gate_al[a].curve  = 16'(arg_int("GATE_CURVE", 0) + 1024 * step);
+      ctx.gate_al[a].origin = 9'(arg_int("GATE_ORIGIN", 0) + 40 * step);
+    end
     frame_slot(frames, all_carriers, ctx, cands);
     env.finish();
-    ksc_tb_log::info($sformatf("gate: %0d GATE_REJECT of %0d", env.sb.code_count[CODE_GATE_REJECT], cands.size()));
+    ksc_tb_log::info($sformatf("gate: %0d GATE_REJECT of %0d, %0d checked against the model's gate",
+                               env.sb.code_count[CODE_GATE_REJECT], cands.size(), env.sb.gate_checked));
     if (env.gate_en) begin
       ksc_tb_log::check(env.sb.code_count[CODE_GATE_REJECT] > 0, "the gate ended no decode");
     end else begin
@@ -1167,9 +1811,7 @@ class ksc_tb_tests;
         ctx            = env.new_ctx();
         ctx.et_en      = (s == 0);
         ctx.gate_en    = (s == 0);
-        ctx.gate_icpt  = 1;
-        ctx.gate_slope = 0;
-        ctx.gate_start = 0;
+        ctx.gate_al    = '0;
         for (int c = 0; c < 8; c++) ctx.deadline[c] = arg_int("SLOT_DEADLINE", 60000);
         pbch_slot(ctx, chosen, beside, cands);
         env.wait_free_ctx();
@@ -1377,6 +2019,15 @@ class ksc_tb_tests;
       "noise":           t_noise();
       "gate":            t_gate();
       "pbch":            t_pbch();
+      "one_beat":        t_one_beat();
+      "commit_stream":   t_commit_stream();
+      "res_hold":        t_res_hold();
+      "llr_min":         t_llr_min();
+      "coal_timer":      t_coal_timer();
+      "abort_stalled":   t_abort_stalled();
+      "gapless":         t_gapless();
+      "abort_race":      t_abort_race();
+      "deadline_race":   t_deadline_race();
       default:           $fatal(1, "ksc_tb: unknown test %s", name);
     endcase
   endtask

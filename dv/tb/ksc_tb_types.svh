@@ -223,9 +223,7 @@ class ksc_tb_ctx;
   longint unsigned close_cycle = NEVER;
   bit              et_en;
   bit              gate_en;
-  int              gate_icpt  = 600;
-  int              gate_slope = 22;
-  int              gate_start = 0;
+  ksc_pkg::gate_al_cfg_t [ksc_pkg::GATE_AL_NUM-1:0] gate_al = ksc_pkg::GATE_AL_RESET;
   int              region_base[8];
   int              region_size[8];
   int              deadline[8];
@@ -240,6 +238,17 @@ class ksc_tb_ctx;
   bit              complete[8];
   bit              truncated[8];
   longint unsigned trunc_cycle[8];
+
+  // GATE_AL[a] as the interface specification, section 13.1, lays it out: BASE in bits 15:0,
+  // SLOPE in 31:16, CURVE in 47:32 and ORIGIN in 56:48
+  function bit [63:0] gate_al_word(int a);
+    bit [63:0] word = '0;
+    word[15:0]  = 16'(gate_al[a].base);
+    word[31:16] = 16'(gate_al[a].slope);
+    word[47:32] = 16'(gate_al[a].curve);
+    word[56:48] = 9'(gate_al[a].origin);
+    return word;
+  endfunction
 
   function int rows(int carrier);
     return (LLRS_PER_CCE * region_size[carrier] + 15) / 16;
@@ -288,6 +297,7 @@ class ksc_tb_cand;
   bit [1:0]        fetch_resp;
   bit [127:0]      fetch_data;
   int              writes;
+  longint unsigned aw_cycle;
   int              seq = -1;
   int              code = -1;
   int              metric;
