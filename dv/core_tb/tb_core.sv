@@ -18,9 +18,17 @@ module tb_core;
   // Clock, reset and DUT
   // ==========================================================================
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = ~clk;
+  logic   clk;
+  logic   rst_n = 1'b0;
+  longint clock_cycle;
+
+  ksc_unit_clock #(
+      .HALF_PERIOD(1),
+      .MAX_CYCLES (1_000_000)
+  ) u_clock (
+      .clk  (clk),
+      .cycle(clock_cycle)
+  );
 
   ksc_chan_if chan_if ();
   ksc_code_if code_if ();
@@ -81,19 +89,24 @@ module tb_core;
   // Watchdog
   // ==========================================================================
 
+  // Every phase starts or finishes a decode at least every few hundred cycles, so a longer quiet
+  // spell is a hang whatever the queues hold
   initial begin
-    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 20000;
+    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 3000;
     forever begin
       @(posedge clk);
-      if ((written.size() != 0 || running.size() != 0) && cycle - last_progress > longint'(watchdog))
+      if (cycle - last_progress > longint'(watchdog)) begin
+        $display("TEST FAILED: watchdog after %0d quiet cycles", watchdog);
         $fatal(
             1,
             "watchdog: no start or result for %0d cycles, %0d written, %0d running (%s)",
             watchdog,
             written.size(),
             running.size(),
-            running.size() != 0 ? running[0].describe() : written[0].describe()
+            running.size() != 0 ? running[0].describe() :
+                (written.size() != 0 ? written[0].describe() : "no job")
         );
+      end
     end
   end
 

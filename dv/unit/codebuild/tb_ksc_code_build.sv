@@ -12,7 +12,7 @@ module tb_ksc_code_build;
   localparam int CLOCK_HALF = 5;
   localparam int LATENCY_LIMIT = 100;
   localparam int RESET_RUNS = 16;
-  localparam int STALL_LIMIT = 2000;
+  localparam int STALL_LIMIT = 1000;
   localparam int ERROR_PRINTS = 20;
   localparam int AL_LOGS = AL_LOG_MAX + 1;
   localparam int ENTRY_BITS = INFO_PER_WORD * INFO_ENTRY_W;
@@ -21,8 +21,9 @@ module tb_ksc_code_build;
   // Design under test
   // ==========================================================================
 
-  logic clk;
-  logic rst_n;
+  logic   clk;
+  logic   rst_n;
+  longint clock_cycle;
 
   ksc_job_if job ();
   ksc_code_if code ();
@@ -34,10 +35,13 @@ module tb_ksc_code_build;
       .code (code)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #CLOCK_HALF clk = ~clk;
-  end
+  ksc_unit_clock #(
+      .HALF_PERIOD(CLOCK_HALF),
+      .MAX_CYCLES (200_000)
+  ) u_clock (
+      .clk  (clk),
+      .cycle(clock_cycle)
+  );
 
   longint cycle;
 
@@ -466,7 +470,7 @@ module tb_ksc_code_build;
     $finish;
   end
 
-  // Stops a hung run
+  // Ends a hung run: a job takes under LATENCY_LIMIT cycles, so STALL_LIMIT without one is a hang
   initial begin
     longint last_checked_cycle;
     int     last_checked;
@@ -478,6 +482,7 @@ module tb_ksc_code_build;
         last_checked       = checked;
         last_checked_cycle = cycle;
       end else if (cycle - last_checked_cycle > longint'(STALL_LIMIT)) begin
+        $display("TEST FAILED: watchdog, no job finished for %0d cycles", STALL_LIMIT);
         $fatal(1, "codebuild: no job finished for %0d cycles", STALL_LIMIT);
       end
     end

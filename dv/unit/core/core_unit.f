@@ -1,4 +1,5 @@
 -f rtl/core/core.f
+-f dv/unit/common/common.f
 rtl/chk/ksc_core_chk.sv
 rtl/chk/ksc_core_path_chk.sv
 rtl/chk/ksc_core_array_chk.sv

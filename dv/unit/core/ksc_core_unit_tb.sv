@@ -8,15 +8,25 @@ module ksc_core_unit_tb;
   localparam int MAX_FRAMES = 512;
   localparam int OVERHEAD_BASE = 10;
   localparam int OVERHEAD_MAX = 40;
+  // The longest wait for one result: frame load, a decode of up to 650 cycles, a result held for
+  // up to 300 cycles and the previous frame's hand-off
+  localparam int RESULT_WAIT_MAX = 2000;
 
   // ==========================================================================
   // Clock, reset and design under test
   // ==========================================================================
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic   clk;
+  logic   rst_n = 1'b0;
+  longint clock_cycle;
 
-  always #1 clk = !clk;
+  ksc_unit_clock #(
+      .HALF_PERIOD(1),
+      .MAX_CYCLES (1_000_000)
+  ) u_clock (
+      .clk  (clk),
+      .cycle(clock_cycle)
+  );
 
   ksc_chan_if chan ();
   ksc_code_if code ();
@@ -361,10 +371,20 @@ module ksc_core_unit_tb;
         end
       end
       begin
-        repeat (2000 * (frame_count + 1)) @(posedge clk);
-        $error("time-out after %0d of %0d results", checked, frame_count);
-        errors++;
-        $finish;
+        int  seen;
+        int  idle;
+        seen = 0;
+        idle = 0;
+        forever begin
+          @(posedge clk);
+          idle = (checked == seen) ? idle + 1 : 0;
+          seen = checked;
+          if (idle > RESULT_WAIT_MAX) begin
+            $display("TEST FAILED: watchdog, no result for %0d cycles", RESULT_WAIT_MAX);
+            $fatal(1, "watchdog: %0d of %0d results, none in the last %0d cycles", checked,
+                   frame_count, RESULT_WAIT_MAX);
+          end
+        end
       end
     join_none
 
