@@ -18,7 +18,8 @@ module ksc_core_node_stat
     output logic     [NODE_BITS-1:0][2:0] order,
     output llr_abs_t [NODE_BITS-1:0]      order_abs,
     output llr_abs_t                      least_abs,
-    output logic                          parity
+    output logic                          parity,
+    output llr_abs_t                      parity_abs
 );
 
   localparam int REP_LANES = REP_MAX;
@@ -106,6 +107,7 @@ module ksc_core_node_stat
       hard       <= negative[NODE_BITS-1:0];
       least_abs  <= least;
       parity     <= odd;
+      parity_abs <= odd ? least : '0;
     end
   end
 

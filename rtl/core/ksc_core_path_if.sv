@@ -32,6 +32,7 @@ interface ksc_core_path_if;
   logic [LIST_SIZE-1:0][NODE_SORT-1:0][LLR_W-2:0] order_abs;
   logic [LIST_SIZE-1:0][    LLR_W-2:0]            least_abs;
   logic [LIST_SIZE-1:0]                           parity;
+  logic [LIST_SIZE-1:0][    LLR_W-2:0]            parity_abs;
 
   // path copies
   logic                                           copy_valid;
@@ -41,11 +42,13 @@ interface ksc_core_path_if;
   modport array(
       output step_valid, step_stage, step_beat, pe_valid, pe_gstep, pe_stage, alpha_valid,
                 alpha_first, neg_sum, pos_sum, hard, order, order_abs, least_abs, parity,
+                parity_abs,
       input beta, copy_valid, copy_parent, live
   );
   modport path(
       input step_valid, step_stage, step_beat, pe_valid, pe_gstep, pe_stage, alpha_valid,
                alpha_first, neg_sum, pos_sum, hard, order, order_abs, least_abs, parity,
+               parity_abs,
       output beta, copy_valid, copy_parent, live
   );
 endinterface

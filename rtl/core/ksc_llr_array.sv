@@ -270,19 +270,20 @@ module ksc_llr_array
   // cycle, so that a node can use them at once.
   for (genvar l = 0; l < LIST_SIZE; l++) begin : g_stat
     ksc_core_node_stat u_stat (
-        .clk      (clk),
-        .load     (pe_valid_q),
-        .magnitude(pe_mag[l]),
-        .negative (pe_neg[l]),
-        .sign     (pe_sign[l]),
-        .stage    (pe_stage_q),
-        .neg_sum  (path.neg_sum[l]),
-        .pos_sum  (path.pos_sum[l]),
-        .hard     (path.hard[l]),
-        .order    (path.order[l]),
-        .order_abs(path.order_abs[l]),
-        .least_abs(path.least_abs[l]),
-        .parity   (path.parity[l])
+        .clk       (clk),
+        .load      (pe_valid_q),
+        .magnitude (pe_mag[l]),
+        .negative  (pe_neg[l]),
+        .sign      (pe_sign[l]),
+        .stage     (pe_stage_q),
+        .neg_sum   (path.neg_sum[l]),
+        .pos_sum   (path.pos_sum[l]),
+        .hard      (path.hard[l]),
+        .order     (path.order[l]),
+        .order_abs (path.order_abs[l]),
+        .least_abs (path.least_abs[l]),
+        .parity    (path.parity[l]),
+        .parity_abs(path.parity_abs[l])
     );
   end
 

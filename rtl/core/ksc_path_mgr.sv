@@ -155,7 +155,7 @@ module ksc_path_mgr
     logic signed [LIST_SIZE-1:0][LIST_SIZE-1:0][METRIC_W+1:0] diff;
     logic        [LIST_SIZE-1:0][    ABS_W-1:0]               spc_pen;
     for (int l = 0; l < LIST_SIZE; l++) begin
-      spc_pen[l]   = path.parity[l] ? path.least_abs[l] : '0;
+      spc_pen[l]   = path.parity_abs[l];
       spc_total[l] = {1'b0, metric_q[l]} + (METRIC_W + 1)'(spc_pen[l]);
     end
     // One sum of four terms per pair, so that a single carry chain follows the adder tree
