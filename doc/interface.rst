@@ -321,7 +321,7 @@ one row every five cycles, and the stream then gets four beats in five. A stream
 bank never delays the reading of the other bank, and a conflict lasts only while the stream and
 the reader are in the same segment.
 
-4.4 LLR scale
+4.5 LLR scale
 -------------
 
 The demapper must deliver each soft bit as round(4 r / a), clamped to -31 .. +31, where r is the
@@ -888,14 +888,16 @@ its group's result is available) is handed off within 68 cycles in which the wri
 members of one group are handed off in arrival order. Records of different groups appear in
 completion order, and the order between the two cores' results is free.
 
-An entry that a deadline or an abort cancels is handed off within 168 cycles in which the writer
+An entry that a deadline or an abort cancels is handed off within 754 cycles in which the writer
 is ready, counted from the cycle after the ABORT write or the expiry, or from the return of its
-descriptor when that is later. The figure is the sum of three terms. The core's previous result
-is handed off and released within 68 cycles, the cancelled decode then ends within 32 cycles
-(Decoder Algorithm, section 8), and the members of the cancelled group are handed off within 68
-cycles. A dispatched group whose input is still in rate recovery counts as running, because its
-decode is dropped within those 32 cycles (section 8.3). An entry that was not dispatched needs only
-the last term.
+descriptor when that is later. The figure is the sum of three terms. The first is the longer of
+the hand-off and release of the core's previous result (68 cycles) and the rest of the rate
+recovery of a dispatched group, which is dropped only when its rate recovery ends (section 8.3).
+Rate recovery reads at most ceil(E / 16) + 1 rows at one row every six cycles or faster (section
+4.4), which is 654 cycles at E = 1,728. The cancelled decode then ends within 32 cycles (Decoder
+Algorithm, section 8), and the members of the cancelled group are handed off within 68 cycles. A
+descriptor that returns after the cancel has its code decided by the descriptor checks and needs
+only the last term, 68 cycles from its return.
 
 9 Records and Result Ring
 =========================
@@ -1124,7 +1126,7 @@ word 1 bits 63:32). Bits 63:57 read as 0 and ignore writes.
      - Value of min(N, E) - K at which D starts
 
 The reset values are listed below. They were tuned with ``make gate-eval`` on frames of their own
-seeds at 4 LLR units per amplitude (section 4.4 and the stimulus description), so that the gate
+seeds at 4 LLR units per amplitude (section 4.5 and the stimulus description), so that the gate
 rejects at most 0.15% of the correctly decoded DCIs of each code (AL and A) at its 1% point. The
 noise of the tuning is Gaussian with a deviation of 0.5 to 4.2 amplitudes, which spans the noise
 of every 1% point. The reset values end most such noise at AL4 to AL16 but only part of it at AL1

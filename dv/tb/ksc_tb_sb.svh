@@ -104,11 +104,13 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
 
   // cancel-to-record latency in cycles in which the writer can accept
   bit                   cancel_check;
-  int                   cancel_bound = 168;
+  int                   cancel_bound = 754;
+  int                   arrival_bound = 68;
   int                   ready_count[$];
   longint unsigned      ready_base;
   int                   cancel_measured;
   int                   cancel_worst = -1;
+  int                   arrival_worst = -1;
   string                cancel_worst_text;
 
   ksc_tb_cg_record      cg_record;
@@ -461,6 +463,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     string           cause;
     string           text;
     int              latency;
+    int              bound;
     if (!cands.exists(key(rec.carrier, rec.ring_idx))) return;
     cand = cands[key(rec.carrier, rec.ring_idx)];
     if (!cand.fetched || cand.fetch_resp != 0) return;
@@ -483,8 +486,10 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
       end
     end
     if (start == NEVER) return;
+    bound = cancel_bound;
     if (cand.fetch_cycle > start) begin
       start = cand.fetch_cycle;
+      bound = arrival_bound;
       cause = {cause, ", descriptor returned after it"};
     end
     latency = ready_between(start, aw);
@@ -495,8 +500,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
       cancel_worst      = latency;
       cancel_worst_text = text;
     end
-    ksc_tb_log::check(latency <= cancel_bound, $sformatf("cancelled record above the bound of %0d: %s", cancel_bound,
-                                                         text));
+    if (bound == arrival_bound && latency > arrival_worst) arrival_worst = latency;
+    ksc_tb_log::check(latency <= bound, $sformatf("cancelled record above the bound of %0d: %s", bound, text));
   endfunction
 
   function void cancel_report();
@@ -504,6 +509,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     ksc_tb_log::info($sformatf("cancel latency: %0d records measured, worst %0d of %0d cycles with the writer ready%s",
                                cancel_measured, cancel_worst, cancel_bound,
                                (cancel_worst >= 0) ? {", ", cancel_worst_text} : ""));
+    ksc_tb_log::info($sformatf("cancel latency of descriptors returned after their cancel: worst %0d of %0d", arrival_worst,
+                               arrival_bound));
     ksc_tb_log::check(cancel_measured > 0, "no cancelled record was measured");
   endfunction
 
