@@ -509,8 +509,10 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     ksc_tb_log::info($sformatf("cancel latency: %0d records measured, worst %0d of %0d cycles with the writer ready%s",
                                cancel_measured, cancel_worst, cancel_bound,
                                (cancel_worst >= 0) ? {", ", cancel_worst_text} : ""));
-    ksc_tb_log::info($sformatf("cancel latency of descriptors returned after their cancel: worst %0d of %0d", arrival_worst,
-                               arrival_bound));
+    if (arrival_worst >= 0) begin
+      ksc_tb_log::info($sformatf("cancel latency of descriptors returned after their cancel: worst %0d of %0d",
+                                 arrival_worst, arrival_bound));
+    end
     ksc_tb_log::check(cancel_measured > 0, "no cancelled record was measured");
   endfunction
 
