@@ -509,9 +509,22 @@ class ksc_tb_tests;
     env.mem.inject_read_error(env.ring_base(4), env.ring_base(4) + 16 * 3, 2'b11, 1, 1);
     env.frames("smoke", 19, frames);
     frame_slot(frames, all_carriers, ctx, cands);
+    env.wait_drained("slot with read errors");
+    next_slot_decodes(frames);
     env.finish();
     ksc_tb_log::check(env.sb.code_count[CODE_BUS_ERROR] == 2,
                       $sformatf("%0d BUS_ERROR records, expected 2", env.sb.code_count[CODE_BUS_ERROR]));
+  endtask
+
+  // After an error slot, the next slot's codewords must decode as the model decodes them
+  task next_slot_decodes(ksc_model_frame frames[$]);
+    ksc_tb_ctx  next;
+    ksc_tb_cand more[$];
+    env.wait_free_ctx();
+    frame_slot(frames, all_carriers, next, more);
+    env.wait_drained("next slot");
+    expect_all_found(more);
+    ksc_tb_log::info($sformatf("next slot: %0d candidates after the errors", more.size()));
   endtask
 
   // A failed record write detected by PHASE, and two failed writes to one entry two
@@ -529,6 +542,9 @@ class ksc_tb_tests;
     env.mem.inject_write_error(40'h34_5678_0000 + 96, 40'h34_5678_0000 + 96, 2'b11, 1, 0);
     env.frames("smoke", 19, frames);
     frame_slot(frames, all_carriers, ctx, cands);
+    env.wait_drained("slot with write errors");
+    ksc_tb_log::check(env.mem.pending_errors() == 0, "write errors left for the next slot");
+    next_slot_decodes(frames);
     env.finish();
     ksc_tb_log::check(env.host.lost == 3, $sformatf("host detected %0d lost records, expected 3", env.host.lost));
     begin
