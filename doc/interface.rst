@@ -888,14 +888,16 @@ its group's result is available) is handed off within 68 cycles in which the wri
 members of one group are handed off in arrival order. Records of different groups appear in
 completion order, and the order between the two cores' results is free.
 
-An entry that a deadline or an abort cancels is handed off within 168 cycles in which the writer
+An entry that a deadline or an abort cancels is handed off within 754 cycles in which the writer
 is ready, counted from the cycle after the ABORT write or the expiry, or from the return of its
-descriptor when that is later. The figure is the sum of three terms. The core's previous result
-is handed off and released within 68 cycles, the cancelled decode then ends within 32 cycles
-(Decoder Algorithm, section 8), and the members of the cancelled group are handed off within 68
-cycles. A dispatched group whose input is still in rate recovery counts as running, because its
-decode is dropped within those 32 cycles (section 8.3). An entry that was not dispatched needs only
-the last term.
+descriptor when that is later. The figure is the sum of three terms. The first is the longer of
+the hand-off and release of the core's previous result (68 cycles) and the rest of the rate
+recovery of a dispatched group, which is dropped only when its rate recovery ends (section 8.3).
+Rate recovery reads at most ceil(E / 16) + 1 rows at one row every six cycles or faster (section
+4.4), which is 654 cycles at E = 1,728. The cancelled decode then ends within 32 cycles (Decoder
+Algorithm, section 8), and the members of the cancelled group are handed off within 68 cycles. A
+descriptor that returns after the cancel has its code decided by the descriptor checks and needs
+only the last term, 68 cycles from its return.
 
 9 Records and Result Ring
 =========================
