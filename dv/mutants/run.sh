@@ -1,49 +1,230 @@
 #!/usr/bin/env bash
 # ----------------------------------------------------------------------------
-# run.sh : run each mutant of the table against its test
+# run.sh : run each mutant of the table against its tests
 # ----------------------------------------------------------------------------
-# Usage: run.sh [UNIT_REGEX]. These are deliberate test bugs, each applied to a copy of the
-# tree under build/mutants; the product sources are never changed. A mutant is killed when its
-# test fails (checks, assertions or the testbench's cycle watchdog). A compile error is no kill.
+# Usage: run.sh [UNIT_REGEX]; ONLY=ID_REGEX picks rows, JOBS sets the parallel runs (default:
+# the number of processors), MUTANT_TIMEOUT the wall-clock limit of one test run in seconds.
+# The rows are deliberate test bugs. Each is applied to its own copy of the tree under
+# build/mutants/ID, and the product sources are never changed. Exits 1 on any row that neither
+# is killed, nor proved equivalent, nor waived, on a row that does not build and on a test that
+# fails on the unchanged tree.
 set -u
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 waived=dv/mutants/waived.txt
 filter=${1:-.}
-only=${ONLY:-}
+only=${ONLY:-.}
+jobs=${JOBS:-$(nproc)}
+limit=${MUTANT_TIMEOUT:-1200}
+run_sim=tools/run_sim.sh
 root=$PWD
-killed=0 survived=0 nobuild=0 skipped=0
+out=$root/build/mutants
+
+# ============================================================================
+# Steps, called from the generated makefile
+# ============================================================================
+
+# One test in one copy. A test of a killed row is skipped. The wall-clock limit is a safety net
+# behind the testbench's cycle watchdog, and a run that reaches it is never a kill.
+if [[ ${1:-} == --run ]]; then
+  row=$2 name=$3
+  shift 3
+  copy=$out/$row
+  if [[ $row != base && -f $copy/killed ]]; then
+    echo "skipped, row already killed" >"$copy/verdict/$name"
+    exit 0
+  fi
+  start=$(date +%s)
+  (cd "$copy" && SIM_BUILD=build/sim timeout "$limit" "$run_sim" "$name" "$@" >/dev/null 2>&1)
+  status=$?
+  log=$copy/build/sim/$name.log
+  if ((status == 124)); then verdict=timeout
+  elif ((status == 125)); then verdict=nobuild
+  elif ((status == 0)) && grep -q "TEST PASSED" "$log" 2>/dev/null; then verdict=passed
+  else verdict=failed
+  fi
+  echo "$verdict $status $(($(date +%s) - start))" >"$copy/verdict/$name"
+  [[ $row != base && $verdict == failed ]] && echo "$name" >>"$copy/killed"
+  exit 0
+fi
+
+# ============================================================================
+# Copies, one per row with its fault applied
+# ============================================================================
+
+# Every row is located on the current sources. A line whose old text has moved is found by that
+# text when it occurs exactly once in the file. A row whose old text occurs nowhere is GONE and
+# leaves the table.
+rm -rf "$out"
+mkdir -p "$out"
+start_all=$(date +%s)
+mapfile -t all_tests < <(awk '!/^#/ && NF {print $1}' dv/tests.txt)
+rows=() gone=() broken=()
+declare -A tests_of test_line
+while read -r name rest; do
+  [[ -z "$name" || "$name" == \#* ]] && continue
+  test_line[$name]=$rest
+done <dv/tests.txt
+
+make_copy() {
+  mkdir -p "$1/build" "$1/verdict"
+  cp -r rtl dv tools Makefile "$1/"
+  ln -s "$root/build/frames" "$1/build/frames"
+}
+
 while IFS=$'\t' read -r id kind unit file line old new test; do
-  [[ "$id" == id ]] && continue
-  if [[ ! "$unit" =~ $filter ]] || [[ -n "$only" && ! "$id" =~ $only ]]; then skipped=$((skipped+1)); continue; fi
-  copy=build/mutants/$id
-  rm -rf "$copy"
-  mkdir -p "$copy/build"
-  cp -r rtl dv tools Makefile "$copy/"
-  ln -s "$root/build/frames" "$copy/build/frames"
-  if ! python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
+  [[ $id == id ]] && continue
+  [[ $unit =~ $filter && $id =~ $only ]] || continue
+  copy=$out/$id
+  make_copy "$copy"
+  where=$(python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
 import sys
 path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
+try:
+    lines = open(path).read().split("\n")
+except OSError:
+    print("GONE file missing")
+    sys.exit()
+found = [n for n, text in enumerate(lines, 1) if text.strip() == old]
+if number <= len(lines) and lines[number - 1].strip() == old:
+    state = "AT"
+elif len(found) == 1:
+    state, number = "MOVED", found[0]
+elif found:
+    print(f"AMBIGUOUS old text on lines {', '.join(map(str, found))}")
+    sys.exit()
+else:
+    print("GONE")
+    sys.exit()
 text = lines[number - 1]
-if text.strip() != old:
-    sys.exit(f"line {number} of {path} no longer reads: {old}")
 lines[number - 1] = text[:len(text) - len(text.lstrip())] + new
 open(path, "w").write("\n".join(lines))
+print(f"{state} {number}")
 PY
-  then echo "GONE      $id $file:$line"; nobuild=$((nobuild+1)); continue; fi
-  (cd "$copy" && SIM_BUILD=build/sim dv/run_tests.sh dv/tests.txt "^$test\$" >build/run.log 2>&1)
-  status=$?
-  if grep -qE '^[^ ]+:[0-9]+: error:' "$copy"/build/sim/*.log 2>/dev/null; then
-    echo "NO BUILD  $id $file:$line"; nobuild=$((nobuild+1))
-  elif (( status != 0 )); then
-    echo "KILLED    $id $unit by $test"; killed=$((killed+1))
-  elif [[ -f $waived ]] && grep -q "^$id " "$waived"; then
-    echo "WAIVED    $id $unit ($(grep "^$id " "$waived" | cut -d' ' -f2-))"
-  else
-    echo "SURVIVED  $id $unit $file:$line: $new"; survived=$((survived+1))
+)
+  case $where in
+    AT*) ;;
+    MOVED*) echo "MOVED     $id $file:$line is now line ${where#MOVED }" ;;
+    GONE*)
+      echo "GONE      $id $file:$line no longer holds: $old"
+      gone+=("$id"); rm -rf "$copy"; continue ;;
+    *)
+      echo "NO VERDICT $id $file: ${where:-fault not applied}"
+      broken+=("$id"); rm -rf "$copy"; continue ;;
+  esac
+  if cmp -s "$file" "$copy/$file"; then
+    echo "NO VERDICT $id $file: the fault leaves the file unchanged"
+    broken+=("$id"); rm -rf "$copy"; continue
   fi
+  selected=()
+  for name in "${all_tests[@]}"; do [[ $name =~ ^($test)$ ]] && selected+=("$name"); done
+  if ((${#selected[@]} == 0)); then
+    echo "NO VERDICT $id: no test of dv/tests.txt matches $test"
+    broken+=("$id"); rm -rf "$copy"; continue
+  fi
+  tests_of[$id]=${selected[*]}
+  rows+=("$id")
+  printf '%s\t%s\t%s\t%s\n' "$id" "$unit" "$file" "$new" >"$copy/row"
 done <"$table"
-echo "killed $killed, survived $survived, not built $nobuild, other units $skipped"
-(( killed + survived + nobuild > 0 )) || { echo "no mutant ran"; exit 1; }
-(( survived == 0 && nobuild == 0 ))
+
+# ============================================================================
+# Runs, JOBS at a time
+# ============================================================================
+
+# The unchanged tree runs every test that a row uses, so that a kill always means a test that
+# passes without the fault.
+make_copy "$out/base"
+declare -A base_tests
+rules=()
+targets=()
+for id in "${rows[@]}"; do
+  for name in ${tests_of[$id]}; do
+    base_tests[$name]=1
+    targets+=("$id/$name")
+    rules+=("$id/$name:" "	@$root/dv/mutants/run.sh --run $id $name ${test_line[$name]}")
+  done
+done
+for name in "${!base_tests[@]}"; do
+  targets=("base/$name" "${targets[@]}")
+  rules+=("base/$name:" "	@$root/dv/mutants/run.sh --run base $name ${test_line[$name]}")
+done
+{
+  echo ".PHONY: all ${targets[*]}"
+  echo "all: ${targets[*]}"
+  printf '%s\n' "${rules[@]}"
+} >"$out/runs.mk"
+echo "${#rows[@]} rows, ${#targets[@]} test runs with the unchanged ones, $jobs at a time"
+env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory -k -j"$jobs" -f "$out/runs.mk" all
+
+# ============================================================================
+# Verdicts
+# ============================================================================
+
+# A row is KILLED when one of its tests fails by a check, an assertion or the cycle watchdog,
+# EQUIVALENT when dv/mutants/equiv/ID.eqy proves it with eqy, and WAIVED by waived.txt. eqy runs
+# in a scratch folder that holds the unchanged rtl/ and dv/, with the row's tree in mutant/rtl.
+base_failed=0
+for name in "${!base_tests[@]}"; do
+  read -r verdict _ 2>/dev/null <"$out/base/verdict/$name" || verdict=missing
+  if [[ $verdict != passed ]]; then
+    echo "BASE FAIL $name fails on the unchanged tree ($verdict), so its rows get no kill"
+    base_failed=1
+  fi
+done
+waived_count=$(grep -cE '^M[0-9]+ ' "$waived" 2>/dev/null)
+if ((${waived_count:-0} > 2)); then
+  echo "waived.txt holds $waived_count rows, at most two may be waived"
+  base_failed=1
+fi
+
+killed=0 equivalent=0 waived_rows=0 survived=0 nobuild=0 timeouts=0
+for id in "${rows[@]}"; do
+  copy=$out/$id
+  IFS=$'\t' read -r _ unit file new <"$copy/row"
+  states=() first_kill="" note=""
+  for name in ${tests_of[$id]}; do
+    read -r verdict _ 2>/dev/null <"$copy/verdict/$name" || verdict=missing
+    read -r base _ 2>/dev/null <"$out/base/verdict/$name" || base=missing
+    states+=("$verdict")
+    if [[ $verdict == failed && $base == passed ]]; then
+      [[ -z $first_kill ]] && first_kill=$name
+    elif [[ $verdict == failed ]]; then
+      note="$note ($name fails on the unchanged tree as well, no kill)"
+    fi
+  done
+  all=" ${states[*]} "
+  if [[ $all == *" nobuild "* ]]; then
+    echo "NO BUILD  $id $file: $new"; nobuild=$((nobuild + 1)); continue
+  fi
+  if [[ -n $first_kill ]]; then
+    echo "KILLED    $id $unit by $first_kill"; killed=$((killed + 1)); continue
+  fi
+  [[ $all == *" timeout "* ]] && note="$note (a test reached the ${limit}s wall-clock limit, no kill)"
+  [[ $all == *" missing "* ]] && note="$note (a test left no verdict)"
+  proof=dv/mutants/equiv/$id.eqy
+  if [[ -f $proof ]]; then
+    scratch=$copy/equiv
+    mkdir -p "$scratch/mutant"
+    cp -r rtl dv "$scratch/"
+    cp -r "$copy/rtl" "$scratch/mutant/"
+    (cd "$scratch" && eqy -j "$jobs" -f "$proof") >"$copy/eqy.log" 2>&1
+    status=$?
+    if ((status == 0)) && [[ -f $scratch/$id/PASS ]] && grep -q "DONE (PASS" "$copy/eqy.log"; then
+      echo "EQUIVALENT $id $unit, proved by $proof$note"; equivalent=$((equivalent + 1)); continue
+    fi
+    echo "            $id: $proof did not prove it (exit $status), see $copy/eqy.log"
+  fi
+  if grep -q "^$id " "$waived" 2>/dev/null; then
+    echo "WAIVED    $id $unit ($(grep "^$id " "$waived" | cut -d' ' -f2-))$note"
+    waived_rows=$((waived_rows + 1)); continue
+  fi
+  [[ $all == *" timeout "* ]] && timeouts=$((timeouts + 1))
+  echo "SURVIVED  $id $unit $file: $new$note"; survived=$((survived + 1))
+done
+
+echo "rows $((${#rows[@]} + ${#gone[@]} + ${#broken[@]})): killed $killed, equivalent $equivalent," \
+  "waived $waived_rows, survived $survived ($timeouts with a time-out), not built $nobuild," \
+  "gone ${#gone[@]}, not decided ${#broken[@]}; $(($(date +%s) - start_all))s"
+((${#gone[@]} == 0)) || echo "gone rows leave the table: ${gone[*]}"
+((${#rows[@]} + ${#broken[@]} > 0)) || { echo "no mutant ran"; exit 1; }
+((survived == 0 && nobuild == 0 && ${#broken[@]} == 0 && base_failed == 0))
