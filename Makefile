@@ -4,6 +4,7 @@
 
 BUILD   ?= build
 PYTHON  ?= python3
+JOBS    ?= $(shell nproc)
 BUILDS  := default one_core no_pbch no_gate
 TOP     := ksc_top
 
@@ -11,6 +12,7 @@ include tools/tools.mk
 
 export SIM_BUILD
 export PYTHON
+export JOBS
 
 .PHONY: all lint lint-verilator lint-slang test test-python test-header test-sim full gate-eval elab coverage mutants synth clean
 
@@ -89,32 +91,44 @@ coverage: $(BUILD)/frames
 	dv/coverage.sh dv/tests.txt "$(TESTS)"
 
 # ============================================================================
-# Formal proofs, every .sby in dv/formal
+# Formal proofs, every .sby in dv/formal, JOBS at a time
 # ============================================================================
 
 FORMAL_PROOFS := $(sort $(wildcard dv/formal/*.sby))
+FORMAL_NAMES  := $(FORMAL_PROOFS:dv/formal/%.sby=%)
+FORMAL_DIR    := $(BUILD)/formal
 
-.PHONY: formal
+.PHONY: formal formal-proofs
 
+# A proof passes only when sby exits 0 and its status file and log both say PASS. A time-out,
+# an undecided proof, an error or a missing log fails it.
 formal:
-	@mkdir -p $(BUILD)/formal
-	@failed=""; \
-	for proof in $(FORMAL_PROOFS); do \
-	  name=$$(basename $$proof .sby); \
-	  start=$$(date +%s); \
-	  sby -f -d $(BUILD)/formal/$$name $$proof >$(BUILD)/formal/$$name.log 2>&1; \
-	  status=$$?; \
-	  secs=$$(( $$(date +%s) - start )); \
-	  if [ $$status -eq 0 ] && grep -q "DONE (PASS, rc=0)" $(BUILD)/formal/$$name.log; then \
+	@[ -n "$(FORMAL_PROOFS)" ] || { echo "no proof found"; exit 1; }
+	@rm -rf $(FORMAL_DIR) && mkdir -p $(FORMAL_DIR)
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j$(JOBS) formal-proofs; \
+	failed=""; \
+	for name in $(FORMAL_NAMES); do \
+	  log=$(FORMAL_DIR)/$$name.log; \
+	  read -r status secs 2>/dev/null <$(FORMAL_DIR)/$$name.rc || { status=missing; secs=0; }; \
+	  if [ "$$status" = 0 ] && grep -q "^PASS" $(FORMAL_DIR)/$$name/status 2>/dev/null && \
+	     grep -q "DONE (PASS, rc=0)" $$log; then \
 	    echo "PASS  $$name ($${secs}s)"; \
 	  else \
-	    echo "FAIL  $$name ($${secs}s) see $(BUILD)/formal/$$name.log"; \
-	    grep -E "failed assertion|unreached cover|DONE" $(BUILD)/formal/$$name.log | sed 's/^/      /'; \
+	    echo "FAIL  $$name ($${secs}s, exit $$status) see $$log"; \
+	    grep -E "failed assertion|unreached cover|TIMEOUT|UNKNOWN|ERROR|DONE" $$log 2>/dev/null | tail -n 5 | sed 's/^/      /'; \
 	    failed="$$failed $$name"; \
 	  fi; \
 	done; \
-	[ -n "$(FORMAL_PROOFS)" ] || { echo "no proof found"; exit 1; }; \
+	echo "formal: $(words $(FORMAL_NAMES)) proofs, $$(( $$(date +%s) - start ))s wall time, $(JOBS) at a time"; \
 	[ -z "$$failed" ] || { echo "failed proofs:$$failed"; exit 1; }
+
+formal-proofs: $(FORMAL_NAMES:%=$(FORMAL_DIR)/%.rc)
+
+$(FORMAL_DIR)/%.rc: dv/formal/%.sby
+	@start=$$(date +%s); \
+	sby -f -d $(FORMAL_DIR)/$* $< >$(FORMAL_DIR)/$*.log 2>&1; \
+	echo "$$? $$(( $$(date +%s) - start ))" >$@
 
 # ============================================================================
 # Mutants, each on a copy of the tree, against the test named in its row
