@@ -4,8 +4,9 @@
 # ----------------------------------------------------------------------------
 """Draws lines of the unit RTL with shuf and writes the mutant table.
 
-The draw is made once. Run again, it only appends rows for files that the table does not yet
-cover, so earlier rows keep their lines.
+Every row is a deliberate test bug, applied only to a copy of the tree by run.sh. The draw is
+made once. Run again, it only appends rows for files that the table does not yet cover, so
+earlier rows keep their lines.
 """
 import argparse
 import re
@@ -32,6 +33,8 @@ OPERATORS = [
     ("!(", "("),
     ("~", ""),
 ]
+
+HEADER = "# Deliberate test bugs, each applied only to a copy of the tree (see README.rst)"
 
 CONTROL_WORDS = re.compile(
     r"\b(if|case|state\w*|\w*valid\w*|\w*ready\w*|\w*busy\w*|\w*start\w*|\w*done\w*|"
@@ -89,7 +92,8 @@ def main():
 
     table = Path(args.table)
     existing = table.read_text().splitlines() if table.exists() else []
-    covered = {row.split("\t")[3] for row in existing[1:]}
+    rows = [row for row in existing if not row.startswith("#")][1:]
+    covered = {row.split("\t")[3] for row in rows}
     new_files = [path for path in files if path not in covered]
     if not new_files:
         print("every file is already in the table")
@@ -102,8 +106,8 @@ def main():
     drawn = (shuf([k for k in keys if k.startswith("control")], half, args.seed + "c") +
              shuf([k for k in keys if k.startswith("data")], half, args.seed + "d"))
 
-    next_id = len(existing)
-    out = existing if existing else ["id\tkind\tunit\tfile\tline\told\tnew\ttest"]
+    next_id = max((int(row.split("\t")[0][1:]) + 1 for row in rows), default=0)
+    out = existing if existing else [HEADER, "id\tkind\tunit\tfile\tline\told\tnew\ttest"]
     for key in sorted(drawn, key=lambda k: (k.split("\t")[1], int(k.split("\t")[2]))):
         kind, path, number = key.split("\t")
         line = text_of[key]
