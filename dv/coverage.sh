@@ -4,15 +4,79 @@
 # ----------------------------------------------------------------------------
 # Usage: coverage.sh [LIST] [FILTER]. LIST defaults to dv/tests.txt. Figures are computed as
 # dv/coverage.rst describes. Exits 1 on a build or run failure of a test that the README does not
-# list as failing, an unparsed data line, a bad waiver, or a figure below its target.
+# list as failing, an unparsed data line, a bad waiver, or a figure below its target. Builds and
+# tests run JOBS at a time (default: the number of processors).
 set -u
+script=$(realpath "$0")
+out=${COVERAGE_OUT:-$(realpath "$(dirname "$0")/..")/build/coverage}
+vflags=(--binary --timing --assert --coverage-line --coverage-user -Wno-fatal
+  --x-initial unique --x-assign unique)
+
+# ============================================================================
+# Steps, called from the generated makefile in the copied sources
+# ============================================================================
+
+# Processor seconds of the step's children so far. times must run in this shell, not in a pipe.
+cpu_seconds() {
+  local file
+  file=$(mktemp)
+  times >"$file"
+  awk 'NR == 2 {
+    split($1, user, /[ms]/)
+    split($2, kernel, /[ms]/)
+    printf "%d", user[1] * 60 + user[2] + kernel[1] * 60 + kernel[2]
+  }' "$file"
+  rm -f "$file"
+}
+
+# One build on THREADS threads, with twice as many C++ files when it has more than one. A
+# failed build leaves a marker, so that its tests are reported as not built.
+if [[ ${1:-} == --build ]]; then
+  obj=$2 threads=$3 filelist=$4 top=$5
+  shift 5
+  t0=$(date +%s)
+  groups=$((threads > 1 ? 2 * threads : 1))
+  if verilator "${vflags[@]}" -j "$threads" --output-groups "$groups" -f "$filelist" \
+    --top-module "$top" "$@" \
+    -Mdir "$out/obj/$obj" -o sim >"$out/obj/$obj.build.log" 2>&1; then
+    find "$out/obj/$obj" -type f ! -name sim -delete
+    echo "BUILD       $obj ($(($(date +%s) - t0))s, $(cpu_seconds)s of processor time)"
+  else
+    echo "BUILD FAIL  $obj ($filelist, top $top), see $out/obj/$obj.build.log"
+    grep -m 5 '%Error' "$out/obj/$obj.build.log"
+    echo failed >"$out/obj/$obj.failed"
+  fi
+  touch "$out/obj/$obj.done"
+  exit 0
+fi
+
+# One test. The wall-clock limit is only a safety net behind the testbench's cycle watchdog, and
+# a run that reaches it fails like any other.
+if [[ ${1:-} == --run ]]; then
+  name=$2 obj=$3 seed=$4
+  shift 4
+  t0=$(date +%s)
+  status=1
+  if [[ -f $out/obj/$obj.failed ]]; then
+    echo "not built" >"$out/log/$name.log"
+  else
+    timeout 1800 "$out/obj/$obj/sim" "$@" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+      +verilator+coverage+file+"$out/dat/$name.dat" >"$out/log/$name.log" 2>&1
+    status=$?
+  fi
+  echo "$status $(($(date +%s) - t0))" >"$out/status/$name"
+  echo "RAN         $name ($(($(date +%s) - t0))s, $(cpu_seconds)s of processor time)"
+  exit 0
+fi
+
 cd "$(dirname "$0")/.."
 list=${1:-dv/tests.txt}
 filter=${2:-}
-out=$PWD/build/coverage
+jobs=${JOBS:-$(nproc)}
 waivers=dv/coverage_waivers.txt
-vflags=(--binary --timing --assert --coverage-line --coverage-user -Wno-fatal
-  --x-initial unique --x-assign unique -j 2)
+
+# Tests left out by name (a regular expression), see dv/coverage.rst
+omit=${COVERAGE_OMIT:-}
 
 # Known failing tests as in run_tests.sh, from the README's known-issues list
 known_names=$(grep -oE 'Failing test ``[^`]+``' README.rst 2>/dev/null | sed 's/Failing test ``//; s/``//')
@@ -20,23 +84,29 @@ known_names=$(grep -oE 'Failing test ``[^`]+``' README.rst 2>/dev/null | sed 's/
 # Every build reads one copy of the sources, so that edits during the run cannot mix line numbers
 stamp="$(date -u '+%F %T') UTC, commit $(git rev-parse --short HEAD 2>/dev/null),\
  $(git status --porcelain rtl dv 2>/dev/null | wc -l) changed files in rtl/ and dv/"
-rm -rf "$out/src" "$out/dat" "$out/log" "$out/annotated"
-mkdir -p "$out/src" "$out/obj" "$out/dat" "$out/log"
+rm -rf "$out/src" "$out/dat" "$out/log" "$out/annotated" "$out/obj" "$out/status"
+mkdir -p "$out/src" "$out/obj" "$out/dat" "$out/log" "$out/status"
 cp -r rtl dv "$out/src/"
 ln -s "$PWD/build" "$out/src/build"
 cd "$out/src"
 echo "sources copied $stamp"
-declare -A built
-fail=0 pass=0 kfail=0
 start_all=$(date +%s)
 
 # ============================================================================
 # Build once per testbench and parameter set, run every test
 # ============================================================================
 
+# The builds and runs are written as a makefile, so that make keeps JOBS of them going and
+# starts each test as soon as its own build is done. Top-level tests come first, because they
+# are the longest. A top-level build compiles its C++ in pieces on a quarter of the processors,
+# because as a single file it keeps one gcc busy for most of the run.
+top_threads=$((jobs >= 8 ? jobs / 4 : (jobs >= 2 ? 2 : 1)))
+tests=() omitted=() rules=()
+declare -A objs
 while read -r name filelist top dut seed rest; do
   [[ -z "$name" || "$name" == \#* ]] && continue
   [[ -n "$filter" && ! "$name" =~ $filter ]] && continue
+  if [[ -n "$omit" && "$name" =~ ^($omit)$ ]]; then omitted+=("$name"); continue; fi
   read -ra words <<<"$rest"
   params=() plusargs=()
   for ((i = 0; i < ${#words[@]}; i++)); do
@@ -45,42 +115,39 @@ while read -r name filelist top dut seed rest; do
     else plusargs+=("${words[i]}"); fi
   done
   suffix=${params[*]:-}
-  obj=$out/obj/$(basename "$filelist" .f)_$top${suffix//[^A-Za-z0-9]/_}
-  is_known=0
-  grep -qxF "$name" <<<"$known_names" && is_known=1
-
-  if [[ -z ${built[$obj]:-} ]]; then
-    t0=$(date +%s)
-    rm -rf "$obj"
-    if verilator "${vflags[@]}" -f "$filelist" --top-module "$top" "${params[@]}" \
-      -Mdir "$obj" -o sim >"$obj.build.log" 2>&1; then
-      built[$obj]=ok
-      find "$obj" -type f ! -name sim -delete
-      echo "BUILD       $(basename "$obj") ($(($(date +%s) - t0))s)"
-    else
-      built[$obj]=failed
-      echo "BUILD FAIL  $(basename "$obj") ($filelist, top $top), see $obj.build.log"
-      grep -m 5 '%Error' "$obj.build.log"
-    fi
+  obj=$(basename "$filelist" .f)_$top${suffix//[^A-Za-z0-9]/_}
+  if [[ -z ${objs[$obj]:-} ]]; then
+    objs[$obj]=1
+    threads=1
+    [[ $filelist == dv/tb/* ]] && threads=$top_threads
+    rules+=("$out/obj/$obj.done:" "	@$script --build $obj $threads $filelist $top ${params[*]:-}")
   fi
+  rules+=("$out/status/$name: $out/obj/$obj.done"
+    "	@$script --run $name $obj $seed ${plusargs[*]:-}")
+  if [[ $filelist == dv/tb/* ]]; then tests=("$name" "${tests[@]}"); else tests+=("$name"); fi
+done <"$list"
+((${#tests[@]} > 0)) || { echo "no test selected"; exit 1; }
+((${#omitted[@]} == 0)) || echo "left out of the coverage run: ${omitted[*]}"
+printf '%s\n' "all: ${tests[*]/#/$out/status/}" "${rules[@]}" >"$out/runs.mk"
+echo "${#objs[@]} builds and ${#tests[@]} tests, $jobs at a time"
+COVERAGE_OUT=$out env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory -k -j"$jobs" -f "$out/runs.mk" all
 
+# Verdicts in list order
+fail=0 pass=0 kfail=0
+while read -r name _; do
+  [[ -z "$name" || "$name" == \#* ]] && continue
+  [[ -f $out/status/$name || " ${tests[*]} " == *" $name "* ]] || continue
   log=$out/log/$name.log
+  read -r status secs 2>/dev/null <"$out/status/$name" || { status=1; secs=0; }
   ok=0
-  t0=$(date +%s)
-  if [[ ${built[$obj]} == ok ]]; then
-    timeout 1800 "$obj/sim" "${plusargs[@]}" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-      +verilator+coverage+file+"$out/dat/$name.dat" >"$log" 2>&1 && grep -q "TEST PASSED" "$log" && ok=1
-  else
-    echo "not built" >"$log"
-  fi
-  secs=$(($(date +%s) - t0))
+  [[ $status == 0 ]] && grep -q "TEST PASSED" "$log" 2>/dev/null && ok=1
   ((ok)) || rm -f "$out/dat/$name.dat"
   if ((ok)); then pass=$((pass + 1)); echo "PASS        $name (${secs}s)"
-  elif ((is_known)); then kfail=$((kfail + 1)); echo "KNOWN FAIL  $name (${secs}s), see $log"
-  else fail=$((fail + 1)); echo "FAIL        $name (${secs}s), see $log"; tail -n 5 "$log"
+  elif grep -qxF "$name" <<<"$known_names"; then kfail=$((kfail + 1)); echo "KNOWN FAIL  $name (${secs}s), see $log"
+  else fail=$((fail + 1)); echo "FAIL        $name (${secs}s, exit $status), see $log"; tail -n 5 "$log" 2>/dev/null
   fi
 done <"$list"
-echo "passed $pass, failed $fail, known failing $kfail, $(($(date +%s) - start_all))s"
+echo "passed $pass, failed $fail, known failing $kfail, $(($(date +%s) - start_all))s for builds and runs"
 ((pass + fail + kfail > 0)) || { echo "no test ran"; exit 1; }
 
 # ============================================================================
