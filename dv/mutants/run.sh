@@ -15,7 +15,7 @@ waived=dv/mutants/waived.txt
 filter=${1:-.}
 only=${ONLY:-.}
 jobs=${JOBS:-$(nproc)}
-limit=${MUTANT_TIMEOUT:-1200}
+limit=${MUTANT_TIMEOUT:-600}
 run_sim=tools/run_sim.sh
 root=$PWD
 out=$root/build/mutants
@@ -52,9 +52,9 @@ fi
 # Copies, one per row with its fault applied
 # ============================================================================
 
-# Every row is located on the current sources. A line whose old text has moved is found by that
-# text when it occurs exactly once in the file. A row whose old text occurs nowhere is GONE and
-# leaves the table.
+# Every row is located on the current sources, with runs of blanks counted as one. A line whose
+# old text has moved is found by that text when it occurs exactly once in the file. A row whose
+# old text occurs nowhere is GONE and leaves the table.
 rm -rf "$out"
 mkdir -p "$out"
 start_all=$(date +%s)
@@ -73,7 +73,7 @@ make_copy() {
 }
 
 while IFS=$'\t' read -r id kind unit file line old new test; do
-  [[ $id == id ]] && continue
+  [[ $id == id || $id == \#* ]] && continue
   [[ $unit =~ $filter && $id =~ $only ]] || continue
   copy=$out/$id
   make_copy "$copy"
@@ -85,8 +85,10 @@ try:
 except OSError:
     print("GONE file missing")
     sys.exit()
-found = [n for n, text in enumerate(lines, 1) if text.strip() == old]
-if number <= len(lines) and lines[number - 1].strip() == old:
+def norm(text):
+    return " ".join(text.split())
+found = [n for n, text in enumerate(lines, 1) if norm(text) == norm(old)]
+if number <= len(lines) and norm(lines[number - 1]) == norm(old):
     state = "AT"
 elif len(found) == 1:
     state, number = "MOVED", found[0]
