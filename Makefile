@@ -84,11 +84,14 @@ elab:
 	done
 
 # ============================================================================
-# Coverage in Verilator, the test list of test-sim
+# Coverage in Verilator, the test list of test-sim, JOBS at a time
 # ============================================================================
 
+# Tests left out of the coverage run, with the reason in dv/coverage.rst
+COVERAGE_OMIT ?=
+
 coverage: $(BUILD)/frames
-	dv/coverage.sh dv/tests.txt "$(TESTS)"
+	COVERAGE_OMIT="$(COVERAGE_OMIT)" dv/coverage.sh dv/tests.txt "$(TESTS)"
 
 # ============================================================================
 # Formal proofs, every .sby in dv/formal, JOBS at a time

@@ -16,16 +16,17 @@ vflags=(--binary --timing --assert --coverage-line --coverage-user -Wno-fatal
 # Steps, called from the generated makefile in the copied sources
 # ============================================================================
 
-# Processor seconds of the step's children so far. times must run in this shell, not in a pipe.
+# Processor seconds of the step's children so far into cpu. times must run in this shell, not in
+# a pipe or a command substitution, which would count their own children only.
 cpu_seconds() {
   local file
   file=$(mktemp)
   times >"$file"
-  awk 'NR == 2 {
+  cpu=$(awk 'NR == 2 {
     split($1, user, /[ms]/)
     split($2, kernel, /[ms]/)
     printf "%d", user[1] * 60 + user[2] + kernel[1] * 60 + kernel[2]
-  }' "$file"
+  }' "$file")
   rm -f "$file"
 }
 
@@ -40,7 +41,8 @@ if [[ ${1:-} == --build ]]; then
     --top-module "$top" "$@" \
     -Mdir "$out/obj/$obj" -o sim >"$out/obj/$obj.build.log" 2>&1; then
     find "$out/obj/$obj" -type f ! -name sim -delete
-    echo "BUILD       $obj ($(($(date +%s) - t0))s, $(cpu_seconds)s of processor time)"
+    cpu_seconds
+    echo "BUILD       $obj ($(($(date +%s) - t0))s, ${cpu}s of processor time)"
   else
     echo "BUILD FAIL  $obj ($filelist, top $top), see $out/obj/$obj.build.log"
     grep -m 5 '%Error' "$out/obj/$obj.build.log"
@@ -65,7 +67,8 @@ if [[ ${1:-} == --run ]]; then
     status=$?
   fi
   echo "$status $(($(date +%s) - t0))" >"$out/status/$name"
-  echo "RAN         $name ($(($(date +%s) - t0))s, $(cpu_seconds)s of processor time)"
+  cpu_seconds
+  echo "RAN         $name ($(($(date +%s) - t0))s, ${cpu}s of processor time)"
   exit 0
 fi
 
