@@ -18,11 +18,12 @@ module ksc_softbuf
   // Bank geometry
   // ==========================================================================
 
-  localparam int SEG_ADDR_W = 10;
+  // A segment is one row of macros (256 rows), and its depth is a power of two, so every
+  // segment address is legal. The last segment is half used.
+  localparam int SEG_ADDR_W = 8;
   localparam int SEG_ROWS = 1 << SEG_ADDR_W;
   localparam int NUM_SEGS = (BANK_ROWS + SEG_ROWS - 1) / SEG_ROWS;
   localparam int SEG_W = ROW_ADDR_W - SEG_ADDR_W;
-  localparam int LAST_SEG_ROWS = BANK_ROWS - (NUM_SEGS - 1) * SEG_ROWS;
   localparam int REGION_END_W = ROW_ADDR_W + 2;
   localparam int SIZE_LLRS_W = CCE_CNT_W + $clog2(CCE_LLRS);
 
@@ -46,10 +47,13 @@ module ksc_softbuf
   // Port ready
   // ==========================================================================
 
-  // Ready rises one cycle after reset is released and then stays high, because no stage ever
-  // stalls. Holding it low in the cycle reset rises keeps the stream and the reader quiet
-  // until every stage has left reset.
-  logic out_of_reset_q;
+  // Ready rises one cycle after reset is released. Holding it low in the cycle reset rises
+  // keeps the stream and the reader quiet until every stage has left reset. After that it
+  // drops only for a cycle that a waiting read claims (see the read port).
+  localparam int WRITE_LATENCY = 3;
+
+  logic                     out_of_reset_q;
+  logic [WRITE_LATENCY-1:0] yield_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -59,7 +63,7 @@ module ksc_softbuf
     end
   end
 
-  assign axis.tready = out_of_reset_q && rst_n;
+  assign axis.tready = out_of_reset_q && rst_n && !yield_q[0];
 
   // ==========================================================================
   // Stage 1: accepted beat
@@ -373,16 +377,37 @@ module ksc_softbuf
   // Read port
   // ==========================================================================
 
-  // The stream owns a bank in the cycle it writes it, so a read of that bank waits.
+  // The stream owns a segment in the cycle it writes it, so a read of that segment waits.
+  // A waiting read holds TREADY low for one cycle, which empties the write stage three
+  // cycles later. While such a gap is on its way (yield_q not zero) no further one is taken,
+  // so the stream keeps at least three cycles in four and a read waits at most four cycles.
+  logic             read_clash;
+  logic             yield_now;
   logic             rd_fire;
+  logic             rd_take;
   logic             r1_valid;
   logic [CTX_W-1:0] r1_bank;
   logic [SEG_W-1:0] r1_seg;
   logic             rsp_valid_q;
   logic [ROW_W-1:0] rsp_data_q;
 
-  assign rd.req_ready = out_of_reset_q && rst_n && !(s3_we && (s3_bank == rd.req_bank));
-  assign rd_fire      = rd.req_valid && rd.req_ready;
+  assign read_clash = s3_we && (s3_bank == rd.req_bank) &&
+                      (s3_row[SEG_ADDR_W+:SEG_W] == rd.req_row[SEG_ADDR_W+:SEG_W]);
+  assign yield_now = rd.req_valid && read_clash && (yield_q == '0);
+  assign rd.req_ready = out_of_reset_q && rst_n && !read_clash;
+  assign rd_fire = rd.req_valid && rd.req_ready;
+
+  // The RAM enable leaves out rst_n, which has no buffer tree until layout. A read that
+  // reaches a RAM in the first reset cycle changes nothing, because its response is dropped.
+  assign rd_take = rd.req_valid && out_of_reset_q && !read_clash;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      yield_q <= '0;
+    end else begin
+      yield_q <= {yield_q[WRITE_LATENCY-2:0], yield_now};
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -405,26 +430,27 @@ module ksc_softbuf
   // Bank macros
   // ==========================================================================
 
-  logic [NUM_CTX-1:0][NUM_SEGS-1:0][ROW_W-1:0] seg_rdata;
+  // The segment select spans 16 values and the bank 14 segments, so the two spare entries
+  // read zero and every select value is legal.
+  localparam int SEG_SLOTS = 1 << SEG_W;
+
+  logic [NUM_CTX-1:0][SEG_SLOTS-1:0][ROW_W-1:0] seg_rdata;
 
   for (genvar b = 0; b < NUM_CTX; b++) begin : g_bank
     for (genvar s = 0; s < NUM_SEGS; s++) begin : g_seg
-      localparam int DEPTH = (s == NUM_SEGS - 1) ? LAST_SEG_ROWS : SEG_ROWS;
-      localparam int ADDR_W = $clog2(DEPTH);
-
-      logic              write_here;
-      logic              read_here;
-      logic              en;
-      logic [ADDR_W-1:0] addr;
+      logic                  write_here;
+      logic                  read_here;
+      logic                  en;
+      logic [SEG_ADDR_W-1:0] addr;
 
       assign write_here = s3_we && (s3_bank == CTX_W'(b)) && (s3_row[SEG_ADDR_W+:SEG_W] == SEG_W'(s));
-      assign read_here  = rd_fire && (rd.req_bank == CTX_W'(b)) &&
+      assign read_here  = rd_take && (rd.req_bank == CTX_W'(b)) &&
                           (rd.req_row[SEG_ADDR_W+:SEG_W] == SEG_W'(s));
       assign en = write_here || read_here;
-      assign addr = write_here ? s3_row[ADDR_W-1:0] : rd.req_row[ADDR_W-1:0];
+      assign addr = write_here ? s3_row[SEG_ADDR_W-1:0] : rd.req_row[SEG_ADDR_W-1:0];
 
       ksc_ram_sp #(
-          .DEPTH(DEPTH),
+          .DEPTH(SEG_ROWS),
           .WIDTH(ROW_W)
       ) u_ram (
           .clk  (clk),
@@ -434,6 +460,10 @@ module ksc_softbuf
           .wdata(s3_data),
           .rdata(seg_rdata[b][s])
       );
+    end
+
+    for (genvar s = NUM_SEGS; s < SEG_SLOTS; s++) begin : g_spare
+      assign seg_rdata[b][s] = '0;
     end
   end
 

@@ -1,10 +1,13 @@
 # ----------------------------------------------------------------------------
 # core_frames.py : frame files with expected results for the core test
 # ----------------------------------------------------------------------------
-"""Usage: core_frames.py MODE SEED COUNT > FILE, MODE one of clean, awgn, noise, pbch, small, gate.
+"""Usage: core_frames.py MODE SEED COUNT > FILE, MODE one of clean, awgn, noise, pbch, small, shorten,
+gate.
 
 Each frame holds the code tables, the channel LLRs and, per RNTI index, the result of
 core_model.py. Clean frames are also checked against the transmitted payload at metric 0.
+Shortened frames (AL 1 and 2) end their walk with a rate-0 node, whose rebasing is the last
+metric update.
 Gate frames add a line with the slot context's gate settings (enable, GATE_ICPT, GATE_SLOPE,
 GATE_START); frames without it run with the gate disabled.
 """
@@ -71,17 +74,18 @@ def frame_lines(a, al, rntis, rnti_idx, mask, rng, group=1, et_en=0, kind='clean
     for kk in range(code.k):
         ci = int(code.interleaver[kk])
         if ci < a:
-            ent.append(int(XPOW[a + 23 - ci]))
+            ent.append((ci << 24) | int(XPOW[a + 23 - ci]))
             model_ent.append((False, int(XPOW[a + 23 - ci]), ci))
         else:
-            ent.append((1 << 24) | (ci - a))
+            ent.append((1 << 32) | (ci << 24) | (ci - a))
             model_ent.append((True, ci - a, None))
+    # Three 33-bit entries per word: CRC flag, position in c, CRC column or CRC index
     words = []
-    for w in range((code.k + 3) // 4):
+    for w in range((code.k + 2) // 3):
         v = 0
-        for e in range(4):
-            if 4 * w + e < code.k:
-                v |= ent[4 * w + e] << (25 * e)
+        for e in range(3):
+            if 3 * w + e < code.k:
+                v |= ent[3 * w + e] << (33 * e)
         words.append(v)
     def decode(gate_settings):
         d = Decoder([int(v) for v in llr], frozen, model_ent, a, seed, mask, rntis, pbch, et_en, gate_settings)
@@ -205,6 +209,11 @@ if __name__ == '__main__':
             kind = 'clean' if f % 3 == 0 else 'awgn'
             frames.append(frame_lines(a, 1, rntis, idx, mask, rng, group=f % 64, et_en=et, kind=kind,
                                       snr=float(rng.uniform(-2.0, 3.0)), n_small=n))
+        elif mode == 'shorten':
+            a, al = [(24, 1), (40, 1), (57, 1), (84, 1), (71, 2), (100, 2), (140, 2)][f % 7]
+            kind = 'clean' if f % 3 == 0 else 'awgn'
+            frames.append(frame_lines(a, al, rntis, idx, mask, rng, group=f % 64, et_en=et, kind=kind,
+                                      snr=float(rng.uniform(0.0, 3.0))))
         elif mode == 'noise':
             kind = ['noise', 'big', 'zero'][f % 3]
             frames.append(frame_lines(a, al, rntis, idx, mask, rng, group=f % 64, et_en=et, kind=kind, snr=float(rng.uniform(2, 60))))

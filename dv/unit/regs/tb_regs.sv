@@ -10,6 +10,7 @@ module tb_regs #(
     parameter bit GATE_EN   = 1
 );
   import ksc_pkg::*;
+  import ksc_unit_tb_pkg::*;
 
   // ==========================================================================
   // Settings
@@ -19,6 +20,7 @@ module tb_regs #(
   localparam int ERROR_PRINTS = 30;
   localparam int PROD_RANDOM_WRITES = 400;
   localparam int ACCESS_ROUNDS = 3;
+  localparam longint WATCHDOG_CYCLES = 20_000;
 
   // expected reset values, from the register tables of the specification
   localparam logic [31:0] ID_RESET = 32'h4B53_4C01;
@@ -26,9 +28,10 @@ module tb_regs #(
   localparam logic [31:0] CARRIER_CAP_RST = 32'd8;
   localparam logic [31:0] COAL_COUNT_RST = 32'd1;
   localparam logic [31:0] SLOT_CTRL_RST = 32'd3;
-  localparam logic [31:0] GATE_ICPT_RST = 32'd600;
-  localparam logic [31:0] GATE_SLOPE_RST = 32'd22;
-  localparam logic [31:0] GATE_START_RST = 32'd0;
+
+  // GATE_AL[a] holds gate_al_cfg_t from bit 0 up, whatever its fields
+  localparam int GATE_AL_W = $bits(gate_al_cfg_t);
+  localparam logic [63:0] GATE_AL_MASK = (64'(1) << GATE_AL_W) - 64'(1);
   localparam logic [31:0] BUILD_VALUE = 32'(NUM_CORES) | (32'(PBCH_EN) << 4) | (32'(GATE_EN) << 5);
 
   typedef enum {
@@ -79,28 +82,24 @@ module tb_regs #(
       .irq        (irq)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #CLOCK_HALF clk = ~clk;
-  end
-
   longint cycle;
-  initial cycle = 0;
-  always @(posedge clk) cycle <= cycle + 1;
+
+  ksc_unit_clock #(
+      .HALF_PERIOD(CLOCK_HALF),
+      .MAX_CYCLES (WATCHDOG_CYCLES)
+  ) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   // ==========================================================================
   // Error reporting
   // ==========================================================================
 
-  int errors;
-  int checks;
+  ksc_unit_report report = new("regs", ERROR_PRINTS);
 
   function automatic void check(bit ok, string message);
-    checks++;
-    if (!ok) begin
-      errors++;
-      if (errors <= ERROR_PRINTS) $display("ERROR at cycle %0d: %s", cycle, message);
-    end
+    report.check(ok, message, cycle);
   endfunction
 
   function automatic void check_eq(logic [31:0] seen, logic [31:0] expected, string what);
@@ -112,11 +111,18 @@ module tb_regs #(
   // ==========================================================================
 
   // The scheduler clears a ring's consumer index in the cycle after its reset
-  // pulse and raises abort pending in the cycle after an abort request.
+  // pulse and raises abort pending in the cycle after an abort request. It
+  // shares the block's reset, so a request seen in reset, which comes from the
+  // random start state, sets nothing.
   always @(posedge clk) begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
-      if (ring.ring_reset[c]) ring.cons[c] <= '0;
-      if (ring.abort_req[c]) ring.abort_pending[c] <= 1'b1;
+      if (!rst_n) begin
+        ring.cons[c]          <= '0;
+        ring.abort_pending[c] <= 1'b0;
+      end else begin
+        if (ring.ring_reset[c]) ring.cons[c] <= '0;
+        if (ring.abort_req[c]) ring.abort_pending[c] <= 1'b1;
+      end
     end
   end
 
@@ -223,6 +229,10 @@ module tb_regs #(
     bus_free_at = $time;
   endtask
 
+  function automatic logic [11:0] gate_al_reg(input int a, input int word);
+    return REG_GATE_AL + 12'(a * REG_GATE_AL_STRIDE) + 12'(4 * word);
+  endfunction
+
   function automatic logic [11:0] ring_reg(input int c, input logic [11:0] offset);
     return REG_RING_BASE + 12'(c * REG_RING_STRIDE) + offset;
   endfunction
@@ -272,9 +282,6 @@ module tb_regs #(
     end
     add_reg(12'h200, "SLOT_NUM", ACC_RW, 32'h0000_00FF, '0);
     add_reg(12'h204, "SLOT_CTRL", ACC_RW, 32'h0000_0003, SLOT_CTRL_RST);
-    add_reg(12'h208, "GATE_ICPT", ACC_RW, 32'h0000_FFFF, GATE_ICPT_RST);
-    add_reg(12'h20C, "GATE_SLOPE", ACC_RW, 32'h0000_0FFF, GATE_SLOPE_RST);
-    add_reg(12'h210, "GATE_START", ACC_RW, 32'h0000_01FF, GATE_START_RST);
     add_reg(12'h218, "CTX_STATUS", ACC_RO, '1, '0);
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       add_reg(12'h240 + 12'(4 * c), $sformatf("REGION[%0d]", c), ACC_RW, 32'h03FF_007F, '0);
@@ -282,6 +289,14 @@ module tb_regs #(
     end
     for (int i = 0; i < NUM_RNTI; i++) begin
       add_reg(12'h280 + 12'(4 * i), $sformatf("RNTI[%0d]", i), ACC_RW, 32'h0000_FFFF, '0);
+    end
+    for (int a = 0; a < GATE_AL_NUM; a++) begin
+      logic [63:0] reset;
+      reset = 64'(GATE_AL_RESET[a]);
+      for (int word = 0; word < 2; word++) begin
+        add_reg(gate_al_reg(a, word), $sformatf("GATE_AL[%0d] word %0d", a, word), ACC_RW,
+                GATE_AL_MASK[32*word+:32], reset[32*word+:32]);
+      end
     end
   endfunction
 
@@ -387,10 +402,13 @@ module tb_regs #(
         12'h11C,
         12'h1F4,
         12'h1FC,
+        12'h208,
+        12'h20C,
+        12'h210,
         12'h21C,
         12'h220,
         12'h23C,
-        12'h2C0,
+        12'h2E8,
         12'h2FC,
         12'h320,
         12'h3FC,
@@ -717,6 +735,23 @@ module tb_regs #(
     wr(12'h308, 32'h0);
     rd_check(12'h308, 32'h0, "CNT_RECORD cleared by a write");
     rd_check(12'h30C, 32'(expected[3]), "CNT_DCI untouched by the clear of CNT_RECORD");
+
+    // Counters wrap rather than saturate. Counting up to 2^32 is out of reach,
+    // so every counter is forced two events short of it.
+    @(negedge clk);
+    force u_dut.cnt_q = {NUM_CNT{32'hFFFF_FFFE}};
+    @(negedge clk);
+    release u_dut.cnt_q;
+    evt_sched.cnt   = '1;
+    evt_softbuf.cnt = '1;
+    @(negedge clk);
+    evt_softbuf.cnt = '0;
+    @(negedge clk);
+    evt_sched.cnt = '0;
+    for (int n = 0; n < NUM_CNT; n++) begin
+      rd_check(12'h300 + 12'(4 * n), 32'h1, $sformatf("CNT[%0d] wraps past 2^32 - 1", n));
+    end
+    for (int n = 0; n < NUM_CNT; n++) wr(12'h300 + 12'(4 * n), 32'h0);
   endtask
 
   // STATUS follows the idle, full, context and abort inputs.
@@ -746,17 +781,18 @@ module tb_regs #(
   ctx_cfg_t shadow_model;
 
   task automatic program_shadow(input logic [7:0] slot);
-    shadow_model.slot       = slot;
-    shadow_model.et_en      = 1'($urandom);
-    shadow_model.gate_en    = 1'($urandom);
-    shadow_model.gate_icpt  = 16'($urandom);
-    shadow_model.gate_slope = 12'($urandom);
-    shadow_model.gate_start = 9'($urandom);
+    shadow_model.slot    = slot;
+    shadow_model.et_en   = 1'($urandom);
+    shadow_model.gate_en = 1'($urandom);
     wr(12'h200, 32'(slot) | ($urandom & 32'hFFFF_FF00));
     wr(12'h204, {30'($urandom), shadow_model.gate_en, shadow_model.et_en});
-    wr(12'h208, {16'($urandom), shadow_model.gate_icpt});
-    wr(12'h20C, {20'($urandom), shadow_model.gate_slope});
-    wr(12'h210, {23'($urandom), shadow_model.gate_start});
+    for (int a = 0; a < GATE_AL_NUM; a++) begin
+      logic [63:0] value;
+      value                   = {$urandom, $urandom};
+      shadow_model.gate_al[a] = gate_al_cfg_t'(value[GATE_AL_W-1:0]);
+      wr(gate_al_reg(a, 0), value[31:0]);
+      wr(gate_al_reg(a, 1), value[63:32]);
+    end
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       shadow_model.region_base[c] = 7'($urandom);
       shadow_model.region_size[c] = 10'($urandom_range(0, 512));
@@ -778,9 +814,7 @@ module tb_regs #(
     check(seen.slot == expected.slot, $sformatf("ctx %0d slot", x));
     check(seen.et_en == expected.et_en, $sformatf("ctx %0d et_en", x));
     check(seen.gate_en == expected.gate_en, $sformatf("ctx %0d gate_en", x));
-    check(seen.gate_icpt == expected.gate_icpt, $sformatf("ctx %0d gate_icpt", x));
-    check(seen.gate_slope == expected.gate_slope, $sformatf("ctx %0d gate_slope", x));
-    check(seen.gate_start == expected.gate_start, $sformatf("ctx %0d gate_start", x));
+    check(seen.gate_al == expected.gate_al, $sformatf("ctx %0d gate_al", x));
     check(seen.region_base == expected.region_base, $sformatf("ctx %0d region_base", x));
     check(seen.region_size == expected.region_size, $sformatf("ctx %0d region_size", x));
     check(seen.deadline == expected.deadline, $sformatf("ctx %0d deadline", x));
@@ -1055,6 +1089,20 @@ module tb_regs #(
     wr(12'h018, 32'hFF);
     wr(12'h010, 32'hF);
 
+    // back-to-back writes to one ring, where the second sees the first's index
+    wr(ring_reg(5, 12'h08), 32'h3);
+    idle(2);
+    wr(ring_reg(5, 12'h0C), 32'd4);
+    wr(ring_reg(5, 12'h0C), 32'd9);
+    rd_check(ring_reg(5, 12'h0C), 32'd4, "back-to-back overfill ignored");
+    rd_check(12'h034, 32'h20, "PROD_OVF[5] after a back-to-back overfill");
+    wr(ring_reg(5, 12'h0C), 32'd6);
+    wr(ring_reg(5, 12'h0C), 32'd8);
+    rd_check(ring_reg(5, 12'h0C), 32'd8, "back-to-back fill to capacity accepted");
+    wr(12'h034, 32'hFF);
+    wr(12'h018, 32'hFF);
+    wr(12'h010, 32'hF);
+
     // random over all rings and sizes, across the 16-bit wrap
     accepted = 0;
     rejected = 0;
@@ -1193,8 +1241,6 @@ module tb_regs #(
   // ==========================================================================
 
   initial begin
-    errors = 0;
-    checks = 0;
     rst_n  = 1'b0;
     apb.psel    = 1'b0;
     apb.penable = 1'b0;
@@ -1224,15 +1270,8 @@ module tb_regs #(
     test_abort();
     test_outputs();
 
-    $display("regs: %0d checks, %0d errors", checks, errors);
-    if (errors != 0) $fatal(1, "regs: FAIL, %0d errors", errors);
-    $display("TEST PASSED");
-    $finish;
-  end
-
-  initial begin
-    #(CLOCK_HALF * 2 * 200000);
-    $fatal(1, "regs: time-out");
+    $display("regs: %0d cycles", cycle);
+    report.finish();
   end
 
 endmodule
