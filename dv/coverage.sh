@@ -104,7 +104,7 @@ start_all=$(date +%s)
 # are the longest. A top-level build compiles its C++ in pieces on a quarter of the processors,
 # because as a single file it keeps one gcc busy for most of the run.
 top_threads=$((jobs >= 8 ? jobs / 4 : (jobs >= 2 ? 2 : 1)))
-tests=() omitted=() rules=()
+tests=() omitted=() rules=() unit_rules=() top_done=()
 declare -A objs
 while read -r name filelist top dut seed rest; do
   [[ -z "$name" || "$name" == \#* ]] && continue
@@ -121,9 +121,13 @@ while read -r name filelist top dut seed rest; do
   obj=$(basename "$filelist" .f)_$top${suffix//[^A-Za-z0-9]/_}
   if [[ -z ${objs[$obj]:-} ]]; then
     objs[$obj]=1
-    threads=1
-    [[ $filelist == dv/tb/* ]] && threads=$top_threads
-    rules+=("$out/obj/$obj.done:" "	@$script --build $obj $threads $filelist $top ${params[*]:-}")
+    recipe="	@$script --build $obj"
+    if [[ $filelist == dv/tb/* ]]; then
+      top_done+=("$out/obj/$obj.done")
+      rules+=("$out/obj/$obj.done:" "$recipe $top_threads $filelist $top ${params[*]:-}")
+    else
+      unit_rules+=("$out/obj/$obj.done:" "$recipe 1 $filelist $top ${params[*]:-}")
+    fi
   fi
   rules+=("$out/status/$name: $out/obj/$obj.done"
     "	@$script --run $name $obj $seed ${plusargs[*]:-}")
@@ -131,7 +135,12 @@ while read -r name filelist top dut seed rest; do
 done <"$list"
 ((${#tests[@]} > 0)) || { echo "no test selected"; exit 1; }
 ((${#omitted[@]} == 0)) || echo "left out of the coverage run: ${omitted[*]}"
-printf '%s\n' "all: ${tests[*]/#/$out/status/}" "${rules[@]}" >"$out/runs.mk"
+# make starts every build it can reach before it returns to a test that waits, so the unit
+# builds wait for the top-level builds, and the top-level tests get the free processors first.
+for ((i = 0; i < ${#unit_rules[@]}; i += 2)); do
+  unit_rules[i]="${unit_rules[i]} | ${top_done[*]:-}"
+done
+printf '%s\n' "all: ${tests[*]/#/$out/status/}" "${rules[@]}" "${unit_rules[@]}" >"$out/runs.mk"
 echo "${#objs[@]} builds and ${#tests[@]} tests, $jobs at a time"
 COVERAGE_OUT=$out env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory -k -j"$jobs" -f "$out/runs.mk" all
 
