@@ -82,7 +82,8 @@ waivers=dv/coverage_waivers.txt
 omit=${COVERAGE_OMIT:-}
 
 # Known failing tests as in run_tests.sh, from the README's known-issues list
-known_names=$(grep -oE 'Failing test ``[^`]+``' README.rst 2>/dev/null | sed 's/Failing test ``//; s/``//')
+known_names=$(tr '\n' ' ' <README.rst 2>/dev/null | grep -oE 'Failing test +``[^`]+``' |
+  sed -E 's/Failing test +``//; s/``//')
 
 # Every build reads one copy of the sources, so that edits during the run cannot mix line numbers
 stamp="$(date -u '+%F %T') UTC, commit $(git rev-parse --short HEAD 2>/dev/null),\

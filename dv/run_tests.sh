@@ -13,7 +13,8 @@ filter=${2:-}
 run_sim=${RUN_SIM:-tools/run_sim.sh}
 out=${SIM_BUILD:-build/sim}
 jobs=${JOBS:-$(nproc)}
-known_names=$(grep -oE 'Failing test ``[^`]+``' README.rst 2>/dev/null | sed 's/Failing test ``//; s/``//')
+known_names=$(tr '\n' ' ' <README.rst 2>/dev/null | grep -oE 'Failing test +``[^`]+``' |
+  sed -E 's/Failing test +``//; s/``//')
 mkdir -p "$out"
 
 # Selected tests
