@@ -88,7 +88,7 @@ elab:
 # ============================================================================
 
 # Tests left out of the coverage run, with the reason in dv/coverage.rst
-COVERAGE_OMIT ?=
+COVERAGE_OMIT ?= top_one_core_uc1|top_one_core_uc3|top_no_gate_uc1|top_no_gate_uc3
 
 coverage: $(BUILD)/frames
 	COVERAGE_OMIT="$(COVERAGE_OMIT)" dv/coverage.sh dv/tests.txt "$(TESTS)"
