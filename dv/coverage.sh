@@ -134,8 +134,8 @@ while read -r name filelist top dut seed rest; do
     "	@$script --run $name $obj $seed ${plusargs[*]:-}")
   if [[ $filelist == dv/tb/* ]]; then tests=("$name" "${tests[@]}"); else tests+=("$name"); fi
 done <"$list"
-((${#tests[@]} > 0)) || { echo "no test selected"; exit 1; }
 ((${#omitted[@]} == 0)) || echo "left out of the coverage run: ${omitted[*]}"
+((${#tests[@]} > 0)) || { echo "no test selected"; exit 1; }
 # make starts every build it can reach before it returns to a test that waits, so the unit
 # builds wait for the top-level builds, and the top-level tests get the free processors first.
 for ((i = 0; i < ${#unit_rules[@]}; i += 2)); do
