@@ -1,0 +1,48 @@
+# ----------------------------------------------------------------------------
+# config.mk : layout settings of each unit on ASAP7
+# ----------------------------------------------------------------------------
+
+# The unit is chosen by DESIGN_NAME on the make line, such as DESIGN_NAME=ksc_gate.
+# PNR_NETLIST names the synthesized netlist of that unit.
+
+SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+REPO    := $(abspath $(SYN_DIR)/..)
+
+# ============================================================================
+# Design and constraints
+# ============================================================================
+
+export PLATFORM          = asap7
+export DESIGN_NAME      ?= ksc_gate
+export DESIGN_NICKNAME   = $(DESIGN_NAME)
+export VERILOG_FILES     = $(addprefix $(REPO)/,$(shell grep -v '^\#' $(REPO)/rtl/ksc_rtl.f))
+export SDC_FILE          = $(SYN_DIR)/ksc_top.sdc
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+
+# ============================================================================
+# Corners
+# ============================================================================
+
+export CORNER            = WC
+export CORNERS           = WC BC
+export WC_LIB_FILES      = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES      = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ============================================================================
+# Floorplan and placement
+# ============================================================================
+
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY    ?= 0.60
+
+# Soft-bit buffer macros
+export MACRO_PLACE_HALO  = 2 2
+export GDS_ALLOW_EMPTY   = fake.*
+
+# ============================================================================
+# Sign-off report
+# ============================================================================
+
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/signoff.tcl

@@ -1,0 +1,31 @@
+# ----------------------------------------------------------------------------
+# signoff.tcl : routed nets and slack at each corner
+# ----------------------------------------------------------------------------
+
+set report $::env(REPORTS_DIR)/6_signoff.rpt
+
+# Signal nets with two or more pins and no wire
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if { [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  set pins [expr { [llength [$net getITerms]] + [llength [$net getBTerms]] }]
+  if { $pins > 1 && [$net getWire] eq "NULL" } {
+    incr unrouted
+  }
+}
+
+set out [open $report w]
+puts $out "unrouted nets $unrouted"
+close $out
+
+# Worst setup and hold slack per corner
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set out [open $report a]
+    puts $out "corner $corner $check"
+    close $out
+    report_checks -path_delay $delay -corner $corner -format slack_only -digits 1 >> $report
+  }
+}
