@@ -1,0 +1,54 @@
+#!/usr/bin/env bash
+# ----------------------------------------------------------------------------
+# pnr.sh : gatesyn and laypnr under OpenROAD-flow-scripts
+# ----------------------------------------------------------------------------
+# Usage: tools/pnr.sh UNIT [UNIT..]   (from the repository root)
+# Each unit is synthesized by gatesyn --orfs from the settings in syn/config.mk, then
+# placed and routed by the stock flow with laypnr as OPENROAD_EXE, in build/pnr/UNIT.
+# THREADS sets NUM_CORES (2). STEPS=layout skips synthesis and reuses the netlist.
+set -euo pipefail
+[[ $# -ge 1 ]] || { echo "usage: $0 UNIT [UNIT..]" >&2; exit 2; }
+root=$(pwd)
+threads=${THREADS:-2}
+steps=${STEPS:-all}
+build=${BUILD:-build}
+flow=(make -f "${FLOW_HOME:?FLOW_HOME not set}/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
+  NUM_CORES="$threads")
+
+failed=()
+for unit in "$@"; do
+  work=$root/$build/pnr/$unit
+  netlist=$work/synth/$unit.v
+  vars=(DESIGN_NAME="$unit" WORK_HOME="$work")
+  start=$(date +%s)
+
+  # Synthesis, and the reference of the equivalence check
+  if [[ $steps == all ]]; then
+    rm -rf "$work"
+    mkdir -p "$work/synth"
+    if ! "${flow[@]}" "${vars[@]}" YOSYS_EXE="$(command -v gatesyn)" \
+      RUN_YOSYS_ARGS="--orfs -o $netlist" SYNTH_GATESYN_STAGES="$work/synth/stages" \
+      run-yosys >"$work/synth.log" 2>&1; then
+      echo "FAIL  $unit: synthesis, see $work/synth.log"
+      failed+=("$unit")
+      continue
+    fi
+  fi
+
+  # Layout, then the sign-off check of its reports
+  rm -rf "$work/results" "$work/logs" "$work/reports" "$work/objects"
+  if ! "${flow[@]}" "${vars[@]}" PNR_NETLIST="$netlist" OPENROAD_EXE="$(command -v laypnr)" \
+    finish >"$work/pnr.log" 2>&1; then
+    echo "FAIL  $unit: layout, see $work/pnr.log"
+    failed+=("$unit")
+    continue
+  fi
+  secs=$(( $(date +%s) - start ))
+  if syn/check_layout.sh "$work/reports/asap7/$unit/base" >"$work/check.txt" 2>&1; then
+    echo "PASS  $unit (${secs}s): $(paste -sd ' ' "$work/check.txt")"
+  else
+    echo "FAIL  $unit (${secs}s): $(paste -sd ' ' "$work/check.txt")"
+    failed+=("$unit")
+  fi
+done
+[[ ${#failed[@]} -eq 0 ]] || { echo "failed: ${failed[*]}"; exit 1; }
