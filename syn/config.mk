@@ -15,9 +15,26 @@ REPO    := $(abspath $(SYN_DIR)/..)
 export PLATFORM          = asap7
 export DESIGN_NAME      ?= ksc_gate
 export DESIGN_NICKNAME   = $(DESIGN_NAME)
-export VERILOG_FILES     = $(addprefix $(REPO)/,$(shell grep -v '^\#' $(REPO)/rtl/ksc_rtl.f))
+export VERILOG_FILES     = $(addprefix $(REPO)/,$(filter-out $(MACRO_MODELS),$(RTL_FILES)))
 export SDC_FILE          = $(SYN_DIR)/ksc_top.sdc
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+
+# The code-table ROM of ksc_code_build holds 6,144 bits of constants
+export SYNTH_MEMORY_MAX_BITS = 8192
+
+RTL_FILES               := $(shell grep -v '^\#' $(REPO)/rtl/ksc_rtl.f)
+
+# ============================================================================
+# Soft-bit RAM macros
+# ============================================================================
+
+# The macros are cells of their Liberty and LEF, so their simulation models are not read
+MACROS                   = fakeram7_256x32
+MACRO_MODELS             = $(addprefix rtl/lib/macros/,$(addsuffix .sv,$(MACROS)))
+export ADDITIONAL_LEFS   = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS   = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO  = 2 2
+export GDS_ALLOW_EMPTY   = fake.*
 
 # ============================================================================
 # Corners
@@ -37,9 +54,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
 
-# Soft-bit buffer macros
-export MACRO_PLACE_HALO  = 2 2
-export GDS_ALLOW_EMPTY   = fake.*
+# Hold is repaired with room for the change from estimated to extracted wires, which
+# left 4 ps of hold violation at the fast corner without it
+export HOLD_SLACK_MARGIN ?= 20
 
 # ============================================================================
 # Sign-off report
