@@ -4,9 +4,11 @@
 # ----------------------------------------------------------------------------
 # Usage: tools/synth.sh TOP FILELIST OUTDIR [-Gname=value ..]
 # Slow-corner RVT Liberty of the ORFS asap7 platform (ps). SDC defaults to syn/ksc_top.sdc, THREADS
-# to 4, PATHS (endpoints listed) to 20000, BLACKBOX (modules kept as instances, such as RAM
-# macros) to none. Run from the repository root. OUTDIR receives synth.v,
-# the log and timing.rpt (worst slack, failing endpoints, worst paths, cell count).
+# to 4, PATHS (endpoints listed) to 20000, BLACKBOX (modules kept as instances) to none.
+# MACROS names RAM macros of the platform: their Liberty is read last and their simulation
+# models (NAME.sv in the file list) are left out, so each one is a cell. Run from the repository
+# root. OUTDIR receives synth.v, the log and timing.rpt (worst slack, failing endpoints, worst
+# paths, cell count).
 set -euo pipefail
 [[ $# -ge 3 ]] || { echo "usage: $0 TOP FILELIST OUTDIR [-Gname=value ..]" >&2; exit 2; }
 top=$1 filelist=$2 out=$3
@@ -15,6 +17,7 @@ sdc=${SDC:-syn/ksc_top.sdc}
 threads=${THREADS:-4}
 paths=${PATHS:-20000}
 blackboxes=${BLACKBOX:-}
+macros=${MACROS:-}
 lib_dir=${FLOW_HOME:?FLOW_HOME not set}/platforms/asap7/lib/NLDM
 mkdir -p "$out"
 
@@ -22,6 +25,11 @@ libs=()
 for group in SEQ_RVT_SS_nldm_220123.lib INVBUF_RVT_SS_nldm_220122.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz \
   AO_RVT_SS_nldm_211120.lib.gz OA_RVT_SS_nldm_211120.lib.gz; do
   lib=$lib_dir/asap7sc7p5t_$group
+  [[ -f $lib ]] || { echo "missing Liberty file $lib" >&2; exit 2; }
+  libs+=("$lib")
+done
+for macro in $macros; do
+  lib=$lib_dir/$macro.lib
   [[ -f $lib ]] || { echo "missing Liberty file $lib" >&2; exit 2; }
   libs+=("$lib")
 done
@@ -37,6 +45,11 @@ done
 
 # Sources from the file list, nested -f lists and -G words included
 files=()
+model() {
+  local macro
+  for macro in $macros; do [[ $(basename "$1") == "$macro.sv" ]] && return 0; done
+  return 1
+}
 expand() {
   local word
   while read -r word; do
@@ -45,7 +58,7 @@ expand() {
       -f) read -r word; expand <"$word" ;;
       -f*) expand <"${word#-f}" ;;
       -G?*) params+=("-parameter ${word#-G}") ;;
-      *) files+=("$word") ;;
+      *) model "$word" || files+=("$word") ;;
     esac
   done < <(tr -s ' \t' '\n\n')
 }
