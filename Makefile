@@ -127,8 +127,30 @@ mutants: $(BUILD)/frames
 # Synthesis of the default build with a timing summary
 # ============================================================================
 
+# The soft-bit RAM macros are cells of their Liberty; nothing else is kept as a black box
 synth:
-	BLACKBOX=ksc_ram_sp tools/synth.sh $(TOP) rtl/ksc_default.f $(BUILD)/synth
+	MACROS=fakeram7_256x32 tools/synth.sh $(TOP) rtl/ksc_default.f $(BUILD)/synth
+
+# ============================================================================
+# Layout unit by unit, equivalence of each routed netlist, gate-level runs
+# ============================================================================
+
+# Units laid out one by one, each whole and at full size. The block is past 1,000,000 cells, so
+# it is not laid out at once; the LLR array (about 300,000 cells a core) is left out as well.
+PNR_UNITS ?= ksc_regs ksc_result_writer ksc_gate ksc_code_build ksc_rate_recovery \
+             ksc_pbch_mib ksc_softbuf ksc_sched ksc_tree_ctrl ksc_crc_select ksc_path_mgr
+
+.PHONY: pnr eqcheck gls
+
+pnr:
+	BUILD=$(BUILD) tools/pnr.sh $(PNR_UNITS)
+
+eqcheck:
+	BUILD=$(BUILD) tools/eqcheck.sh $(PNR_UNITS)
+
+# One top-level test and the reset from X on the netlist of make synth
+gls:
+	BUILD=$(BUILD) MACRO_MODELS=rtl/lib/macros/fakeram7_256x32.sv tools/gls.sh $(BUILD)/synth/synth.v regs
 
 clean:
 	rm -rf $(BUILD)
