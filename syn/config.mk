@@ -57,6 +57,7 @@ export PLACE_DENSITY    ?= 0.60
 # Hold is repaired with room for the change from estimated to extracted wires, which
 # left 4 ps of hold violation at the fast corner without it
 export HOLD_SLACK_MARGIN ?= 20
+export POST_CTS_TCL      = $(SYN_DIR)/hold.tcl
 
 # ============================================================================
 # Sign-off report
