@@ -278,7 +278,10 @@ stream pauses.
 5.1 Access
 ----------
 
-Registers are 32 bits wide at word-aligned byte addresses. Accesses complete without wait states.
+Registers are 32 bits wide at word-aligned byte addresses. Every access, RING_PROD writes
+included, completes without wait states: PREADY is high in the first cycle of the access phase, so
+a transfer takes exactly two cycles. A read returns the register value of the setup-phase cycle,
+and a write takes effect at the end of the access-phase cycle.
 An access to an unmapped or unaligned address returns PSLVERR with read data 0 and has no effect. Writes to
 read-only fields are ignored. Reserved bits read 0. Access types are RW (read and write), RO (read
 only), WO (write only, reads 0) and W1C (write 1 to clear). An event that sets a W1C bit in the
@@ -739,7 +742,10 @@ is decoded once and every member retires with its own record (Decoder Algorithm,
 A group is ready when its region's fill level covers its last LLR. Ready groups are dispatched
 oldest first, by the arrival of their first member, to a core whose input buffer is free. Rate
 recovery is shared by the cores and code construction runs beside it. A region that becomes
-truncated before covering a waiting group retires that group's members as TRUNCATED.
+truncated before covering a waiting group retires that group's members as TRUNCATED. The members
+of a group stop waiting in the same cycle, so a candidate that joins a group in the cycle its
+region becomes truncated also retires as TRUNCATED, and no member ever waits without its group's
+first member.
 
 8.3 Deadlines
 -------------
