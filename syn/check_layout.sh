@@ -29,7 +29,7 @@ echo "drc $violations"
 
 # Unrouted nets, then the slack of each path group per corner and check
 checks=0
-groups=0
+seen=()
 label=
 while IFS= read -r line; do
   if [[ $line =~ ^unrouted\ nets\ ([0-9]+)$ ]]; then
@@ -39,10 +39,11 @@ while IFS= read -r line; do
   elif [[ $line =~ ^corner\ ([A-Za-z]+)\ (setup|hold)$ ]]; then
     label="${BASH_REMATCH[1]} ${BASH_REMATCH[2]}"
     checks=$((checks + 1))
+    seen[$checks]=0
   elif [[ -n $label && $line =~ ^([^ ]+)\ +(-?[0-9]+\.?[0-9]*)$ ]]; then
     echo "$label ${BASH_REMATCH[1]} ${BASH_REMATCH[2]}"
     awk -v s="${BASH_REMATCH[2]}" 'BEGIN { exit !(s < 0) }' && status=1
-    groups=$((groups + 1))
+    seen[$checks]=1
   elif [[ $line =~ ^Group\ +Slack$ || $line =~ ^-+$ || -z $line ]]; then
     :
   else
@@ -51,5 +52,5 @@ while IFS= read -r line; do
   fi
 done <"$signoff"
 [[ ${unrouted_seen:-0} -eq 1 ]] || { echo "no unrouted net count"; status=1; }
-[[ $checks -eq 4 && $groups -ge 4 ]] || { echo "setup and hold at two corners not all found"; status=1; }
+[[ $checks -eq 4 && "${seen[*]}" == "1 1 1 1" ]] || { echo "setup and hold at two corners not all found"; status=1; }
 exit $status
