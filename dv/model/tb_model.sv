@@ -425,6 +425,39 @@ module tb_model;
   endtask
 
   // ==========================================================================
+  // Reliability gate: the example of the interface specification, section 13.2
+  // ==========================================================================
+
+  task automatic test_gate_rule();
+    ksc_model_scl  decoder = new;
+    ksc_model_code code = new(40, 432);
+    decoder.code        = code;
+    decoder.gate_base   = 6395;
+    decoder.gate_slope  = 1792;
+    decoder.gate_curve  = 8192;
+    decoder.gate_origin = 240;
+    decoder.chan        = '{127.0, -127.0, 5.0, -3.0};
+    decoder.gate_setup();
+    check(decoder.gate_m == 8, $sformatf("gate M %0d, expected 8 with shortened positions counting 0", decoder.gate_m));
+    check(decoder.gate_q == 253673472, $sformatf("gate Q %0d, expected 253,673,472", decoder.gate_q));
+    decoder.gate_m = 5000;
+    decoder.gate_t = (decoder.gate_q * decoder.gate_m) >>> 30;
+    check(decoder.gate_t == 1181, $sformatf("gate T %0d, expected 1,181", decoder.gate_t));
+    decoder.gate_on = 1;
+    foreach (decoder.live[l]) begin
+      decoder.live[l]   = (l == 0);
+      decoder.failed[l] = 0;
+    end
+    decoder.offset = 1181.0;
+    check(!decoder.gate_fails(), "gate fails at B = 1,181, the threshold of the example");
+    decoder.offset = 1182.0;
+    check(decoder.gate_fails(), "gate passes at B = 1,182, above the threshold of the example");
+    decoder.offset    = 0.0;
+    decoder.failed[0] = 1;
+    check(decoder.gate_fails(), "gate passes with every live path failed");
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
 
@@ -439,6 +472,7 @@ module tb_model;
     case (test)
       "self": begin
         test_construction();
+        test_gate_rule();
         report_cycles();
         test_noiseless(count);
         test_clean(count / 2, snr);

@@ -68,6 +68,8 @@ class ksc_tb_env;
     mem.wr_lat_min   = arg_int("WR_LAT_MIN", 1);
     mem.wr_lat_max   = arg_int("WR_LAT_MAX", 20);
     mem.interleave   = arg_int("AXI_INTERLEAVE", 0);
+    demap.gapless    = arg_int("DEMAP_GAPLESS", 0);
+    if (arg_int("CANCEL_CHECK", 0)) sb.cancel_check = 1;
   endfunction
 
   task start_models();
@@ -78,7 +80,29 @@ class ksc_tb_env;
     set_bus_knobs();
     fork
       watchdog();
+      writer_monitor();
     join_none
+  endtask
+
+  // Cycles in which the result writer can accept a record, as far as the ports show it: the
+  // ring has room for the next record, fewer than 4 writes are outstanding and neither AW nor
+  // W waits for its ready. Cycles that the ports cannot decide are not counted.
+  task writer_monitor();
+    int aw_count = 0;
+    forever begin
+      @(posedge sys.clk);
+      if (!sys.rst_n) begin
+        aw_count = 0;
+        if (sb.cancel_check) sb.writer_cycle(sys.cycle, 0);
+        continue;
+      end
+      if (sb.cancel_check) begin
+        bit full  = (sb.res_log == 0) || (((aw_count - sb.res_cons_value) & 16'hFFFF) >= (1 << sb.res_log));
+        bit stall = (mem.vif.awvalid && !mem.vif.awready) || (mem.vif.wvalid && !mem.vif.wready);
+        sb.writer_cycle(sys.cycle, !full && !stall && mem.wr_outstanding < 4);
+      end
+      if (mem.vif.awvalid && mem.vif.awready) aw_count++;
+    end
   endtask
 
   task watchdog();
@@ -342,15 +366,19 @@ class ksc_tb_env;
     if (result.size() != count) $fatal(1, "ksc_tb: %s holds %0d frames, expected %0d", path, result.size(), count);
   endfunction
 
+  // The demapper model's scale (LLR units per unit of received amplitude) is that of the frame
+  // sets, 8 unless +LLR_SCALE names another.
   function string frame_file(string set_name, int count);
-    string dir  = arg_str("STIM_DIR", "build/tb/stim");
-    string path = $sformatf("%s/%s_%0d.txt", dir, set_name, count);
-    int    fd   = $fopen(path, "r");
+    string dir   = arg_str("STIM_DIR", "build/tb/stim");
+    int    scale = arg_int("LLR_SCALE", 8);
+    string tag   = (scale == 8) ? "" : $sformatf("_s%0d", scale);
+    string path  = $sformatf("%s/%s_%0d%s.txt", dir, set_name, count, tag);
+    int    fd    = $fopen(path, "r");
     if (fd == 0) begin
       // written under a temporary name first, because tests running in parallel may
       // generate the same set
-      string command = $sformatf("python3 dv/stim/gen_frames.py --set %s --count %0d --out %s.$$ && mv %s.$$ %s",
-                                 set_name, count, path, path, path);
+      string command = $sformatf("python3 dv/stim/gen_frames.py --set %s --count %0d --scale %0d --out %s.$$ && mv %s.$$ %s",
+                                 set_name, count, scale, path, path, path);
       ksc_tb_log::info(command);
       void'($system({"mkdir -p ", dir}));
       void'($system(command));
@@ -415,6 +443,7 @@ class ksc_tb_env;
     wait_drained();
     repeat (32) @(posedge sys.clk);
     sb.final_checks();
+    sb.cancel_report();
     for (int c = 0; c < 8; c++) begin
       host.read_cons(c);
       ksc_tb_log::check(host.cons_seen[c] == host.prod[c],
