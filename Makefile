@@ -140,7 +140,8 @@ synth:
 # ============================================================================
 
 # Units laid out one by one, each whole and at full size. The block is past 1,000,000 cells, so
-# it is not laid out at once; the LLR array (about 300,000 cells a core) is left out as well.
+# it is not laid out at once. The LLR array (about 313,000 cells a core) is left out as well,
+# because its layout takes about 45 minutes on two threads.
 PNR_UNITS ?= ksc_regs ksc_result_writer ksc_gate ksc_code_build ksc_rate_recovery \
              ksc_pbch_mib ksc_softbuf ksc_sched ksc_tree_ctrl ksc_crc_select ksc_path_mgr
 
