@@ -39,6 +39,13 @@ for unit in "$@"; do
   cp "$final" "$eq/in/net.v"
   cp -r "$work/synth/stages" "$eq/in/stages"
 
+  # An x of the reference (a read past an array's end, an undriven net) may take any value in
+  # the netlist, as gatesyn help ref asks; the pass then says less, and the line tells so
+  golden_x=free
+  if grep -qE '^(x|undriven|full_case|parallel_case) ' "$eq/in/ref.v.found"; then
+    golden_x=dont_care
+  fi
+
   liberty=$(libs "$unit" "$work" | tr -s ' ' '\n' | sed '/^$/d' | sed "s/.*/'&'/" | paste -sd, -)
   [[ -n $liberty ]] || { echo "FAIL  $unit: no Liberty files from the flow"; failed+=("$unit"); continue; }
   cat >"$eq/job.yaml" <<JOB
@@ -49,7 +56,7 @@ verilog_design1_top: '$unit'
 verilog_design2_top: '$unit'
 liberty_files: [$liberty]
 mode: replace
-golden_x: free
+golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
@@ -65,7 +72,7 @@ JOB
   secs=$(( $(date +%s) - start ))
   verdict=$(grep -o 'Verdict: .*' "$eq/out.txt" | cut -c1-80 || true)
   if [[ $status -eq 0 ]]; then
-    echo "PASS  $unit (${secs}s): ${verdict:-no verdict line}"
+    echo "PASS  $unit (${secs}s, golden_x $golden_x): ${verdict:-no verdict line}"
   else
     echo "FAIL  $unit (${secs}s, exit $status): ${verdict:-see $eq/out.txt}"
     failed+=("$unit")
