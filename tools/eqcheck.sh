@@ -39,13 +39,6 @@ for unit in "$@"; do
   cp "$final" "$eq/in/net.v"
   cp -r "$work/synth/stages" "$eq/in/stages"
 
-  # An x of the reference (a read past an array's end, an undriven net) may take any value in
-  # the netlist, as gatesyn help ref asks; the pass then says less, and the line tells so
-  golden_x=free
-  if grep -qE '^(x|undriven|full_case|parallel_case) ' "$eq/in/ref.v.found"; then
-    golden_x=dont_care
-  fi
-
   liberty=$(libs "$unit" "$work" | tr -s ' ' '\n' | sed '/^$/d' | sed "s/.*/'&'/" | paste -sd, -)
   [[ -n $liberty ]] || { echo "FAIL  $unit: no Liberty files from the flow"; failed+=("$unit"); continue; }
   cat >"$eq/job.yaml" <<JOB
@@ -56,7 +49,7 @@ verilog_design1_top: '$unit'
 verilog_design2_top: '$unit'
 liberty_files: [$liberty]
 mode: replace
-golden_x: $golden_x
+golden_x: GOLDEN_X
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
@@ -66,9 +59,20 @@ report_json: 'report.json'
 log_file: 'eqcheck.log'
 JOB
 
+  # First with golden_x free. Where that ends without an answer and the findings name an x of
+  # the reference (a read past an array's end, an undriven net), the x may take any value, as
+  # gatesyn help ref asks; that pass says less, and the line tells so.
   start=$(date +%s)
+  golden_x=free
   status=0
+  sed -i "s/GOLDEN_X/$golden_x/" "$eq/job.yaml"
   (cd "$eq" && eqcheck --config job.yaml >out.txt 2>&1) || status=$?
+  if [[ $status -eq 2 ]] && grep -qE '^(x|undriven|full_case|parallel_case) ' "$eq/in/ref.v.found"; then
+    golden_x=dont_care
+    status=0
+    sed -i "s/^golden_x: .*/golden_x: $golden_x/" "$eq/job.yaml"
+    (cd "$eq" && eqcheck --config job.yaml >out.txt 2>&1) || status=$?
+  fi
   secs=$(( $(date +%s) - start ))
   verdict=$(grep -o 'Verdict: .*' "$eq/out.txt" | cut -c1-80 || true)
   if [[ $status -eq 0 ]]; then
