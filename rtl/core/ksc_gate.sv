@@ -29,8 +29,10 @@ module ksc_gate
   localparam int DIST_W = GATE_ORIGIN_W;
   localparam int SQUARE_W = 2 * DIST_W;
   localparam int SLOPE_TERM_W = GATE_AL_SLOPE_W + DIST_W;
+  localparam int SLOPE_HALF_W = GATE_AL_SLOPE_W / 2;
+  localparam int SLOPE_PART_W = SLOPE_HALF_W + DIST_W;
   localparam int Q_W = 35;
-  localparam int SLICE_W = 12;
+  localparam int SLICE_W = 9;
   localparam int SLICES = (Q_W + SLICE_W - 1) / SLICE_W;
   localparam int PART_W = SLICE_W + MASS_W;
   localparam int PRODUCT_W = Q_W + MASS_W;
@@ -124,7 +126,12 @@ module ksc_gate
   logic         [SPAN_W-1:0] span;
   logic         [SPAN_W+1:0] excess;
 
-  assign setting = settings[al_log_q];
+  // An AL code above 16 never reaches a gated decode, but the index is clamped so that the read
+  // stays inside the five sets and the netlist matches the RTL in every state.
+  logic [AL_LOG_W-1:0] set_index;
+
+  assign set_index = (al_log_q > AL_LOG_W'(AL_LOG_MAX)) ? AL_LOG_W'(AL_LOG_MAX) : al_log_q;
+  assign setting   = settings[set_index];
   assign code_n  = SPAN_W'(1) << n_log_q;
   assign code_e  = (al_log_q > AL_LOG_W'(AL_LOG_MAX)) ? SPAN_W'(N_MAX) : SPAN_W'(CCE_LLRS) << al_log_q;
   assign span    = ((code_n < code_e) ? code_n : code_e) - SPAN_W'(k_q);
@@ -142,15 +149,17 @@ module ksc_gate
     curve_q    <= setting.curve;
   end
 
-  // D^2 and SLOPE x D
+  // D^2 and SLOPE x D, the latter as two 8 x 9 partial products
   logic [    SQUARE_W-1:0] square_q;
-  logic [SLOPE_TERM_W-1:0] slope_term_q;
+  logic [SLOPE_PART_W-1:0] slope_low_q;
+  logic [SLOPE_PART_W-1:0] slope_high_q;
   logic [ GATE_BASE_W-1:0] base_d_q;
   logic [GATE_CURVE_W-1:0] curve_d_q;
 
   always_ff @(posedge clk) begin
     square_q     <= distance_q * distance_q;
-    slope_term_q <= slope_q * distance_q;
+    slope_low_q  <= slope_q[SLOPE_HALF_W-1:0] * distance_q;
+    slope_high_q <= slope_q[GATE_AL_SLOPE_W-1:SLOPE_HALF_W] * distance_q;
     base_d_q     <= base_q;
     curve_d_q    <= curve_q;
   end
@@ -164,7 +173,7 @@ module ksc_gate
   always_ff @(posedge clk) begin
     curve_low_q    <= curve_d_q * square_q[DIST_W-1:0];
     curve_high_q   <= curve_d_q * square_q[SQUARE_W-1:DIST_W];
-    slope_term_d_q <= slope_term_q;
+    slope_term_d_q <= SLOPE_TERM_W'(slope_low_q) + (SLOPE_TERM_W'(slope_high_q) << SLOPE_HALF_W);
     base_dd_q      <= base_d_q;
   end
 
@@ -195,7 +204,7 @@ module ksc_gate
     if (start) q_q <= q_next_q;
   end
 
-  // T = floor(Q x M / 2^30), as three 12 x 16 partial products in the first cycle after start
+  // T = floor(Q x M / 2^30), as four 9 x 16 partial products in the first cycle after start
   // and their sum in the second. Both settle before the first boundary, which the walk reaches
   // no earlier than two cycles after start.
   logic [SLICES-1:0][ PART_W-1:0] part_q;
