@@ -1,8 +1,8 @@
 #!/usr/bin/env bash
 # ----------------------------------------------------------------------------
-# eqcheck.sh : eqcheck of each routed netlist against its RTL
+# equiv.sh : eqcheck of each routed netlist against its RTL
 # ----------------------------------------------------------------------------
-# Usage: tools/eqcheck.sh UNIT [UNIT..]   (from the repository root, after tools/pnr.sh)
+# Usage: tools/equiv.sh UNIT [UNIT..]   (from the repository root, after tools/pnr.sh)
 # The reference is written by gatesyn --orfs -ref from the same flow settings. eqcheck
 # runs in build/pnr/UNIT/eq with its inputs in eq/in, as it refuses inputs in its own
 # folder. Only exit 0 passes. BUDGET sets budget_wall_s (1800).
