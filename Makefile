@@ -162,13 +162,13 @@ synth:
 PNR_UNITS ?= ksc_regs ksc_result_writer ksc_gate ksc_code_build ksc_rate_recovery \
              ksc_pbch_mib ksc_softbuf ksc_sched ksc_tree_ctrl ksc_crc_select ksc_path_mgr
 
-.PHONY: pnr eqcheck gls
+.PHONY: pnr equiv gls
 
 pnr:
 	BUILD=$(BUILD) tools/pnr.sh $(PNR_UNITS)
 
-eqcheck:
-	BUILD=$(BUILD) tools/eqcheck.sh $(PNR_UNITS)
+equiv:
+	BUILD=$(BUILD) tools/equiv.sh $(PNR_UNITS)
 
 # One top-level test and the reset from X on the netlist of make synth
 gls:
