@@ -48,6 +48,21 @@ if [[ ${1:-} == --run ]]; then
   exit 0
 fi
 
+# One equivalence proof in a scratch folder that holds the unchanged rtl/ and dv/, with the row's
+# tree in mutant/rtl
+if [[ ${1:-} == --prove ]]; then
+  row=$2 proof_jobs=$3
+  copy=$out/$row
+  scratch=$copy/equiv
+  rm -rf "$scratch"
+  mkdir -p "$scratch/mutant"
+  cp -r rtl dv "$scratch/"
+  cp -r "$copy/rtl" "$scratch/mutant/"
+  (cd "$scratch" && eqy -j "$proof_jobs" -f "dv/mutants/equiv/$row.eqy") >"$copy/eqy.log" 2>&1
+  echo "$?" >"$copy/eqy.status"
+  exit 0
+fi
+
 # ============================================================================
 # Copies, one per row with its fault applied
 # ============================================================================
@@ -179,6 +194,21 @@ if ((${waived_count:-0} > 2)); then
   base_failed=1
 fi
 
+# Rows that no test killed and that have a proof file are proved side by side, the processors
+# shared among the proofs
+proofs=()
+for id in "${rows[@]}"; do
+  [[ -f dv/mutants/equiv/$id.eqy && ! -f $out/$id/killed ]] || continue
+  grep -qs "^nobuild" "$out/$id"/verdict/* && continue
+  proofs+=("$id")
+done
+if ((${#proofs[@]} > 0)); then
+  parallel=$((${#proofs[@]} < jobs ? ${#proofs[@]} : jobs))
+  proof_jobs=$((jobs / parallel > 0 ? jobs / parallel : 1))
+  echo "${#proofs[@]} equivalence proofs, $parallel at a time with $proof_jobs jobs each"
+  printf '%s\n' "${proofs[@]}" | xargs -P "$parallel" -I{} "$root/dv/mutants/run.sh" --prove {} "$proof_jobs"
+fi
+
 killed=0 equivalent=0 waived_rows=0 survived=0 nobuild=0 timeouts=0
 for id in "${rows[@]}"; do
   copy=$out/$id
@@ -206,12 +236,8 @@ for id in "${rows[@]}"; do
   proof=dv/mutants/equiv/$id.eqy
   if [[ -f $proof ]]; then
     scratch=$copy/equiv
-    mkdir -p "$scratch/mutant"
-    cp -r rtl dv "$scratch/"
-    cp -r "$copy/rtl" "$scratch/mutant/"
-    (cd "$scratch" && eqy -j "$jobs" -f "$proof") >"$copy/eqy.log" 2>&1
-    status=$?
-    if ((status == 0)) && [[ -f $scratch/$id/PASS ]] && grep -q "DONE (PASS" "$copy/eqy.log"; then
+    read -r status 2>/dev/null <"$copy/eqy.status" || status=missing
+    if [[ $status == 0 ]] && [[ -f $scratch/$id/PASS ]] && grep -q "DONE (PASS" "$copy/eqy.log"; then
       echo "EQUIVALENT $id $unit, proved by $proof$note"; equivalent=$((equivalent + 1)); continue
     fi
     echo "            $id: $proof did not prove it (exit $status), see $copy/eqy.log"
