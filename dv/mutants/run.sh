@@ -203,8 +203,10 @@ for id in "${rows[@]}"; do
   proofs+=("$id")
 done
 if ((${#proofs[@]} > 0)); then
+  # Each proof may use half the processors, so that a long proof takes them over once the short
+  # ones are done
   parallel=$((${#proofs[@]} < jobs ? ${#proofs[@]} : jobs))
-  proof_jobs=$((jobs / parallel > 0 ? jobs / parallel : 1))
+  proof_jobs=$((jobs / 2 > 0 ? jobs / 2 : 1))
   echo "${#proofs[@]} equivalence proofs, $parallel at a time with $proof_jobs jobs each"
   printf '%s\n' "${proofs[@]}" | xargs -P "$parallel" -I{} "$root/dv/mutants/run.sh" --prove {} "$proof_jobs"
 fi
