@@ -90,9 +90,6 @@
 #define KSC_CARRIER_CAP_RESET   8u
 #define KSC_COAL_COUNT_RESET    1u
 #define KSC_SLOT_CTRL_RESET     3u
-#define KSC_GATE_ICPT_RESET     600u
-#define KSC_GATE_SLOPE_RESET    22u
-#define KSC_GATE_START_RESET    0u
 
 /* ============================================================================
  * Register fields

@@ -354,11 +354,6 @@ package ksc_pkg;
 
   // reset values
   localparam logic [CAP_W-1:0] CARRIER_CAP_RESET = 4'd8;
-  localparam int GATE_ICPT_W = 16;
-  localparam int GATE_SLOPE_W = 12;
-  localparam logic [GATE_ICPT_W-1:0] GATE_ICPT_RESET = 16'd600;
-  localparam logic [GATE_SLOPE_W-1:0] GATE_SLOPE_RESET = 12'd22;
-  localparam logic [POS_W-1:0] GATE_START_RESET = 9'd0;
 
   // Gate settings of one aggregation level, AL = 2^a for a = 0 to 4. Register GATE_AL[a] holds
   // bits [31:0] at offset 0 and bits [63:32] at offset 4, and bits past the struct read as 0.

@@ -8,8 +8,8 @@ Each frame holds the code tables, the channel LLRs and, per RNTI index, the resu
 core_model.py. Clean frames are also checked against the transmitted payload at metric 0.
 Shortened frames (AL 1 and 2) end their walk with a rate-0 node, whose rebasing is the last
 metric update.
-Gate frames add a line with the slot context's gate settings (enable, GATE_ICPT, GATE_SLOPE,
-GATE_START); frames without it run with the gate disabled.
+Gate frames add a line with the gate settings of the frame's aggregation level (enable, AL code,
+BASE, SLOPE, CURVE, ORIGIN); frames without it run with the gate disabled.
 """
 import sys
 from pathlib import Path
