@@ -91,6 +91,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
   int                   dci_expected;
   int                   dci_true;
   int                   dci_false;
+  int                   dci_crc_checked;
   string                false_list[$];
   int                   block_error_frames[$];
   int                   decoded_frames[$];
@@ -702,18 +703,6 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
   // Decoded outcome against the model
   // ==========================================================================
 
-  function bit [15:0] union_mask(ksc_tb_cand cand);
-    bit [15:0] mask = 0;
-    foreach (cands[k]) begin
-      ksc_tb_desc other = cands[k].desc;
-      if (cands[k].carrier == cand.carrier && other.slot == cand.desc.slot && other.cce == cand.desc.cce &&
-          other.al_log == cand.desc.al_log && other.a == cand.desc.a && other.dtype == 0) begin
-        mask |= other.mask;
-      end
-    end
-    return mask;
-  endfunction
-
   function int group_size(ksc_tb_cand cand);
     int size = 0;
     foreach (cands[k]) begin
@@ -796,10 +785,27 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
         result.metric   = int'(scl.result[choice].metric);
         scl.payload(scl.result[choice].path, bits);
         foreach (bits[i]) result.payload[i] = bits[i];
+        scl.c_bits(scl.result[choice].path, bits);
+        check_path_crc(cand, bits, ctx.rnti[choice]);
       end
     end
     cache[name] = result;
     return result;
+  endfunction
+
+  // The CRC bits of the model's chosen path against the CRC recomputed here from its payload
+  // and the RNTI of its index, so that no reported DCI can fail its demasked CRC
+  function void check_path_crc(ksc_tb_cand cand, const ref bit c_bits[], input bit [15:0] rnti);
+    bit        payload[];
+    bit [23:0] expected;
+    bit [23:0] decoded;
+    payload = new[cand.desc.a];
+    foreach (payload[i]) payload[i] = c_bits[i];
+    expected = tb_dci_crc(payload, cand.desc.a, rnti);
+    for (int i = 0; i < 24; i++) decoded[23-i] = c_bits[cand.desc.a+i];
+    dci_crc_checked++;
+    ksc_tb_log::check(decoded == expected, $sformatf("model's DCI for %s fails its CRC under RNTI %04h: CRC bits %h, expected %h",
+                                                     cand.describe(), rnti, decoded, expected));
   endfunction
 
   function bit same_outcome(ksc_tb_record rec, outcome_t expect_);
@@ -819,24 +825,70 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
                      (o.code == CODE_DCI_FOUND) ? bits : "-");
   endfunction
 
+  // Decode masks that the member's group can have had. Membership closes at dispatch, which
+  // the ports do not show, so every run of descriptors with the member's key that holds it,
+  // consecutive in the order their reads returned, gives one possible group.
+  function void group_masks(ksc_tb_cand cand, ref bit [15:0] masks[$]);
+    ksc_tb_cand same[$];
+    int         at = 0;
+    foreach (cands[k]) begin
+      ksc_tb_desc other = cands[k].desc;
+      if (cands[k].fetched && cands[k].fetch_resp == 0 && cands[k].carrier == cand.carrier &&
+          other.slot == cand.desc.slot && other.cce == cand.desc.cce && other.al_log == cand.desc.al_log &&
+          other.a == cand.desc.a && other.dtype == 0) begin
+        int place = same.size();
+        while (place > 0 && same[place-1].fetch_cycle > cands[k].fetch_cycle) place--;
+        same.insert(place, cands[k]);
+      end
+    end
+    foreach (same[i]) if (same[i] == cand) at = i;
+    masks.delete();
+    for (int i = 0; i <= at; i++) begin
+      bit [15:0] mask = 0;
+      for (int j = i; j < same.size(); j++) begin
+        bit known = 0;
+        mask |= same[j].desc.mask;
+        if (j < at) continue;
+        foreach (masks[m]) if (masks[m] == mask) known = 1;
+        if (!known) masks.push_back(mask);
+      end
+    end
+    if (masks.size() == 0) masks.push_back(cand.desc.mask);
+  endfunction
+
+  // The group's decode mask changes the result only through early termination and the gate's
+  // CRC term; without them the member's own mask decides
   function void check_decode(ksc_tb_cand cand, ksc_tb_record rec, ksc_tb_ctx ctx, bit [15:0] allowed);
-    outcome_t own;
-    outcome_t all;
-    bit       match;
-    own   = predict(ctx, cand, cand.desc.mask);
-    all   = own;
-    if (ctx.et_en) all = predict(ctx, cand, union_mask(cand));
-    match = same_outcome(rec, own) || same_outcome(rec, all);
+    outcome_t  options[$];
+    bit [15:0] masks[$];
+    bit        match = 0;
+    bit        any_gate = 0;
+    bit        all_gate = 1;
+    string     expected = "";
+    if (ctx.et_en || (ctx.gate_en && gate_en)) group_masks(cand, masks);
+    else masks.push_back(cand.desc.mask);
+    foreach (masks[i]) begin
+      outcome_t option = predict(ctx, cand, masks[i]);
+      bit       known = 0;
+      if (same_outcome(rec, option)) match = 1;
+      if (option.gate_exceeded) any_gate = 1;
+      else all_gate = 0;
+      foreach (options[j]) if (same_outcome_o(options[j], option)) known = 1;
+      if (!known) begin
+        options.push_back(option);
+        expected = {expected, (expected == "") ? "" : " or ", outcome_text(option, cand.desc.a)};
+      end
+    end
     if (rec.code == CODE_GATE_REJECT || rec.code == CODE_CRC_EARLY_STOP || rec.code == CODE_NO_DCI) begin
       match = match && rec.rnti_idx == 0 && rec.metric == 0;
     end
 
     // gate decisions against the model's gate
-    if (rec.code == CODE_GATE_REJECT && !own.gate_exceeded && !all.gate_exceeded) begin
+    if (rec.code == CODE_GATE_REJECT && !any_gate) begin
       ksc_tb_log::error($sformatf("GATE_REJECT where the model's gate does not end the decode of %s%s", cand.describe(),
                                   gate_levels(ctx, cand, 1)));
     end
-    if (own.gate_exceeded && all.gate_exceeded && rec.code != CODE_GATE_REJECT) begin
+    if (all_gate && rec.code != CODE_GATE_REJECT) begin
       ksc_tb_log::error($sformatf("the model's gate ends the decode of %s, seen %s%s", cand.describe(), rec.describe(),
                                   gate_levels(ctx, cand, 0)));
     end
@@ -844,10 +896,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
 
     if (match && rec.code == CODE_GATE_REJECT) check_empty_payload(rec);
     if (!match) begin
-      ksc_tb_log::error($sformatf("decode of %s: expected %s%s, seen %s", cand.describe(), outcome_text(own, cand.desc.a),
-                                  (ctx.et_en && !same_outcome_o(own, all)) ?
-                                  {" or ", outcome_text(all, cand.desc.a)} : "",
-                                  rec.describe()));
+      ksc_tb_log::error($sformatf("decode of %s: expected %s (decode masks %p), seen %s", cand.describe(), expected,
+                                  masks, rec.describe()));
     end
     for (int i = cand.desc.a; i < 140; i++) begin
       if (rec.payload[i]) begin
