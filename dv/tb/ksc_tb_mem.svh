@@ -84,6 +84,7 @@ class ksc_tb_mem;
   int max_rd_outstanding;
   int max_wr_outstanding;
   int ooo_bursts;
+  int interleaved_beats;
   longint unsigned first_ar_cycle;
   longint unsigned last_b_cycle;
 
@@ -274,6 +275,12 @@ class ksc_tb_mem;
         id = pick_read();
         if (id >= 0 && !chance(r_gap_pct)) begin
           bit [39:0] addr = rd_q[id][0].addr + 40'(16 * rd_q[id][0].beat);
+          foreach (rd_q[other]) begin
+            if (other != id && rd_q[other].size() != 0 && rd_q[other][0].beat > 0) begin
+              interleaved_beats++;
+              break;
+            end
+          end
           vif.rvalid <= 1;
           vif.rid    <= 4'(id);
           vif.rdata  <= read_beat(addr);

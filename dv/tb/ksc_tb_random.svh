@@ -13,6 +13,7 @@ class ksc_tb_random extends ksc_tb_tests;
   int             dups_made;
   int             noise_made;
   int             stalls_made;
+  int             truncations;
 
   function new(ksc_tb_env env);
     super.new(env);
@@ -244,6 +245,10 @@ class ksc_tb_random extends ksc_tb_tests;
       ksc_tb_packet p;
       p = env.packet(ctx, carriers[i], rand_range(0, 2500));
       p.gap_pct = rand_range(0, 40);
+      if (i == 0 && chance(15)) begin
+        p.send_beats = rand_range(1, p.send_beats - 1);
+        truncations++;
+      end
       env.demap.send(p);
     end
 
@@ -293,11 +298,13 @@ class ksc_tb_random extends ksc_tb_tests;
     env.start_models();
     env.reset();
     env.demap.gapless = chance(20);
-    env.setup(rand_range(2, 5), rand_range(2, 6), rand_range(1, 6), chance(50) ? rand_range(100, 3000) : 0);
+    env.mem.interleave = chance(50);
+    env.setup(rand_range(2, 4), rand_range(2, 6), rand_range(1, 6), chance(50) ? rand_range(100, 3000) : 0);
     cap = rand_range(2, 8);
     env.apb.write(A_CARRIER_CAP, 32'(cap));
-    ksc_tb_log::info($sformatf("rings of %0d entries, result ring of %0d, CARRIER_CAP %0d, demapper %s",
-                               1 << env.ring_log, 1 << env.res_log, cap, env.demap.gapless ? "gapless" : "with gaps"));
+    ksc_tb_log::info($sformatf("rings of %0d entries, result ring of %0d, CARRIER_CAP %0d, demapper %s, read data %s",
+                               1 << env.ring_log, 1 << env.res_log, cap, env.demap.gapless ? "gapless" : "with gaps",
+                               env.mem.interleave ? "interleaved across IDs" : "in bursts"));
     env.frames("smoke", 38, frames);
     fork
       record_stalls();
@@ -326,10 +333,12 @@ class ksc_tb_random extends ksc_tb_tests;
       if (frame_cands[i].code == CODE_DCI_FOUND) found++;
       if (is_decode(frame_cands[i].code) && frame_cands[i].code != CODE_GATE_REJECT) expect_all_found(frame_cands[i:i]);
     end
-    ksc_tb_log::info($sformatf("random: %0d slots, %0d descriptors (%0d frames, %0d found, %0d duplicates, %0d noise, %0d invalid), %0d aborts, %0d short deadlines, %0d read errors, %0d record stalls, %0d host ring waits",
+    ksc_tb_log::info($sformatf("random: %0d slots, %0d descriptors (%0d frames, %0d found, %0d duplicates, %0d noise, %0d invalid), %0d aborts, %0d short deadlines, %0d read errors, %0d truncated packets, %0d record stalls, %0d host ring waits",
                                slots, all.size(), frame_cands.size(), found, dups_made, noise_made, bad_made,
-                               aborts_made, short_deadlines, read_errors_made, stalls_made, env.host.reuse_waits));
-    ksc_tb_log::info($sformatf("random: model decodes with the demasked CRC recomputed %0d", env.sb.dci_crc_checked));
+                               aborts_made, short_deadlines, read_errors_made, truncations, stalls_made,
+                               env.host.reuse_waits));
+    ksc_tb_log::info($sformatf("random: model decodes with the demasked CRC recomputed %0d, read beats inside another ID's burst %0d",
+                               env.sb.dci_crc_checked, env.mem.interleaved_beats));
     ksc_tb_log::check(env.mem.pending_errors() == 0, "an injected read error was never used");
     ksc_tb_log::check(aborts_made > 0, "the random test made no abort");
   endtask
@@ -424,7 +433,8 @@ class ksc_tb_random extends ksc_tb_tests;
     snapshot    = env.sb.aborts[$].snapshot;
     env.apb.read(A_STATUS, value);
     ksc_tb_log::check(value[0] == 0 && value[8] == 1,
-                      $sformatf("STATUS %h just after the ABORT write, expected IDLE 0 and carrier 0's abort pending", value));
+                      $sformatf("STATUS %h read just after the ABORT write (access phases end at %0d and %0d), expected IDLE 0 and carrier 0's abort pending",
+                                value, abort_cycle, env.apb.last_access_cycle));
     for (int i = 0; i < 3; i++) begin
       ksc_tb_cand copy = held[i];
       above.push_back(env.make_cand(ctx, 0, copy.desc.cce, copy.desc.al_log, copy.desc.a, copy.desc.mask, copy.frame));

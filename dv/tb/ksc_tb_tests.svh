@@ -312,6 +312,26 @@ class ksc_tb_tests;
     end
   endtask
 
+  // Frames on all carriers, read with R beats of different IDs interleaved. The read latency
+  // hardly varies, so that bursts issued together become ready together.
+  task t_axi_interleave();
+    ksc_model_frame frames[$];
+    ksc_tb_ctx      ctx;
+    ksc_tb_cand     cands[$];
+    begin_test(400000);
+    env.mem.interleave   = 1;
+    env.mem.r_gap_pct    = 0;
+    env.mem.ar_ready_pct = 100;
+    env.mem.rd_lat_min   = 60;
+    env.mem.rd_lat_max   = 64;
+    env.frames("smoke", 38, frames);
+    frame_slot(frames, all_carriers, ctx, cands);
+    env.finish();
+    expect_all_found(cands);
+    ksc_tb_log::info($sformatf("%0d read beats returned inside another ID's burst", env.mem.interleaved_beats));
+    ksc_tb_log::check(env.mem.interleaved_beats > 0, "no read beat was interleaved with another ID's burst");
+  endtask
+
   // ==========================================================================
   // Deadlines
   // ==========================================================================
@@ -2017,6 +2037,7 @@ class ksc_tb_tests;
       "dedup":           t_dedup();
       "zero_sat":        t_zero_sat();
       "eight_carriers":  t_eight_carriers();
+      "axi_interleave":  t_axi_interleave();
       "deadline_decode": t_deadline_decode();
       "deadline_ring":   t_deadline_ring();
       "ring_reuse":      t_ring_reuse();
