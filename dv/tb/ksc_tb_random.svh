@@ -43,17 +43,23 @@ class ksc_tb_random extends ksc_tb_tests;
 
   // Bus and stream timing, drawn again for every slot
   function void draw_bus();
+    env.mem.interleave   = chance(50);
     env.mem.ar_ready_pct = rand_range(20, 100);
     env.mem.aw_ready_pct = rand_range(20, 100);
     env.mem.w_ready_pct  = rand_range(20, 100);
     env.mem.r_gap_pct    = rand_range(0, 40);
     env.mem.rd_lat_min   = rand_range(1, 30);
     env.mem.rd_lat_max   = env.mem.rd_lat_min + rand_range(0, chance(25) ? 400 : 60);
+
+    // bursts issued close together must also become ready together to be interleaved
+    if (env.mem.interleave) env.mem.rd_lat_max = env.mem.rd_lat_min + rand_range(0, 6);
+
     env.mem.wr_lat_min   = rand_range(1, 10);
     env.mem.wr_lat_max   = env.mem.wr_lat_min + rand_range(0, 80);
-    ksc_tb_log::info($sformatf("bus: AR %0d%% AW %0d%% W %0d%% ready, R gaps %0d%%, read latency %0d..%0d, write %0d..%0d",
+    ksc_tb_log::info($sformatf("bus: AR %0d%% AW %0d%% W %0d%% ready, R gaps %0d%%, read latency %0d..%0d, write %0d..%0d, reads %s",
                                env.mem.ar_ready_pct, env.mem.aw_ready_pct, env.mem.w_ready_pct, env.mem.r_gap_pct,
-                               env.mem.rd_lat_min, env.mem.rd_lat_max, env.mem.wr_lat_min, env.mem.wr_lat_max));
+                               env.mem.rd_lat_min, env.mem.rd_lat_max, env.mem.wr_lat_min, env.mem.wr_lat_max,
+                               env.mem.interleave ? "interleaved across IDs" : "in bursts"));
   endfunction
 
   // Result ring stalls: the host stops consuming for a while, now and then
@@ -164,6 +170,8 @@ class ksc_tb_random extends ksc_tb_tests;
     placement_t   placed[$];
     ksc_model_frame chosen[$];
     ksc_tb_cand   cands[$];
+    ksc_tb_cand   run[$];
+    int           run_at;
     int           base;
     int           short_carrier = -1;
     int           abort_chunk = -1;
@@ -175,7 +183,7 @@ class ksc_tb_random extends ksc_tb_tests;
     ctx.et_en   = chance(70);
     ctx.gate_en = chance(25);
 
-    // carriers and regions; regions keep their 64-CCE places, so they never overlap
+    // carriers and regions, each region in its own 64-CCE place
     for (int c = 0; c < 8; c++) order.push_back(c);
     order.shuffle();
     used_count = rand_range(2, 8);
@@ -225,12 +233,24 @@ class ksc_tb_random extends ksc_tb_tests;
         dups_made++;
       end
     end
+    // a run of copies of one candidate, posted in one go, fills its ring, so that the host
+    // waits for RING_CONS
+    if (placed.size() != 0 && chance(35)) begin
+      ksc_tb_cand original = cands[$urandom_range(placed.size() - 1, 0)];
+      repeat (rand_range(10, 24)) begin
+        run.push_back(env.make_cand(ctx, original.carrier, original.desc.cce, original.desc.al_log,
+                                    original.desc.a, original.desc.mask, original.frame));
+        dups_made++;
+      end
+    end
     repeat (rand_range(1, 6)) begin
       cands.push_back(noise_cand(ctx, carriers));
       noise_made++;
     end
     if (chance(30)) cands.push_back(bad_cand(ctx, carriers));
     cands.shuffle();
+    run_at = rand_range(0, cands.size());
+    foreach (run[i]) cands.insert(run_at + i, run[i]);
 
     env.wait_free_ctx();
     env.commit(ctx);
@@ -258,6 +278,7 @@ class ksc_tb_random extends ksc_tb_tests;
     if (chance(40)) error_at = rand_range(0, cands.size() - 1);
     for (int i = 0, chunk = 0; i < cands.size(); chunk++) begin
       int count = rand_range(1, 6);
+      if (run.size() != 0 && i <= run_at && run_at < i + count) count = run_at - i + run.size();
       for (int j = 0; j < count && i < cands.size(); j++, i++) begin
         if (i == error_at) begin
           int        c    = cands[i].carrier;
@@ -298,13 +319,11 @@ class ksc_tb_random extends ksc_tb_tests;
     env.start_models();
     env.reset();
     env.demap.gapless = chance(20);
-    env.mem.interleave = chance(50);
     env.setup(rand_range(2, 4), rand_range(2, 6), rand_range(1, 6), chance(50) ? rand_range(100, 3000) : 0);
     cap = rand_range(2, 8);
     env.apb.write(A_CARRIER_CAP, 32'(cap));
-    ksc_tb_log::info($sformatf("rings of %0d entries, result ring of %0d, CARRIER_CAP %0d, demapper %s, read data %s",
-                               1 << env.ring_log, 1 << env.res_log, cap, env.demap.gapless ? "gapless" : "with gaps",
-                               env.mem.interleave ? "interleaved across IDs" : "in bursts"));
+    ksc_tb_log::info($sformatf("rings of %0d entries, result ring of %0d, CARRIER_CAP %0d, demapper %s",
+                               1 << env.ring_log, 1 << env.res_log, cap, env.demap.gapless ? "gapless" : "with gaps"));
     env.frames("smoke", 38, frames);
     fork
       record_stalls();
