@@ -238,7 +238,12 @@ not failed, has bit r in its mask and has the smallest metric, lowest slot on ti
 select mask M takes, among the RNTI indices in M that have a survivor, the one with the smallest
 absolute metric, lowest RNTI index on ties. The member result is DCI_FOUND with that RNTI index,
 the absolute metric of the path and its A payload bits, or NO_DCI when no index in M has a
-survivor. A member's result never depends on which other candidates shared its decode.
+survivor. A member's DCI_FOUND result never depends on which other candidates shared its
+decode. Which of NO_DCI, CRC_EARLY_STOP and GATE_REJECT a member without a survivor receives can
+depend on it, because early termination and the gate's CRC check follow the group mask. For
+example, member A with mask {0} decoded alone ends with CRC_EARLY_STOP once every path has failed
+for RNTI 0, while the same frame shared with member B of mask {1} may run to the last leaf and give
+A NO_DCI.
 
 For PBCH only index r = 0 is reported, whatever the group mask. Its survivor is the live path with
 the smallest metric that has not failed, lowest slot on ties. The CRC seed of the code parameters

@@ -191,7 +191,7 @@ The AXI4 interconnect and the demapper must be reset together with the block, as
 protocols require, because a response or beat that was in flight across the reset is not
 recognised afterwards.
 
-Reset clears every control state: registers take their reset values, the rings' indices, the
+Reset clears every control state. Registers take their reset values. The rings' indices, the
 candidate table, the slot contexts, the fill levels and the result ring's producer index, sequence
 number and phase return to zero, and the stream waits for a first beat.
 
@@ -209,7 +209,7 @@ IDLE and then resets the block.
 
 Each beat carries sixteen LLRs. Lane i is ``tdata[8i+7:8i]``, an 8-bit two's complement value that
 is clamped to -31 .. +31 and stored as 6 bits. A positive LLR favours bit 0. TKEEP is ignored,
-because every beat writes one whole buffer row.
+because every beat writes one whole buffer row. The TUSER fields are listed below.
 
 .. list-table:: TUSER fields
    :header-rows: 1
@@ -291,9 +291,9 @@ reset.
 TREADY is driven from registers and ``rst_n`` only, so it never depends on TVALID or on a read
 request of the same cycle. Seen at the ports, outside reset and the cycle ``rst_n`` rises, TREADY
 can be low in cycle u only if a beat was accepted in cycle u - 4 and TREADY was high in cycles
-u - 3, u - 2 and u - 1. The demapper follows the AXI4-Stream rule: once it raises TVALID, TVALID,
-TDATA, TUSER and TLAST stay unchanged until the beat is accepted, and TVALID does not wait for
-TREADY.
+u - 3, u - 2 and u - 1. The demapper follows the AXI4-Stream handshake. Once it raises TVALID,
+TVALID, TDATA, TUSER and TLAST stay unchanged until the beat is accepted, and TVALID does not wait
+for TREADY.
 
 The rule gives the following guarantees, which hold for any TVALID pattern, including a demapper
 that never pauses.
@@ -516,9 +516,11 @@ IRQ_STATUS.ERROR.
 -------------------------
 
 The result ring is described by the registers below. RES_SIZE can be written only while
-CTRL.ENABLE is 0, and a write of 1 to 12 resets RES_PROD, RES_CONS, the sequence number and the
-phase. Other values are ignored. The result writer does not depend on ENABLE, so records of decodes
-that were started are always written.
+CTRL.ENABLE is 0, and a write of 0 to 12 resets RES_PROD, RES_CONS, the sequence number and the
+phase. Other values are ignored. Size 0 disables the ring, and the writer then takes no record
+until a nonzero size is written. The result writer does not depend on ENABLE, so records of
+decodes that were started are always written. Software changes RES_SIZE only while STATUS.IDLE is
+1, because a record that is outstanding across the write completes at its old address.
 
 .. list-table:: Result ring registers
    :header-rows: 1
@@ -726,7 +728,8 @@ same cycle as a COMMIT write is not yet free for that COMMIT.
 7.1 Descriptor format
 ---------------------
 
-A descriptor is 16 bytes, one AXI beat, with byte 0 in bits 7:0. Reserved bits are ignored.
+A descriptor is 16 bytes, one AXI beat, with byte 0 in bits 7:0. Reserved bits are ignored. The
+fields are listed below.
 
 .. list-table:: Descriptor fields
    :header-rows: 1
@@ -785,7 +788,9 @@ times the cap of 8 equals the table size of 64, every carrier always finds room 
 descriptors, however long other carriers' candidates wait.
 
 RING_CONS advances by one when each descriptor's read data has returned, never when the read is
-issued. A read beat that returns SLVERR or DECERR retires its descriptor as BUS_ERROR, sets
+issued. Read data of different rings may return in any order and interleaved beat by beat, because
+each ring keeps its own indices. The beats of one ring's bursts return in order, as AXI4 requires
+for one ID. A read beat that returns SLVERR or DECERR retires its descriptor as BUS_ERROR, sets
 ERR_STATUS.DESC_BUS and the ring continues with the next entry.
 
 7.3 Descriptor checks
@@ -905,7 +910,8 @@ only the last term, 68 cycles from its return.
 9.1 Record format
 -----------------
 
-A record is 32 bytes, written as one burst of two beats. Beat 0 holds bytes 0 to 15.
+A record is 32 bytes, written as one burst of two beats. Beat 0 holds bytes 0 to 15. The fields
+are listed below, and the bits that no field names (62:60 and 127:124) are written as 0.
 
 .. list-table:: Record fields
    :header-rows: 1
@@ -1082,6 +1088,20 @@ The outcome wherever two requests meet on one address or resource is given below
      - The check uses the new value from the next cycle
    * - RNTI or region writes while contexts are open
      - Affect only the shadow set and the next COMMIT
+   * - RING_BASE or RES_BASE write while the block runs
+     - Taken at once. Bursts issued and records handed to the writer before the write use the old
+       base. Software changes a base only while STATUS.IDLE is 1
+   * - RES_CONS write behind the records read or past RES_PROD
+     - Taken as written. The writer counts (p - RES_CONS) mod 2^16 as the ring's fill, so it sees
+       less room, and a value past RES_PROD stalls it until a value in range is written
+   * - RES_SIZE write while a record is outstanding
+     - Not allowed (section 5.4)
+   * - Context timers while CTRL.ENABLE is 0
+     - The timers run and carriers expire whatever ENABLE is. A timer stops at 2^24 - 1, which
+       every DEADLINE value reaches
+   * - DEADLINE[c] of 0
+     - Carrier c expires in the first cycles after the COMMIT, so its descriptors retire as
+       UNDERRUN or DEADLINE
 
 13 Reliability Gate
 ===================

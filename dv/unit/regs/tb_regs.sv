@@ -1023,6 +1023,16 @@ module tb_regs #(
     check(res.size_log == 4'd6, "res.size_log");
     check(res_reset_pulses == res_before + 1, "result ring reset pulse");
 
+    // size 0 is taken and disables the ring
+    res_before = res_reset_pulses;
+    wr(12'h048, 32'h0);
+    idle(2);
+    rd_check(12'h048, 32'h0, "RES_SIZE of 0 taken");
+    check(res.size_log == 4'd0, "res.size_log of 0");
+    check(res_reset_pulses == res_before + 1, "result ring reset pulse for size 0");
+    wr(12'h048, 32'h6);
+    idle(2);
+
     // enabled: size writes are ignored
     wr(12'h008, 32'h1);
     reset_before = ring_reset_pulses[1];
