@@ -14,7 +14,7 @@ export SIM_BUILD
 export PYTHON
 export JOBS
 
-.PHONY: all lint lint-verilator lint-slang test test-python test-header test-sim full gate-eval elab coverage mutants synth clean
+.PHONY: all lint lint-verilator lint-slang test test-python test-header test-sim full gate-eval operating-points elab coverage mutants synth clean
 
 all: lint test elab
 
@@ -72,6 +72,32 @@ gate-eval:
 	$(GEN_GATE) --set uc3_mid --out $(GATE_FRAMES)/uc3_mid.txt
 	$(PYTHON) dv/stim/tune_gate.py --sweep --noise $(GATE_FRAMES)/noise_tune.txt --bler $(GATE_FRAMES)/gate_all_tune.txt
 	$(PYTHON) dv/stim/tune_gate.py --noise $(GATE_FRAMES)/noise.txt --bler $(GATE_FRAMES)/gate_all_eval.txt $(GATE_FRAMES)/uc3_mid.txt
+
+# 1% operating points, and the block errors of the stimulus description and of the LLR scale
+# figures of the interface specification, outside continuous integration (several hours)
+POINTS := $(BUILD)/points
+
+operating-points:
+	@mkdir -p $(POINTS)
+	$(PYTHON) dv/stim/snr_scan.py --al 1 --a 12 24 40 57 70 --find 0.01 --count 3000
+	$(PYTHON) dv/stim/snr_scan.py --al 2 4 8 16 --a 12 24 40 57 70 99 140 --find 0.01 --count 3000
+	$(GEN_GATE) --set noise --out $(POINTS)/noise.txt
+	$(GEN_GATE) --set gate_all --count 19800 --out $(POINTS)/gate_all.txt
+	$(PYTHON) dv/stim/snr_scan.py --frames $(POINTS)/gate_all.txt
+	$(PYTHON) dv/stim/tune_gate.py --noise $(POINTS)/noise.txt --bler $(POINTS)/gate_all.txt
+	@for set in uc1 uc3_lo uc3_mid uc3_hi; do \
+	  $(PYTHON) dv/stim/gen_frames.py --set $$set --out $(POINTS)/$$set.txt && \
+	  $(PYTHON) dv/stim/snr_scan.py --frames $(POINTS)/$$set.txt && \
+	  $(PYTHON) dv/stim/ref_decode.py $(POINTS)/$$set.txt || exit 1; \
+	done
+	@for scale in 3 4 6 8; do \
+	  for set in uc3_lo uc3_mid uc3_hi; do \
+	    file=$(POINTS)/$${set}_scale$$scale.txt; \
+	    $(PYTHON) dv/stim/gen_frames.py --set $$set --scale $$scale --out $$file && \
+	    $(PYTHON) dv/stim/snr_scan.py --frames $$file && \
+	    $(PYTHON) dv/stim/tune_gate.py --noise $(POINTS)/noise.txt --bler $$file || exit 1; \
+	  done; \
+	done
 
 $(BUILD)/frames:
 	@mkdir -p $@
