@@ -56,5 +56,9 @@ bind ksc_rate_recovery ksc_rate_recovery_chk u_rate_recovery_chk (
     .drain_buf     (u_drain.drain_buf),
     .drain_d1_valid(u_drain.d1_valid),
     .drain_d1_buf  (u_drain.d1_buf),
-    .buf_busy      (buf_busy)
+    .buf_busy      (buf_busy),
+    .drop          (drop),
+    .req_buf       (req_buf),
+    .req_hold      (req_hold),
+    .flush         (flush)
 );

@@ -30,8 +30,16 @@ module ksc_rate_recovery_chk
     input logic                      drain_buf,
     input logic                      drain_d1_valid,
     input logic                      drain_d1_buf,
-    input logic [      NUM_BUFS-1:0] buf_busy
+    input logic [      NUM_BUFS-1:0] buf_busy,
+    input logic [      NUM_BUFS-1:0] drop,
+    input logic                      req_buf,
+    input logic                      req_hold,
+    input logic                      flush
 );
+
+  // Cycles from a cancel to the release of the cancelled buffer (interface specification,
+  // section 8.5)
+  localparam int DROP_LIMIT = 96;
 
   logic                  accept;
   logic                  req_fire;
@@ -111,6 +119,20 @@ module ksc_rate_recovery_chk
   assert property (@(posedge clk) disable iff (!rst_n) stage_write |-> buf_busy[stage_wr_buf]);
   a_drain_owned :
   assert property (@(posedge clk) disable iff (!rst_n) drain_active |-> buf_busy[drain_buf]);
+
+  // ==========================================================================
+  // Cancelled jobs
+  // ==========================================================================
+
+  a_drop_no_request :
+  assert property (@(posedge clk) disable iff (!rst_n) drop[req_buf] && !req_hold |-> !req_valid);
+  a_flush_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |-> fifo_count == '0 && !rsp_valid);
+
+  for (genvar b = 0; b < NUM_BUFS; b++) begin : g_drop
+    a_drop_release :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(drop[b]) |-> ##[0:DROP_LIMIT] !buf_busy[b]);
+  end
 
   // ==========================================================================
   // Channel rows

@@ -38,10 +38,11 @@ module ksc_rate_recovery
   logic                   j1_valid;
   logic                   j2_valid;
   logic                   req_active;
+  logic                   flush_pend;
 
   // One job is set up and requested at a time, into the buffer that drained longest ago.
   assign job.rr_ready = rst_n && !j0_valid && !j1_valid && !j2_valid && !req_active &&
-                        !buf_busy[alloc_buf];
+                        !flush_pend && !buf_busy[alloc_buf];
   assign accept = job.valid && job.rr_ready && job.cb_ready;
 
   always_ff @(posedge clk) begin
@@ -57,6 +58,31 @@ module ksc_rate_recovery
       if (drain_done) buf_busy[drain_done_buf] <= 1'b0;
       if (intake_done) buf_full[intake_done_buf] <= 1'b1;
       if (drain_start) buf_full[drain_start_buf] <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Cancelled groups
+  // ==========================================================================
+
+  // The cancel flag of a buffer's group is registered, so the 64-to-1 select stays off the
+  // request and drain paths. A flag stays set until the group retires, which is after its
+  // buffer has drained.
+  logic [NUM_BUFS-1:0][GROUP_W-1:0] buf_group;
+  logic [NUM_BUFS-1:0]              drop;
+
+  always_ff @(posedge clk) begin
+    if (accept) buf_group[alloc_buf] <= job.group;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drop <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BUFS; b++) begin
+        drop[b] <= buf_busy[b] && !(drain_done && (drain_done_buf == 1'(b))) &&
+                   job.cancel[buf_group[b]];
+      end
     end
   end
 
@@ -187,27 +213,46 @@ module ksc_rate_recovery
   logic [         CTX_W-1:0] req_bank;
   logic [    ROW_ADDR_W-1:0] req_row;
   logic [    JOB_ROWS_W-1:0] req_left;
+  logic                      req_buf;
   logic                      req_gap;
+  logic                      req_hold;
   logic                      req_fire;
+  logic                      req_drop;
   logic                      row_pop;
+  logic                      flush;
 
-  assign rd.req_valid = req_active && !req_gap && (outstanding < ROW_FIFO_CNT_W'(ROW_FIFO_DEPTH));
+  // A cancelled job presents no new request, while a refused one is held until it is accepted.
+  // The intake then takes the rows still in flight and closes the buffer short, so the drain
+  // sees it full.
+  assign rd.req_valid = req_active && !req_gap && (req_hold || !drop[req_buf]) &&
+                        (outstanding < ROW_FIFO_CNT_W'(ROW_FIFO_DEPTH));
   assign rd.req_bank  = req_bank;
   assign rd.req_row   = req_row;
   assign req_fire     = rd.req_valid && rd.req_ready;
+  assign req_drop     = req_active && drop[req_buf] && !req_hold;
+
+  assign flush = flush_pend && (outstanding == '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       req_active  <= 1'b0;
       req_gap     <= 1'b0;
+      req_hold    <= 1'b0;
       outstanding <= '0;
+      flush_pend  <= 1'b0;
     end else begin
       req_gap     <= req_fire;
+      req_hold    <= rd.req_valid && !rd.req_ready;
       outstanding <= outstanding + ROW_FIFO_CNT_W'(req_fire) - ROW_FIFO_CNT_W'(row_pop);
       if (j2_valid) begin
         req_active <= 1'b1;
-      end else if (req_fire && (req_left == JOB_ROWS_W'(1))) begin
+      end else if (req_drop || (req_fire && (req_left == JOB_ROWS_W'(1)))) begin
         req_active <= 1'b0;
+      end
+      if (req_drop) begin
+        flush_pend <= 1'b1;
+      end else if (flush) begin
+        flush_pend <= 1'b0;
       end
     end
   end
@@ -217,6 +262,7 @@ module ksc_rate_recovery
       req_bank <= j3.bank;
       req_row  <= j3.first_row;
       req_left <= j3.rows;
+      req_buf  <= j2_buf;
     end else if (req_fire) begin
       req_row  <= req_row + 1'b1;
       req_left <= req_left - 1'b1;
@@ -244,6 +290,7 @@ module ksc_rate_recovery
       .params   (params),
       .rsp_valid(rd.rsp_valid),
       .rsp_data (rd.rsp_data),
+      .flush    (flush),
       .row_pop  (row_pop),
       .done     (intake_done),
       .done_buf (intake_done_buf),
@@ -275,6 +322,7 @@ module ksc_rate_recovery
       .rst_n     (rst_n),
       .params    (params),
       .full      (buf_full),
+      .drop      (drop),
       .start     (drain_start),
       .start_buf (drain_start_buf),
       .done      (drain_done),

@@ -10,6 +10,7 @@ module ksc_rate_recovery_drain
     input  logic                                     rst_n,
     input  rr_job_t   [     NUM_BUFS-1:0]            params,
     input  logic      [     NUM_BUFS-1:0]            full,
+    input  logic      [     NUM_BUFS-1:0]            drop,
     output logic                                     start,
     output logic                                     start_buf,
     output logic                                     done,
@@ -38,9 +39,13 @@ module ksc_rate_recovery_drain
   rr_job_t                  job;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                     last_row;
+  logic                     end_row;
 
+  // A cancelled buffer ends on the current row, which is sent as zeros and marked last, so the
+  // core takes the buffer and drops its group.
   assign job       = params[drain_buf];
   assign last_row  = row == CHAN_ROW_W'((1 << (job.n_log - N_LOG_W'(CHAN_ROW_LOG))) - 1);
+  assign end_row   = last_row || drop[drain_buf];
   assign start     = !active && full[drain_buf];
   assign start_buf = drain_buf;
 
@@ -54,7 +59,7 @@ module ksc_rate_recovery_drain
       row    <= '0;
     end else if (active) begin
       row <= row + 1'b1;
-      if (last_row) begin
+      if (end_row) begin
         active    <= 1'b0;
         drain_buf <= !drain_buf;
       end
@@ -95,6 +100,7 @@ module ksc_rate_recovery_drain
   logic      [    CORE_W-1:0] d1_core;
   logic      [CHAN_ROW_W-1:0] d1_row;
   logic                       d1_last;
+  logic                       d1_drop;
   quad_idx_t [     SLOTS-1:0] d1_quad;
   logic      [     SLOTS-1:0] d1_zero;
   logic      [     SLOTS-1:0] d1_max;
@@ -112,7 +118,8 @@ module ksc_rate_recovery_drain
       d1_buf  <= drain_buf;
       d1_core <= job.core;
       d1_row  <= row;
-      d1_last <= last_row;
+      d1_last <= end_row;
+      d1_drop <= drop[drain_buf];
       d1_quad <= y_quad;
       d1_zero <= y_zero;
       d1_max  <= y_max;
@@ -133,7 +140,7 @@ module ksc_rate_recovery_drain
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       for (int lane = 0; lane < QUAD_LLRS; lane++) begin
-        if (d1_zero[slot]) begin
+        if (d1_zero[slot] || d1_drop) begin
           row_data[slot*QUAD_LLRS+lane] = '0;
         end else if (d1_max[slot]) begin
           row_data[slot*QUAD_LLRS+lane] = LLR_W'(LLR_MAX);

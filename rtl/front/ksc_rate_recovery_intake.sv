@@ -9,6 +9,7 @@ module ksc_rate_recovery_intake
     input  logic                     clk,
     input  logic                     rst_n,
     input  rr_job_t   [NUM_BUFS-1:0] params,
+    input  logic                     flush,
     input  logic                     rsp_valid,
     input  logic      [   ROW_W-1:0] rsp_data,
     output logic                     row_pop,
@@ -157,6 +158,9 @@ module ksc_rate_recovery_intake
       phase     <= 1'b0;
       proc_buf  <= 1'b0;
       row_index <= '0;
+    end else if (flush) begin
+      row_index <= '0;
+      proc_buf  <= !proc_buf;
     end else if (head_valid) begin
       phase <= !phase;
       if (phase) begin
@@ -197,13 +201,19 @@ module ksc_rate_recovery_intake
       p_done  <= 1'b0;
     end else begin
       p_valid <= slot_valid;
-      p_done  <= head_valid && phase && last_row;
+      p_done  <= (head_valid && phase && last_row) || flush;
+    end
+  end
+
+  // A flush closes the buffer in process, which no row has to name
+  always_ff @(posedge clk) begin
+    if (head_valid || flush) begin
+      p_buf <= proc_buf;
     end
   end
 
   always_ff @(posedge clk) begin
     if (head_valid) begin
-      p_buf <= proc_buf;
       for (int slot = 0; slot < SLOTS; slot++) begin
         p_quad[slot] <= slot_quad[slot];
         p_acc[slot]  <= slot_acc[slot];

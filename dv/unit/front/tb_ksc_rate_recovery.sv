@@ -12,8 +12,8 @@ module tb_ksc_rate_recovery;
   // ==========================================================================
 
   // The testbench drives one time unit after a rising edge and samples at the falling edge.
-  // A normal run takes about 51,000 cycles.
-  localparam longint MAX_CYCLES = 75_000;
+  // A normal run takes about 51,000 cycles and the cancel test about 120,000 more.
+  localparam longint MAX_CYCLES = 250_000;
 
   logic   clk;
   longint cycle;
@@ -42,6 +42,31 @@ module tb_ksc_rate_recovery;
 
   ksc_unit_report report = new("tb_ksc_rate_recovery");
   int unsigned    seed;
+
+  // Cancel flags per table entry. Jobs of the normal tests use groups 0 to 31, whose flags stay
+  // clear, while the flags of entries 32 to 63 change at random.
+  localparam int CANCEL_LIMIT = 96;
+
+  logic   [TABLE_DEPTH-1:0] cancel_flags;
+  longint                   cancel_cycle      [TABLE_DEPTH];
+  longint                   taken_cycle       [TABLE_DEPTH];
+  int                       forced_group;
+  int                       reading_group;
+  bit                       reading_valid;
+  int                       cancel_done;
+  int                       cancel_cut;
+  int                       cancel_worst;
+  int                       cancel_worst_rows;
+
+  assign job.cancel = cancel_flags;
+
+  // A group whose job has sent its last row has retired, and its flag is not set again
+  task automatic cancel_group(input int group, input bit pending);
+    if (pending && !cancel_flags[group]) begin
+      cancel_flags[group] = 1'b1;
+      cancel_cycle[group] = cycle;
+    end
+  endtask
 
   task automatic tick();
     @(posedge clk);
@@ -92,8 +117,16 @@ module tb_ksc_rate_recovery;
     end
   endtask
 
+  // Cycle in which the request now presented first appeared, since a refused one is held
+  longint presented_cycle;
+  bit     presented_held;
+  int     refusals;
+
   // requests are sampled at the falling edge, responses driven after the rising edge
   always @(negedge clk) begin
+    if (rd.req_valid && !presented_held) presented_cycle = cycle;
+    presented_held = rst_n && rd.req_valid && !rd.req_ready;
+    refusals = presented_held ? refusals + 1 : 0;
     if (!rst_n) begin
       rsp_queue.delete();
       last_due = 0;
@@ -110,6 +143,11 @@ module tb_ksc_rate_recovery;
       last_due = item.due;
       rsp_queue.push_back(item);
       requests++;
+      // a request first presented after the cycle that takes the flag breaks the cancel
+      if (reading_valid && cancel_flags[reading_group] && presented_cycle > cancel_cycle[reading_group] + 1) begin
+        fail($sformatf("row read presented %0d cycles after the cancel of group %0d",
+                       presented_cycle - cancel_cycle[reading_group], reading_group));
+      end
     end
   end
 
@@ -119,7 +157,8 @@ module tb_ksc_rate_recovery;
     rd.rsp_data  = '0;
     forever begin
       tick();
-      rd.req_ready = rst_n && ($urandom_range(99) < ready_percent);
+      // a request refused four times is taken next, as the soft-bit buffer guarantees
+      rd.req_ready = rst_n && (($urandom_range(99) < ready_percent) || (refusals >= 4));
       if (rst_n && rsp_queue.size() > 0 && rsp_queue[0].due <= cycle) begin
         rd.rsp_valid = 1'b1;
         rd.rsp_data  = rsp_queue.pop_front().data;
@@ -135,6 +174,7 @@ module tb_ksc_rate_recovery;
   // ==========================================================================
 
   codeword_t expect_queue   [$];
+  int        expect_group   [$];
   int        codewords_done;
   int        mode_count     [3];
   int        n_count        [int];
@@ -162,18 +202,27 @@ module tb_ksc_rate_recovery;
   always @(negedge clk) begin
     if (!rst_n) begin
       expect_queue.delete();
+      expect_group.delete();
       out_row = 0;
     end else if (chan.valid) begin
       if (expect_queue.size() == 0) begin
         fail("channel row without an accepted job");
       end else begin
         codeword_t word;
-        word = expect_queue[0];
+        int        group;
+        bit        cancelled;
+        bit        zero_row;
+        word      = expect_queue[0];
+        group     = expect_group[0];
+        cancelled = cancel_flags[group];
+        zero_row  = 1'b1;
+        for (int i = 0; i < CHAN_ROW_LLRS; i++) zero_row &= chan.data[i] == '0;
         if (int'(chan.row) != out_row)
           fail($sformatf("channel row %0d, expected %0d", chan.row, out_row));
         if (int'(chan.core) != word.core)
           fail($sformatf("channel core %0d, expected %0d", chan.core, word.core));
-        for (int i = 0; i < CHAN_ROW_LLRS; i++) begin
+        // A cancelled job may end on any row, and that row carries zeros
+        if (!(cancelled && chan.last && zero_row)) for (int i = 0; i < CHAN_ROW_LLRS; i++) begin
           check(chan.data[i] === LLR_W'(word.llr[out_row*CHAN_ROW_LLRS+i]), $sformatf(
                 "N %0d mode %0d position %0d: %0d, expected %0d",
                 word.n,
@@ -185,10 +234,27 @@ module tb_ksc_rate_recovery;
                 word.llr[out_row*CHAN_ROW_LLRS+i]
                 ));
         end
-        if (chan.last != (out_row == word.n / CHAN_ROW_LLRS - 1)) begin
+        if (chan.last != (out_row == word.n / CHAN_ROW_LLRS - 1) && !(cancelled && chan.last)) begin
           fail($sformatf("last %0b on row %0d of N %0d", chan.last, out_row, word.n));
         end
         if (chan.last || out_row == word.n / CHAN_ROW_LLRS - 1) begin
+          if (cancelled) begin
+            int latency;
+            // a job cancelled before rate recovery took it is measured from its acceptance
+            latency = int'(cycle - ((taken_cycle[group] > cancel_cycle[group]) ? taken_cycle[group] :
+                                    cancel_cycle[group]));
+            if (out_row < word.n / CHAN_ROW_LLRS - 1) cancel_cut++;
+            cancel_done++;
+            if (latency > cancel_worst) begin
+              cancel_worst = latency;
+              cancel_worst_rows = out_row + 1;
+            end
+            check(latency <= CANCEL_LIMIT, $sformatf(
+                  "cancelled job's last row %0d cycles after the cancel, above %0d", latency, CANCEL_LIMIT));
+            // the group retires after its last row, and its entry is free again
+            cancel_flags[group] = 1'b0;
+          end
+          void'(expect_group.pop_front());
           void'(expect_queue.pop_front());
           out_row = 0;
           codewords_done++;
@@ -211,6 +277,7 @@ module tb_ksc_rate_recovery;
   int jobs_accepted;
   int accept_cycles [$];
 
+
   initial begin
     job.cb_ready = 1'b0;
     forever begin
@@ -232,6 +299,10 @@ module tb_ksc_rate_recovery;
                              int'(job.al_log),
                              int'(job.a)
                              ));
+      expect_group.push_back(int'(job.group));
+      taken_cycle[int'(job.group)] = cycle;
+      reading_group = int'(job.group);
+      reading_valid = 1'b1;
       jobs_accepted++;
       accept_cycles.push_back(cycle);
     end
@@ -249,8 +320,12 @@ module tb_ksc_rate_recovery;
     job.al_log  = AL_LOG_W'(al_log);
     job.a       = A_W'(a);
     job.core    = CORE_W'($urandom_range(1));
-    job.group   = GROUP_W'($urandom());
-    job.cancel  = {$urandom(), $urandom()};
+    if (forced_group >= 0) begin
+      job.group = GROUP_W'(forced_group);
+    end else begin
+      job.group = GROUP_W'($urandom_range(31));
+      cancel_flags[TABLE_DEPTH-1:TABLE_DEPTH/2] = $urandom();
+    end
     forever begin
       @(negedge clk);
       if (rst_n && job.rr_ready && job.cb_ready) break;
@@ -430,6 +505,58 @@ module tb_ksc_rate_recovery;
     if (vectors < 50) fail("too few vectors");
   endtask
 
+  // Pairs of AL16 or PBCH jobs, E = 1,728 or 864, on a read port that refuses most requests.
+  // The second job, the first or both are cancelled at a random point of their reads, intake
+  // or drain, or before the second is taken. Every cancelled job must end on a zero row marked
+  // last, read nothing one cycle after its cancel, and leave the other job's rows intact.
+  function automatic bit pending(input int group);
+    foreach (expect_group[i]) if (expect_group[i] == group) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic test_cancel(input int pairs);
+    int saved_ready;
+    saved_ready   = ready_percent;
+    cancel_flags  = '0;
+    ready_percent = 35;
+    latency_min   = 1;
+    latency_max   = 5;
+    cb_percent    = 100;
+    for (int p = 0; p < pairs; p++) begin
+      int  first_group;
+      int  second_group;
+      int  pick;
+      int  offset;
+      bit  early;
+      first_group  = 2 * (p % 32);
+      second_group = first_group + 1;
+      pick         = $urandom_range(5);
+      early        = ($urandom_range(7) == 0);
+      offset       = ($urandom_range(1) == 0) ? $urandom_range(120) : $urandom_range(700);
+      forced_group = first_group;
+      send_job($urandom_range(1), $urandom_range(7), $urandom_range(400), $urandom_range(5) == 0, 4, 12);
+      if (early && pick != 0) cancel_group(second_group, 1'b1);
+      forced_group = second_group;
+      send_job($urandom_range(1), $urandom_range(7), $urandom_range(400), $urandom_range(5) == 0, 4, 140);
+      forced_group = -1;
+      repeat (offset) tick();
+      case (pick)
+        0: cancel_group(first_group, pending(first_group));
+        1, 2, 3: cancel_group(second_group, pending(second_group));
+        default: begin
+          cancel_group(first_group, pending(first_group));
+          cancel_group(second_group, pending(second_group));
+        end
+      endcase
+      wait_idle(3000);
+      if (cancel_flags[first_group] || cancel_flags[second_group]) fail("cancelled job without a last row");
+      cancel_flags[first_group]  = 1'b0;
+      cancel_flags[second_group] = 1'b0;
+    end
+    ready_percent = saved_ready;
+    cb_percent    = 60;
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -459,7 +586,13 @@ module tb_ksc_rate_recovery;
     job.core       = '0;
     job.group      = '0;
     job.rnti_mask  = '0;
-    job.cancel     = '0;
+    cancel_flags   = '0;
+    forced_group   = -1;
+    reading_group  = 0;
+    reading_valid  = 1'b0;
+    cancel_done    = 0;
+    cancel_cut     = 0;
+    cancel_worst   = -1;
     ctx.open       = '0;
     ctx.valid      = '1;
     ctx.cfg        = '0;
@@ -485,6 +618,7 @@ module tb_ksc_rate_recovery;
     cb_percent    = 100;
     test_random(60);
     test_throughput(20, per_job);
+    test_cancel(80);
 
     $display("rate recovery: %0d jobs, %0d codewords, %0d row requests", jobs_accepted,
              codewords_done, requests);
@@ -494,6 +628,9 @@ module tb_ksc_rate_recovery;
     $display("rate recovery: CCE phases 0..3: %0d %0d %0d %0d", phase_count[0], phase_count[1],
              phase_count[2], phase_count[3]);
     $display("rate recovery: AL16 throughput %0.1f cycles per job", per_job);
+    $display("rate recovery: %0d cancelled jobs, %0d ended short, worst %0d cycles from cancel to last row (%0d rows sent, limit %0d)",
+             cancel_done, cancel_cut, cancel_worst, cancel_worst_rows, CANCEL_LIMIT);
+    if (cancel_done < 60 || cancel_cut < 40) fail("cancel test covered too few cancelled jobs");
     for (int m = 0; m < 3; m++)
     if (mode_count[m] < 10) fail($sformatf("mode %0d rarely covered", m));
     for (int p = 0; p < 4; p++)
