@@ -131,7 +131,9 @@ module ksc_rate_recovery_chk
 
   for (genvar b = 0; b < NUM_BUFS; b++) begin : g_drop
     a_drop_release :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(drop[b]) |-> ##[0:DROP_LIMIT] !buf_busy[b]);
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        drop[b]
+    ) |-> ##[0:DROP_LIMIT] !buf_busy[b]);
   end
 
   // ==========================================================================

@@ -226,10 +226,10 @@ module ksc_rate_recovery
   // sees it full.
   assign rd.req_valid = req_active && !req_gap && (req_hold || !drop[req_buf]) &&
                         (outstanding < ROW_FIFO_CNT_W'(ROW_FIFO_DEPTH));
-  assign rd.req_bank  = req_bank;
-  assign rd.req_row   = req_row;
-  assign req_fire     = rd.req_valid && rd.req_ready;
-  assign req_drop     = req_active && drop[req_buf] && !req_hold;
+  assign rd.req_bank = req_bank;
+  assign rd.req_row = req_row;
+  assign req_fire = rd.req_valid && rd.req_ready;
+  assign req_drop = req_active && drop[req_buf] && !req_hold;
 
   assign flush = flush_pend && (outstanding == '0);
 

@@ -145,8 +145,11 @@ module tb_ksc_rate_recovery;
       requests++;
       // a request first presented after the cycle that takes the flag breaks the cancel
       if (reading_valid && cancel_flags[reading_group] && presented_cycle > cancel_cycle[reading_group] + 1) begin
-        fail($sformatf("row read presented %0d cycles after the cancel of group %0d",
-                       presented_cycle - cancel_cycle[reading_group], reading_group));
+        fail($sformatf(
+             "row read presented %0d cycles after the cancel of group %0d",
+             presented_cycle - cancel_cycle[reading_group],
+             reading_group
+             ));
       end
     end
   end
@@ -222,18 +225,19 @@ module tb_ksc_rate_recovery;
         if (int'(chan.core) != word.core)
           fail($sformatf("channel core %0d, expected %0d", chan.core, word.core));
         // A cancelled job may end on any row, and that row carries zeros
-        if (!(cancelled && chan.last && zero_row)) for (int i = 0; i < CHAN_ROW_LLRS; i++) begin
-          check(chan.data[i] === LLR_W'(word.llr[out_row*CHAN_ROW_LLRS+i]), $sformatf(
-                "N %0d mode %0d position %0d: %0d, expected %0d",
-                word.n,
-                word.mode,
-                out_row * CHAN_ROW_LLRS + i,
-                $signed(
-                    chan.data[i]
-                ),
-                word.llr[out_row*CHAN_ROW_LLRS+i]
-                ));
-        end
+        if (!(cancelled && chan.last && zero_row))
+          for (int i = 0; i < CHAN_ROW_LLRS; i++) begin
+            check(chan.data[i] === LLR_W'(word.llr[out_row*CHAN_ROW_LLRS+i]), $sformatf(
+                  "N %0d mode %0d position %0d: %0d, expected %0d",
+                  word.n,
+                  word.mode,
+                  out_row * CHAN_ROW_LLRS + i,
+                  $signed(
+                      chan.data[i]
+                  ),
+                  word.llr[out_row*CHAN_ROW_LLRS+i]
+                  ));
+          end
         if (chan.last != (out_row == word.n / CHAN_ROW_LLRS - 1) && !(cancelled && chan.last)) begin
           fail($sformatf("last %0b on row %0d of N %0d", chan.last, out_row, word.n));
         end
@@ -250,7 +254,10 @@ module tb_ksc_rate_recovery;
               cancel_worst_rows = out_row + 1;
             end
             check(latency <= CANCEL_LIMIT, $sformatf(
-                  "cancelled job's last row %0d cycles after the cancel, above %0d", latency, CANCEL_LIMIT));
+                  "cancelled job's last row %0d cycles after the cancel, above %0d",
+                  latency,
+                  CANCEL_LIMIT
+                  ));
             // the group retires after its last row, and its entry is free again
             cancel_flags[group] = 1'b0;
           end
@@ -523,21 +530,23 @@ module tb_ksc_rate_recovery;
     latency_max   = 5;
     cb_percent    = 100;
     for (int p = 0; p < pairs; p++) begin
-      int  first_group;
-      int  second_group;
-      int  pick;
-      int  offset;
-      bit  early;
+      int first_group;
+      int second_group;
+      int pick;
+      int offset;
+      bit early;
       first_group  = 2 * (p % 32);
       second_group = first_group + 1;
       pick         = $urandom_range(5);
       early        = ($urandom_range(7) == 0);
       offset       = ($urandom_range(1) == 0) ? $urandom_range(120) : $urandom_range(700);
       forced_group = first_group;
-      send_job($urandom_range(1), $urandom_range(7), $urandom_range(400), $urandom_range(5) == 0, 4, 12);
+      send_job($urandom_range(1), $urandom_range(7), $urandom_range(400), $urandom_range(5) == 0, 4,
+               12);
       if (early && pick != 0) cancel_group(second_group, 1'b1);
       forced_group = second_group;
-      send_job($urandom_range(1), $urandom_range(7), $urandom_range(400), $urandom_range(5) == 0, 4, 140);
+      send_job($urandom_range(1), $urandom_range(7), $urandom_range(400), $urandom_range(5) == 0, 4,
+               140);
       forced_group = -1;
       repeat (offset) tick();
       case (pick)
@@ -549,7 +558,8 @@ module tb_ksc_rate_recovery;
         end
       endcase
       wait_idle(3000);
-      if (cancel_flags[first_group] || cancel_flags[second_group]) fail("cancelled job without a last row");
+      if (cancel_flags[first_group] || cancel_flags[second_group])
+        fail("cancelled job without a last row");
       cancel_flags[first_group]  = 1'b0;
       cancel_flags[second_group] = 1'b0;
     end
@@ -628,8 +638,9 @@ module tb_ksc_rate_recovery;
     $display("rate recovery: CCE phases 0..3: %0d %0d %0d %0d", phase_count[0], phase_count[1],
              phase_count[2], phase_count[3]);
     $display("rate recovery: AL16 throughput %0.1f cycles per job", per_job);
-    $display("rate recovery: %0d cancelled jobs, %0d ended short, worst %0d cycles from cancel to last row (%0d rows sent, limit %0d)",
-             cancel_done, cancel_cut, cancel_worst, cancel_worst_rows, CANCEL_LIMIT);
+    $display(
+        "rate recovery: %0d cancelled jobs, %0d ended short, worst %0d cycles from cancel to last row (%0d rows sent, limit %0d)",
+        cancel_done, cancel_cut, cancel_worst, cancel_worst_rows, CANCEL_LIMIT);
     if (cancel_done < 60 || cancel_cut < 40) fail("cancel test covered too few cancelled jobs");
     for (int m = 0; m < 3; m++)
     if (mode_count[m] < 10) fail($sformatf("mode %0d rarely covered", m));
