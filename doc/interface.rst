@@ -860,7 +860,9 @@ core's cancel latency (Decoder Algorithm, section 8), and a finished result that
 handed to the result writer is replaced. Rate recovery stops the job of a cancelled group. It
 presents no new soft-bit read, takes the rows already read, releases the partly filled buffer and
 writes one row of zeros marked as the last to the group's core, which then drops the group
-without decoding. Code construction is not stopped. A candidate that
+without decoding. A dispatched group that is cancelled before rate recovery has taken its job is
+taken without a buffer, so it does not wait for the reads of the job ahead, and gets the same
+row. Code construction is not stopped. A candidate that
 has passed the descriptor checks but is not yet in the table when the expiry or an abort occurs is
 cancelled as a table entry. A descriptor that arrives later for an expired
 context and carrier retires at once by the same rule.
@@ -890,29 +892,27 @@ its group's result is available) is handed off within 68 cycles in which the wri
 members of one group are handed off in arrival order. Records of different groups appear in
 completion order, and the order between the two cores' results is free.
 
-An entry that a deadline or an abort cancels is handed off within 200 cycles in which the writer
+An entry that a deadline or an abort cancels is handed off within 300 cycles in which the writer
 is ready, counted from the cycle after the ABORT write or the expiry, or from the return of its
-descriptor when that is later. The figure is the sum of three terms. The first, 100 cycles, is the
+descriptor when that is later. The figure is the sum of three terms. The first, 200 cycles, is the
 longest of the steps that a dispatched group still needs before its core can drop it, which run
 side by side:
 
 * the hand-off and release of the core's previous result (68 cycles)
-* code construction of the group, whose last code-table write follows the job's acceptance by
-  fewer than 100 cycles
+* code construction, which takes one job at a time and is not stopped by a cancel, so a group
+  that has not been taken waits for the job ahead and then for its own, each of which writes its
+  last code-table word fewer than 100 cycles after it is taken
 * the end of the group's rate recovery, which writes the last row to the core within 96 cycles of
-  the cancel (section 8.3).
+  the later of the cancel and the taking of the job (section 8.3).
 
 The cancelled decode then ends within 32 cycles (Decoder Algorithm, section 8), and the members of
 the cancelled group are handed off within 68 cycles. A descriptor that returns after the cancel
 has its code decided by the descriptor checks and needs only the last term, 68 cycles from its
 return.
 
-The bound holds when the cancelled group waits for no work of a group that is not cancelled. A
-dispatched group that rate recovery has not yet taken waits until the job ahead of it has read its
-soft bits, at most ceil(E / 16) + 1 rows at one row every six cycles or faster (section 4.4), which
-is 654 cycles at E = 1,728. A group whose core is still decoding another group waits for that
-decode and the release of its result. When that work belongs to a group that is not cancelled, its
-remaining time is added to the bound.
+The bound holds when the core of the cancelled group is not decoding a group that is not
+cancelled. Such a decode is not stopped, and the cancelled group waits for it and for the release
+of its result, whose time (Decoder Algorithm, section 8) is then added to the bound.
 
 9 Records and Result Ring
 =========================
