@@ -72,7 +72,7 @@ module ksc_rate_recovery_chk
   a_ready_reset :
   assert property (@(posedge clk) !rst_n |-> !rr_ready);
   a_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) in_flight <= 3'(NUM_BUFS));
+  assert property (@(posedge clk) disable iff (!rst_n) in_flight <= 3'(NUM_BUFS + 1));
   a_last_owned :
   assert property (@(posedge clk) disable iff (!rst_n) chan_valid && chan_last |-> in_flight != '0);
   a_job_code_length :

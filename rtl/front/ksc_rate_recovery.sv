@@ -39,11 +39,21 @@ module ksc_rate_recovery
   logic                   j2_valid;
   logic                   req_active;
   logic                   flush_pend;
+  logic                   buf_ready;
+  logic                   offer_drop;
+  logic                   skip_pend;
+  logic                   take;
+  logic                   take_skip;
 
-  // One job is set up and requested at a time, into the buffer that drained longest ago.
-  assign job.rr_ready = rst_n && !j0_valid && !j1_valid && !j2_valid && !req_active &&
-                        !flush_pend && !buf_busy[alloc_buf];
-  assign accept = job.valid && job.rr_ready && job.cb_ready;
+  // One job is set up and requested at a time, into the buffer that drained longest ago. An
+  // offered job whose group is cancelled is taken without a buffer, so it does not wait for the
+  // reads of the job ahead.
+  assign buf_ready    = !j0_valid && !j1_valid && !j2_valid && !req_active && !flush_pend &&
+                        !buf_busy[alloc_buf];
+  assign job.rr_ready = rst_n && (buf_ready || (offer_drop && !skip_pend));
+  assign take = job.valid && job.rr_ready && job.cb_ready;
+  assign take_skip = take && offer_drop && !skip_pend;
+  assign accept = take && !take_skip;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -73,6 +83,29 @@ module ksc_rate_recovery
 
   always_ff @(posedge clk) begin
     if (accept) buf_group[alloc_buf] <= job.group;
+  end
+
+  // Jobs are held while offered, so the registered flag of the offered group is valid from the
+  // second cycle of an offer.
+  logic [CORE_W-1:0] skip_core;
+  logic              skip_sent;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offer_drop <= 1'b0;
+      skip_pend  <= 1'b0;
+    end else begin
+      offer_drop <= job.valid && !take && job.cancel[job.group];
+      if (take_skip) begin
+        skip_pend <= 1'b1;
+      end else if (skip_sent) begin
+        skip_pend <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_skip) skip_core <= job.core;
   end
 
   always_ff @(posedge clk) begin
@@ -323,6 +356,9 @@ module ksc_rate_recovery
       .params    (params),
       .full      (buf_full),
       .drop      (drop),
+      .skip      (skip_pend),
+      .skip_core (skip_core),
+      .skip_sent (skip_sent),
       .start     (drain_start),
       .start_buf (drain_start_buf),
       .done      (drain_done),

@@ -11,6 +11,9 @@ module ksc_rate_recovery_drain
     input  rr_job_t   [     NUM_BUFS-1:0]            params,
     input  logic      [     NUM_BUFS-1:0]            full,
     input  logic      [     NUM_BUFS-1:0]            drop,
+    input  logic                                     skip,
+    input  logic      [       CORE_W-1:0]            skip_core,
+    output logic                                     skip_sent,
     output logic                                     start,
     output logic                                     start_buf,
     output logic                                     done,
@@ -48,6 +51,9 @@ module ksc_rate_recovery_drain
   assign end_row   = last_row || drop[drain_buf];
   assign start     = !active && full[drain_buf];
   assign start_buf = drain_buf;
+
+  // A job taken without a buffer gets its single row while no buffer drains
+  assign skip_sent = skip && !active && !start;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -101,6 +107,7 @@ module ksc_rate_recovery_drain
   logic      [CHAN_ROW_W-1:0] d1_row;
   logic                       d1_last;
   logic                       d1_drop;
+  logic                       d1_skip;
   quad_idx_t [     SLOTS-1:0] d1_quad;
   logic      [     SLOTS-1:0] d1_zero;
   logic      [     SLOTS-1:0] d1_max;
@@ -109,7 +116,7 @@ module ksc_rate_recovery_drain
     if (!rst_n) begin
       d1_valid <= 1'b0;
     end else begin
-      d1_valid <= active;
+      d1_valid <= active || skip_sent;
     end
   end
 
@@ -120,15 +127,22 @@ module ksc_rate_recovery_drain
       d1_row  <= row;
       d1_last <= end_row;
       d1_drop <= drop[drain_buf];
+      d1_skip <= 1'b0;
       d1_quad <= y_quad;
       d1_zero <= y_zero;
       d1_max  <= y_max;
+    end else if (skip_sent) begin
+      d1_core <= skip_core;
+      d1_row  <= '0;
+      d1_last <= 1'b1;
+      d1_drop <= 1'b1;
+      d1_skip <= 1'b1;
     end
   end
 
   assign rd_buf   = d1_buf;
   assign rd_quad  = d1_quad;
-  assign done     = d1_valid && d1_last;
+  assign done     = d1_valid && d1_last && !d1_skip;
   assign done_buf = d1_buf;
 
   // ==========================================================================

@@ -51,10 +51,15 @@ module tb_ksc_rate_recovery;
   longint                   cancel_cycle      [TABLE_DEPTH];
   longint                   taken_cycle       [TABLE_DEPTH];
   int                       forced_group;
+  int                       forced_core;
+  longint                   offer_cycle;
+  int                       offered_cancelled;
+  int                       offered_worst;
   int                       reading_group;
   bit                       reading_valid;
   int                       cancel_done;
   int                       cancel_cut;
+  int                       cancel_mid_drain;
   int                       cancel_worst;
   int                       cancel_worst_rows;
 
@@ -199,7 +204,10 @@ module tb_ksc_rate_recovery;
   // Channel monitor
   // ==========================================================================
 
+  // Rows of one job are contiguous. A cancelled job taken without a buffer may send its row
+  // ahead of an earlier job of the other core.
   int out_row;
+  int current;
   int last_cycles[$];
 
   always @(negedge clk) begin
@@ -215,10 +223,19 @@ module tb_ksc_rate_recovery;
         int        group;
         bit        cancelled;
         bit        zero_row;
-        word      = expect_queue[0];
-        group     = expect_group[0];
+        if (out_row == 0) begin
+          current = -1;
+          foreach (expect_queue[i])
+          if (current < 0 && expect_queue[i].core == int'(chan.core)) current = i;
+          if (current < 0) current = 0;
+        end
+        word      = expect_queue[current];
+        group     = expect_group[current];
         cancelled = cancel_flags[group];
-        zero_row  = 1'b1;
+        if (out_row == 0 && current != 0 && !cancelled) begin
+          fail($sformatf("job of group %0d sent ahead of %0d earlier jobs", group, current));
+        end
+        zero_row = 1'b1;
         for (int i = 0; i < CHAN_ROW_LLRS; i++) zero_row &= chan.data[i] == '0;
         if (int'(chan.row) != out_row)
           fail($sformatf("channel row %0d, expected %0d", chan.row, out_row));
@@ -248,6 +265,7 @@ module tb_ksc_rate_recovery;
             latency = int'(cycle - ((taken_cycle[group] > cancel_cycle[group]) ? taken_cycle[group] :
                                     cancel_cycle[group]));
             if (out_row < word.n / CHAN_ROW_LLRS - 1) cancel_cut++;
+            if (out_row > 0 && out_row < word.n / CHAN_ROW_LLRS - 1) cancel_mid_drain++;
             cancel_done++;
             if (latency > cancel_worst) begin
               cancel_worst = latency;
@@ -261,8 +279,8 @@ module tb_ksc_rate_recovery;
             // the group retires after its last row, and its entry is free again
             cancel_flags[group] = 1'b0;
           end
-          void'(expect_group.pop_front());
-          void'(expect_queue.pop_front());
+          expect_group.delete(current);
+          expect_queue.delete(current);
           out_row = 0;
           codewords_done++;
           mode_count[word.mode]++;
@@ -308,8 +326,18 @@ module tb_ksc_rate_recovery;
                              ));
       expect_group.push_back(int'(job.group));
       taken_cycle[int'(job.group)] = cycle;
-      reading_group = int'(job.group);
-      reading_valid = 1'b1;
+      // A job cancelled before its offer is taken without waiting for the reads ahead
+      if (cancel_flags[int'(job.group)] && cancel_cycle[int'(job.group)] <= offer_cycle) begin
+        offered_cancelled++;
+        if (cycle - offer_cycle > offered_worst) offered_worst = int'(cycle - offer_cycle);
+        check(cycle - offer_cycle <= 2, $sformatf(
+              "cancelled job taken %0d cycles after its offer", cycle - offer_cycle));
+      end
+      // a job cancelled when taken reads nothing, and the reads go on for the job ahead
+      if (!cancel_flags[int'(job.group)]) begin
+        reading_group = int'(job.group);
+        reading_valid = 1'b1;
+      end
       jobs_accepted++;
       accept_cycles.push_back(cycle);
     end
@@ -320,13 +348,14 @@ module tb_ksc_rate_recovery;
                           input int al_log, input int a, input int gap = 0);
     repeat (gap) tick();
     job.valid   = 1'b1;
+    offer_cycle = cycle;
     job.dtype   = pbch ? DESC_PBCH : DESC_DCI;
     job.ctx     = CTX_W'(bank);
     job.carrier = CARRIER_W'(carrier);
     job.cce     = CCE_W'(cce);
     job.al_log  = AL_LOG_W'(al_log);
     job.a       = A_W'(a);
-    job.core    = CORE_W'($urandom_range(1));
+    job.core    = CORE_W'((forced_core >= 0) ? forced_core : $urandom_range(1));
     if (forced_group >= 0) begin
       job.group = GROUP_W'(forced_group);
     end else begin
@@ -531,6 +560,7 @@ module tb_ksc_rate_recovery;
     cb_percent    = 100;
     for (int p = 0; p < pairs; p++) begin
       int first_group;
+      int first_core;
       int second_group;
       int pick;
       int offset;
@@ -540,15 +570,26 @@ module tb_ksc_rate_recovery;
       pick         = $urandom_range(5);
       early        = ($urandom_range(7) == 0);
       offset       = ($urandom_range(1) == 0) ? $urandom_range(120) : $urandom_range(700);
+      first_core   = $urandom_range(1);
+      forced_core  = first_core;
       forced_group = first_group;
       send_job($urandom_range(1), $urandom_range(7), $urandom_range(400), $urandom_range(5) == 0, 4,
                12);
       if (early && pick != 0) cancel_group(second_group, 1'b1);
+      forced_core  = 1 - first_core;
       forced_group = second_group;
       send_job($urandom_range(1), $urandom_range(7), $urandom_range(400), $urandom_range(5) == 0, 4,
                140);
       forced_group = -1;
-      repeat (offset) tick();
+      forced_core  = -1;
+      // Pick 3 cancels the second job as the first starts its drain, which the second must
+      // then wait for with its rows in flight: the longest case of the stop
+      if (pick == 3) begin
+        while (!(chan.valid && int'(chan.core) == first_core && chan.row == '0) &&
+               pending(first_group)) tick();
+      end else begin
+        repeat (offset) tick();
+      end
       case (pick)
         0: cancel_group(first_group, pending(first_group));
         1, 2, 3: cancel_group(second_group, pending(second_group));
@@ -576,37 +617,41 @@ module tb_ksc_rate_recovery;
     string vector_path;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    rst_n          = 1'b0;
-    codewords_done = 0;
-    jobs_accepted  = 0;
-    requests       = 0;
-    mode_count     = '{0, 0, 0};
-    phase_count    = '{0, 0, 0, 0};
-    ready_percent  = 70;
-    latency_min    = 1;
-    latency_max    = 5;
-    cb_percent     = 60;
-    job.valid      = 1'b0;
-    job.dtype      = '0;
-    job.ctx        = '0;
-    job.carrier    = '0;
-    job.cce        = '0;
-    job.al_log     = '0;
-    job.a          = '0;
-    job.core       = '0;
-    job.group      = '0;
-    job.rnti_mask  = '0;
-    cancel_flags   = '0;
-    forced_group   = -1;
-    reading_group  = 0;
-    reading_valid  = 1'b0;
-    cancel_done    = 0;
-    cancel_cut     = 0;
-    cancel_worst   = -1;
-    ctx.open       = '0;
-    ctx.valid      = '1;
-    ctx.cfg        = '0;
-    ctx.close      = '0;
+    rst_n             = 1'b0;
+    codewords_done    = 0;
+    jobs_accepted     = 0;
+    requests          = 0;
+    mode_count        = '{0, 0, 0};
+    phase_count       = '{0, 0, 0, 0};
+    ready_percent     = 70;
+    latency_min       = 1;
+    latency_max       = 5;
+    cb_percent        = 60;
+    job.valid         = 1'b0;
+    job.dtype         = '0;
+    job.ctx           = '0;
+    job.carrier       = '0;
+    job.cce           = '0;
+    job.al_log        = '0;
+    job.a             = '0;
+    job.core          = '0;
+    job.group         = '0;
+    job.rnti_mask     = '0;
+    cancel_flags      = '0;
+    forced_group      = -1;
+    forced_core       = -1;
+    reading_group     = 0;
+    reading_valid     = 1'b0;
+    cancel_done       = 0;
+    cancel_cut        = 0;
+    cancel_mid_drain  = 0;
+    offered_cancelled = 0;
+    offered_worst     = -1;
+    cancel_worst      = -1;
+    ctx.open          = '0;
+    ctx.valid         = '1;
+    ctx.cfg           = '0;
+    ctx.close         = '0;
     fill_banks();
     random_regions();
     repeat (5) tick();
@@ -639,8 +684,13 @@ module tb_ksc_rate_recovery;
              phase_count[2], phase_count[3]);
     $display("rate recovery: AL16 throughput %0.1f cycles per job", per_job);
     $display(
-        "rate recovery: %0d cancelled jobs, %0d ended short, worst %0d cycles from cancel to last row (%0d rows sent, limit %0d)",
-        cancel_done, cancel_cut, cancel_worst, cancel_worst_rows, CANCEL_LIMIT);
+        "rate recovery: %0d cancelled jobs, %0d ended short, %0d of them in their drain, worst %0d cycles from cancel to last row (%0d rows sent, limit %0d)",
+        cancel_done, cancel_cut, cancel_mid_drain, cancel_worst, cancel_worst_rows, CANCEL_LIMIT);
+    if (cancel_mid_drain == 0) fail("no cancel ended a drain");
+    $display(
+        "rate recovery: %0d jobs cancelled before their offer, taken at worst %0d cycles after it",
+        offered_cancelled, offered_worst);
+    if (offered_cancelled < 3) fail("too few jobs cancelled before their offer");
     if (cancel_done < 60 || cancel_cut < 40) fail("cancel test covered too few cancelled jobs");
     for (int m = 0; m < 3; m++)
     if (mode_count[m] < 10) fail($sformatf("mode %0d rarely covered", m));
