@@ -104,7 +104,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
 
   // cancel-to-record latency in cycles in which the writer can accept
   bit                   cancel_check;
-  int                   cancel_bound = 754;
+  int                   cancel_bound = 300;
   int                   arrival_bound = 68;
   int                   ready_count[$];
   longint unsigned      ready_base;
