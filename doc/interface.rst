@@ -854,18 +854,17 @@ first member.
 
 When carrier c of context x expires, its expired flag stays set until the context closes, and every
 table entry of that context and carrier is cancelled. A member that has not been dispatched retires
-as UNDERRUN if its region did not cover it in the cycle before the expiry and as DEADLINE
-otherwise. A dispatched member retires as DEADLINE. Its decode is dropped or stopped within the
-core's cancel latency (Decoder Algorithm, section 8), and a finished result that has not been
-handed to the result writer is replaced. Rate recovery stops the job of a cancelled group. It
-presents no new soft-bit read, takes the rows already read, releases the partly filled buffer and
-writes one row of zeros marked as the last to the group's core, which then drops the group
-without decoding. A dispatched group that is cancelled before rate recovery has taken its job is
-taken without a buffer, so it does not wait for the reads of the job ahead, and gets the same
-row. Code construction is not stopped. A candidate that
-has passed the descriptor checks but is not yet in the table when the expiry or an abort occurs is
-cancelled as a table entry. A descriptor that arrives later for an expired
-context and carrier retires at once by the same rule.
+as UNDERRUN if its region did not cover it in the cycle before the expiry and as DEADLINE otherwise.
+A dispatched member retires as DEADLINE. Its decode is dropped or stopped within the core's cancel
+latency (Decoder Algorithm, section 8), and a finished result that has not been handed to the result
+writer is replaced. Rate recovery stops the job of a cancelled group. It presents no new soft-bit
+read, takes the rows already read, releases the partly filled buffer and writes one row of zeros
+marked as the last to the group's core, which then drops the group without decoding. A dispatched
+group that is cancelled before rate recovery has taken its job is taken without a buffer, so it does
+not wait for the reads of the job ahead, and gets the same row. Code construction is not stopped. A
+candidate that has passed the descriptor checks but is not yet in the table when the expiry or an
+abort occurs is cancelled as a table entry. A descriptor that arrives later for an expired context
+and carrier retires at once by the same rule.
 
 8.4 Host abort
 --------------
