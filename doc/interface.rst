@@ -195,11 +195,12 @@ Reset clears every control state: registers take their reset values, the rings' 
 candidate table, the slot contexts, the fill levels and the result ring's producer index, sequence
 number and phase return to zero, and the stream waits for a first beat.
 
-CTRL.ENABLE is 0 after reset. While it is 0 the block starts no descriptor fetch and no decode.
-Fetches and decodes already started complete, and their records are written. STATUS.IDLE is 1 when
-no AXI4 transaction is outstanding, no decode or rate recovery runs and no record waits to be
-written. To reset the block without resetting its bus partners, software clears ENABLE, waits for
-IDLE and then resets the block.
+CTRL.ENABLE is 0 after reset. While it is 0 the block starts no decode and no descriptor fetch,
+except the fetch of a ring with a pending abort up to its abort snapshot (section 8.4). Fetches and
+decodes already started complete, and their records are written. STATUS.IDLE is 1 when no AXI4
+transaction is outstanding, no abort is pending, no decode or rate recovery runs and no record waits
+to be written. To reset the block without resetting its bus partners, software clears ENABLE, waits
+for IDLE and then resets the block.
 
 4 Soft-Bit Stream
 =================
@@ -874,8 +875,13 @@ once RING_CONS has reached the snapshot, no read for ring c is outstanding and e
 entry of carrier c has been handed to the result writer. A cancelled group takes no new members, so
 a descriptor posted after the abort never joins a group that will not be decoded. An ABORT write
 for a carrier whose abort is pending is ignored. An abort does not expire the carrier in any
-context. Because no descriptor is fetched while ENABLE is 0, an abort of a ring that still holds
-unfetched descriptors below its snapshot completes only after ENABLE is set again.
+context.
+
+An abort completes whatever the value of ENABLE. While the abort of ring c is pending and ENABLE is
+0, ring c is fetched by the rules of section 7.2, with every burst also ending at the snapshot, and
+the descriptors retire as ABORTED by the descriptor checks without a decode. No other ring is
+fetched and no group is dispatched while ENABLE is 0. RING_SIZE of ring c must not be written while
+its abort is pending.
 
 8.5 Retirement
 --------------
