@@ -33,39 +33,70 @@ module ksc_sched_fetch
   // Per-ring state
   // ==========================================================================
 
-  logic [NUM_CARRIERS-1:0][ RING_IDX_W-1:0] fptr_q;
-  logic [NUM_CARRIERS-1:0][ RING_IDX_W-1:0] cons_q;
-  logic [NUM_CARRIERS-1:0][     HELD_W-1:0] held_q;
-  logic [NUM_CARRIERS-1:0][BURST_CNT_W-1:0] out_ring_q;
-  logic [NUM_CARRIERS-1:0]                  lock_q;
-  logic [NUM_CARRIERS-1:0][ AXI_ADDR_W-1:0] addr_q;
-  logic [NUM_CARRIERS-1:0][    BEATS_W-1:0] beats_q;
-  logic [ BURST_CNT_W-1:0]                  out_total_q;
+  logic      [NUM_CARRIERS-1:0][ RING_IDX_W-1:0] fptr_q;
+  logic      [NUM_CARRIERS-1:0][ RING_IDX_W-1:0] cons_q;
+  logic      [NUM_CARRIERS-1:0][     HELD_W-1:0] held_q;
+  logic      [NUM_CARRIERS-1:0][BURST_CNT_W-1:0] out_ring_q;
+  logic      [NUM_CARRIERS-1:0]                  lock_q;
+  logic      [NUM_CARRIERS-1:0][ AXI_ADDR_W-1:0] addr_q;
+  logic      [NUM_CARRIERS-1:0][    BEATS_W-1:0] beats_q;
+  logic                                          enable_q;
+  logic      [ BURST_CNT_W-1:0]                  out_total_q;
 
-  logic [NUM_CARRIERS-1:0]                  pend_q;
-  logic [NUM_CARRIERS-1:0][ RING_IDX_W-1:0] snap_q;
-  logic [NUM_CARRIERS-1:0][   SETTLE_W-1:0] settle_q;
-  logic [NUM_CARRIERS-1:0]                  abort_evt_q;
-  logic [NUM_CARRIERS-1:0]                  abort_done_q;
-  logic [NUM_CARRIERS-1:0]                  abort_start;
-  logic [NUM_CARRIERS-1:0]                  abort_finish;
-  ring_idx_t [NUM_CARRIERS-1:0]             snap_distance;
+  logic      [NUM_CARRIERS-1:0]                  pend_q;
+  logic      [NUM_CARRIERS-1:0][ RING_IDX_W-1:0] snap_q;
+  logic      [NUM_CARRIERS-1:0][   SETTLE_W-1:0] settle_q;
+  logic      [NUM_CARRIERS-1:0]                  abort_evt_q;
+  logic      [NUM_CARRIERS-1:0]                  abort_done_q;
+  logic      [NUM_CARRIERS-1:0]                  abort_start;
+  logic      [NUM_CARRIERS-1:0]                  abort_finish;
+  ring_idx_t [NUM_CARRIERS-1:0]                  snap_distance;
 
   // ==========================================================================
   // Burst sizing, one cycle ahead of the pick
   // ==========================================================================
 
-  logic [      HELD_W-1:0]                  cap;
+  logic      [      HELD_W-1:0]                  cap;
 
   // CARRIER_CAP holds 1 to 8, and 8 carriers at 8 fill the table exactly. The clamp keeps that
   // bound even if a wider value reaches the port.
   assign cap = (ring.carrier_cap > CAP_W'(CARRIER_CAP_MAX)) ? HELD_W'(CARRIER_CAP_MAX) :
       HELD_W'(ring.carrier_cap);
 
+  // The ring registers are sampled first, which takes the register block's output paths off
+  // the sizing. A producer index is seen one cycle later, and a ring reset locks the ring for
+  // the cycle in which the old values are still sampled.
+  logic [NUM_CARRIERS-1:0][RING_IDX_W-1:0] prod_q;
+  logic [NUM_CARRIERS-1:0][AXI_ADDR_W-1:0] base_q;
+  logic [NUM_CARRIERS-1:0][RING_LOG_W-1:0] size_log_q;
+  logic [      HELD_W-1:0]                 cap_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prod_q     <= '0;
+      base_q     <= '0;
+      size_log_q <= '0;
+      cap_q      <= '0;
+    end else begin
+      prod_q     <= ring.prod;
+      base_q     <= ring.base;
+      size_log_q <= ring.size_log;
+      cap_q      <= cap;
+    end
+  end
+
   logic [NUM_CARRIERS-1:0][AXI_ADDR_W-1:0] addr_next;
   logic [NUM_CARRIERS-1:0][   BEATS_W-1:0] beats_next;
+  logic [NUM_CARRIERS-1:0][   BEATS_W-1:0] abort_beats_next;
 
-  // A burst stops at the producer index, the ring end, a 4 KB page and the carrier's room
+  // A burst stops at the producer index, the ring end, a 4 KB page and the carrier's room. Each
+  // limit is clamped to the longest burst on its own and the four meet in a tree of minimums,
+  // which keeps the narrow compares off the end of the wide subtractions.
+  function automatic logic [BEATS_W-1:0] smaller(input logic [BEATS_W-1:0] a,
+                                                 input logic [BEATS_W-1:0] b);
+    return (b < a) ? b : a;
+  endfunction
+
   always_comb begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       logic [RING_LOG_W-1:0] size_log;
@@ -76,34 +107,55 @@ module ksc_sched_fetch
       logic [    PAGE_W-1:0] page_pos;
       logic [      PAGE_W:0] to_page;
       logic [    HELD_W-1:0] room;
+      logic [RING_IDX_W-1:0] ahead;
+      logic [   BEATS_W-1:0] avail_beats;
+      logic [   BEATS_W-1:0] end_beats;
+      logic [   BEATS_W-1:0] page_beats;
+      logic [   BEATS_W-1:0] room_beats;
+      logic [   BEATS_W-1:0] snap_beats;
 
-      size_log = clamp_log(ring.size_log[c]);
+      size_log = clamp_log(size_log_q[c]);
       mask = RING_IDX_W'((1 << size_log) - 1);
       slot = fptr_q[c] & mask;
-      avail = ring.prod[c] - fptr_q[c];
+      avail = prod_q[c] - fptr_q[c];
       to_end = SPAN_W'(1 << size_log) - SPAN_W'(slot);
-      page_pos = ring.base[c][BYTE_SHIFT+:PAGE_W] + slot[PAGE_W-1:0];
+      page_pos = base_q[c][BYTE_SHIFT+:PAGE_W] + slot[PAGE_W-1:0];
       to_page = (PAGE_W + 1)'(PAGE_BEATS) - (PAGE_W + 1)'(page_pos);
-      room = (cap > held_q[c]) ? cap - held_q[c] : '0;
+      room = (cap_q > held_q[c]) ? cap_q - held_q[c] : '0;
+      ahead = snap_q[c] - fptr_q[c];
 
-      beats_next[c] = BEATS_W'(DESC_BURST_MAX);
-      if (avail < RING_IDX_W'(beats_next[c])) beats_next[c] = BEATS_W'(avail);
-      if (to_end < SPAN_W'(beats_next[c])) beats_next[c] = BEATS_W'(to_end);
-      if (to_page < (PAGE_W + 1)'(beats_next[c])) beats_next[c] = BEATS_W'(to_page);
-      if (room < HELD_W'(beats_next[c])) beats_next[c] = BEATS_W'(room);
-      if (ring.size_log[c] == '0) beats_next[c] = '0;
+      avail_beats = (avail < RING_IDX_W'(DESC_BURST_MAX)) ? BEATS_W'(avail) :
+          BEATS_W'(DESC_BURST_MAX);
+      end_beats = (to_end < SPAN_W'(DESC_BURST_MAX)) ? BEATS_W'(to_end) : BEATS_W'(DESC_BURST_MAX);
+      page_beats = (to_page < (PAGE_W + 1)'(DESC_BURST_MAX)) ? BEATS_W'(to_page) :
+          BEATS_W'(DESC_BURST_MAX);
+      room_beats = (room < HELD_W'(DESC_BURST_MAX)) ? BEATS_W'(room) : BEATS_W'(DESC_BURST_MAX);
 
-      addr_next[c] = ring.base[c] + (AXI_ADDR_W'(slot) << BYTE_SHIFT);
+      // The fetch pointer can be past the snapshot, as for snap_distance below
+      if (ahead[RING_IDX_W-1]) snap_beats = '0;
+      else if (ahead < RING_IDX_W'(DESC_BURST_MAX)) snap_beats = BEATS_W'(ahead);
+      else snap_beats = BEATS_W'(DESC_BURST_MAX);
+
+      beats_next[c] = smaller(smaller(avail_beats, end_beats), smaller(page_beats, room_beats));
+      abort_beats_next[c] = smaller(smaller(avail_beats, snap_beats),
+                                    smaller(end_beats, smaller(page_beats, room_beats)));
+      if (size_log_q[c] == '0) beats_next[c] = '0;
+      if ((size_log_q[c] == '0) || !pend_q[c]) abort_beats_next[c] = '0;
+
+      addr_next[c] = base_q[c] + (AXI_ADDR_W'(slot) << BYTE_SHIFT);
     end
   end
 
   // The burst size is control state: a stale size from before a reset would issue a burst of a
-  // ring whose producer index has returned to zero.
+  // ring whose producer index has returned to zero. With ENABLE low only a ring with a pending
+  // abort has a size, which ends at its snapshot.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      beats_q <= '0;
+      beats_q  <= '0;
+      enable_q <= 1'b0;
     end else begin
-      beats_q <= beats_next;
+      beats_q  <= ring.enable ? beats_next : abort_beats_next;
+      enable_q <= ring.enable;
     end
   end
 
@@ -125,12 +177,15 @@ module ksc_sched_fetch
   logic [  AXI_ADDR_W-1:0] ar_addr_q;
   logic [     BEATS_W-1:0] ar_beats_q;
 
-  // The cap is checked again here because a lowered CARRIER_CAP reaches beats_q a cycle late
+  // The cap is checked again here because a lowered CARRIER_CAP reaches beats_q two cycles late
   always_comb begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       eligible[c] = (beats_q[c] != '0) && !lock_q[c] && ((held_q[c] + HELD_W'(beats_q[c])) <= cap);
     end
-    if (!ring.enable || ar_valid_q || (out_total_q >= BURST_CNT_W'(DESC_BURSTS_OUT))) begin
+
+    // Sizes taken with ENABLE high are not used in the cycle in which ENABLE falls
+    if ((enable_q && !ring.enable) || ar_valid_q ||
+        (out_total_q >= BURST_CNT_W'(DESC_BURSTS_OUT))) begin
       eligible = '0;
     end
   end
@@ -331,7 +386,7 @@ module ksc_sched_fetch
     if (!rst_n) begin
       idle_q <= 1'b1;
     end else begin
-      idle_q <= !ar_valid_q && (out_total_q == '0) && !b0_valid_q && !stat.check_busy &&
+      idle_q <= !ar_valid_q && (out_total_q == '0) && (pend_q == '0) && !b0_valid_q && !stat.check_busy &&
           !stat.records_pending && !stat.dispatch_busy && !stat.retire_busy;
     end
   end
