@@ -30,6 +30,10 @@ module ksc_sched_chk
     input logic [NUM_CARRIERS-1:0][    HELD_W-1:0] held,
     input logic [NUM_CARRIERS-1:0]                 issue,
     input logic [NUM_CARRIERS-1:0][   BEATS_W-1:0] beats,
+    input logic                                    enable,
+    input logic [NUM_CARRIERS-1:0]                 abort_pending,
+    input logic [NUM_CARRIERS-1:0][RING_IDX_W-1:0] abort_snap,
+    input logic [NUM_CARRIERS-1:0][RING_IDX_W-1:0] fetch_ptr,
 
     // table
     input entry_state_e [TABLE_DEPTH-1:0] state,
@@ -153,6 +157,11 @@ module ksc_sched_chk
   // ==========================================================================
 
   logic [NUM_CARRIERS-1:0][HELD_W+2:0] in_table;
+  ring_idx_t [NUM_CARRIERS-1:0] fetch_ahead;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CARRIERS; c++) fetch_ahead[c] = abort_snap[c] - fetch_ptr[c];
+  end
 
   always_comb begin
     in_table = '0;
@@ -171,6 +180,12 @@ module ksc_sched_chk
 
     a_held_max :
     assert property (@(posedge clk) !rst_n || (held[c] <= HELD_W'(CARRIER_CAP_MAX)));
+
+    // With ENABLE low a ring is fetched only under a pending abort and never past its snapshot
+    a_fetch_disabled :
+    assert property (@(posedge clk) !rst_n || !issue[c] || enable ||
+                     (abort_pending[c] && !fetch_ahead[c][RING_IDX_W-1] &&
+                      (fetch_ahead[c] >= RING_IDX_W'(beats[c]))));
 
     a_cons_behind_prod :
     assert property (@(posedge clk) !rst_n || (size_log[c] == '0) ||
@@ -214,6 +229,7 @@ module ksc_sched_chk
   // ==========================================================================
 
   logic                job_wait_q;
+  logic                enable_q;
   logic [ GROUP_W-1:0] job_group_q;
   logic [NUM_RNTI-1:0] job_mask_q;
   logic                rec_wait_q;
@@ -222,9 +238,11 @@ module ksc_sched_chk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       job_wait_q <= 1'b0;
+      enable_q   <= 1'b0;
       rec_wait_q <= 1'b0;
     end else begin
       job_wait_q <= job_valid && !job_move;
+      enable_q   <= enable;
       rec_wait_q <= rec_valid && !rec_ready;
     end
     job_group_q <= job_group;
@@ -235,6 +253,10 @@ module ksc_sched_chk
   a_job_held :
   assert property (@(posedge clk) !rst_n || !job_wait_q ||
                    (job_valid && (job_group == job_group_q) && (job_mask == job_mask_q)));
+
+  // A new job is offered only after a dispatch with ENABLE high
+  a_no_dispatch_disabled :
+  assert property (@(posedge clk) !rst_n || !job_valid || job_wait_q || enable_q);
 
   // A waiting record may only turn into a cancel code
   a_rec_held :
