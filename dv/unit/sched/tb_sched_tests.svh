@@ -438,6 +438,75 @@ task automatic t_abort();
   if (abort_done_cnt[5] != 1) fail("a repeated ABORT write while pending was not ignored");
 endtask
 
+// Abort while ENABLE is low. Ring 2 is fetched up to its snapshot and retires as ABORTED with
+// no dispatch, ring 4 is not fetched, and both go on once ENABLE is set again.
+task automatic t_abort_disabled();
+  int     fetched_off [NUM_CARRIERS];
+  int     jobs_off;
+  int     snap;
+  int     busy_cycles;
+  longint t_abort_at;
+  lat_min = 20;
+  lat_max = 60;
+  setup_rings(6, 'hFA0);
+  commit(0, 42);
+  for (int c = 0; c < NUM_CARRIERS; c++) if (c != 2) fill_region(0, c);
+
+  // ring 2 waits in the table for its region, ring 4 decodes
+  for (int i = 0; i < 6; i++) post(2, rand_dci(2, 42), 0, code_bit(RES_ABORTED));
+  for (int i = 0; i < 6; i++) post(4, rand_dci(4, 42), 0, DECODED);
+  while ((returned[2] < 6 || records_of[4] < 6) && now < TIMEOUT) @(posedge clk);
+  if (returned[2] < 6 || records_of[4] < 6) fail("set-up descriptors not fetched");
+
+  ring.enable = 1'b0;
+  wait_cycles(4);
+  foreach (fetched[c]) fetched_off[c] = fetched[c];
+  jobs_off = jobs;
+
+  // no fetch without an abort
+  for (int i = 0; i < 20; i++) post(2, rand_dci(2, 42), 0, code_bit(RES_ABORTED));
+  for (int i = 0; i < 5; i++) post(4, rand_dci(4, 42), 0, DECODED);
+  wait_cycles(300);
+  foreach (fetched[c])
+    if (fetched[c] != fetched_off[c]) fail($sformatf("ring %0d fetched with ENABLE low", c));
+
+  snap       = ring.prod[2];
+  t_abort_at = now;
+  abort(2);
+  for (int i = 0; i < 3; i++) post(2, rand_dci(2, 42), 0, DECODED);
+
+  // the abort completes with ENABLE still low
+  busy_cycles = 0;
+  while (abort_done_cnt[2] == 0 && now - t_abort_at < 3000) begin
+    @(posedge clk);
+    if (now - t_abort_at > 3 && ring.abort_pending[2] && ring.idle) begin
+      fail("idle while an abort is pending");
+    end
+    if (ring.abort_pending[2]) busy_cycles++;
+    if (fetched[2] > snap) fail("ring 2 fetched past its snapshot with ENABLE low");
+    for (int c = 0; c < NUM_CARRIERS; c++)
+    if (c != 2 && fetched[c] != fetched_off[c])
+      fail($sformatf("ring %0d fetched with ENABLE low", c));
+  end
+  if (abort_done_cnt[2] == 0) fail("abort with ENABLE low did not complete in 3000 cycles");
+  if (ring.cons[2] != RING_IDX_W'(snap))
+    fail("abort completed before RING_CONS reached the snapshot");
+  for (int i = 0; i < snap; i++)
+    if (!sb[sb_key(2, i)].retired) fail($sformatf("abort done with index %0d not retired", i));
+  if (jobs != jobs_off) fail("a group was dispatched with ENABLE low");
+  $display("abort with ENABLE low done after %0d cycles", busy_cycles);
+
+  // nothing moves after the abort until ENABLE is set
+  wait_cycles(200);
+  if (ring.cons[2] != RING_IDX_W'(snap)) fail("ring 2 fetched above its snapshot with ENABLE low");
+  if (fetched[4] != fetched_off[4]) fail("ring 4 fetched with ENABLE low");
+  if (!ring.idle) fail("not idle after the abort with ENABLE low");
+
+  fill_region(0, 2);
+  ring.enable = 1'b1;
+  wait_retired(posted, "abort with ENABLE low");
+endtask
+
 // SLVERR and DECERR on ring beats
 task automatic t_slverr();
   setup_rings(6, 0);
@@ -932,29 +1001,30 @@ initial begin
   rst_n = 1'b0;
   reset_dut();
   case (name)
-    "basic":         t_basic();
-    "split":         t_split();
-    "latency":       t_latency();
-    "dedup":         t_dedup();
-    "dedup_stream":  t_dedup_stream();
-    "probe":         t_probe();
-    "cap":           t_cap();
-    "deadline_ring": t_deadline_ring();
-    "deadline_rec":  t_deadline_rec();
-    "abort":         t_abort();
-    "slverr":        t_slverr();
-    "codes":         t_codes();
-    "random":        t_random();
-    "reset":         t_reset();
-    "pbch":          t_pbch();
-    "pbch_checks":   t_pbch_checks();
-    "pbch_mixed":    t_pbch_mixed();
-    "pbch_cancel":   t_pbch_cancel();
-    "pbch_random":   t_pbch_random();
-    "pbch_off":      t_pbch_off();
-    "cancel_race":   t_cancel_race();
-    "cancel_group":  t_cancel_group();
-    default:         fail($sformatf("unknown test %s", name));
+    "basic":          t_basic();
+    "split":          t_split();
+    "latency":        t_latency();
+    "dedup":          t_dedup();
+    "dedup_stream":   t_dedup_stream();
+    "probe":          t_probe();
+    "cap":            t_cap();
+    "deadline_ring":  t_deadline_ring();
+    "deadline_rec":   t_deadline_rec();
+    "abort":          t_abort();
+    "abort_disabled": t_abort_disabled();
+    "slverr":         t_slverr();
+    "codes":          t_codes();
+    "random":         t_random();
+    "reset":          t_reset();
+    "pbch":           t_pbch();
+    "pbch_checks":    t_pbch_checks();
+    "pbch_mixed":     t_pbch_mixed();
+    "pbch_cancel":    t_pbch_cancel();
+    "pbch_random":    t_pbch_random();
+    "pbch_off":       t_pbch_off();
+    "cancel_race":    t_cancel_race();
+    "cancel_group":   t_cancel_group();
+    default:          fail($sformatf("unknown test %s", name));
   endcase
   final_checks();
   $display("%s: %0d cycles", name, cycle);
