@@ -244,6 +244,26 @@ For PBCH only index r = 0 is reported, whatever the group mask. Its survivor is 
 the smallest metric that has not failed, lowest slot on ties. The CRC seed of the code parameters
 is not used for PBCH, and the accumulator starts at zero.
 
+7.6 Reliability gate timing
+---------------------------
+
+The reliability gate of the interface specification (section 13) builds its threshold factor Q
+from the code parameter word in five register stages, and it multiplies Q by the channel
+reliability M in the two cycles after the start. Its threshold is therefore exact only under three
+timing limits, which the gate's checker asserts:
+
+* the parameter word reaches the core at least six cycles before the decode starts;
+* the first boundary comes at least two cycles after the start;
+* the next decode starts no earlier than two cycles after a boundary.
+
+The core meets all three by its own cycle counts. The parameter word is the first code word of a
+decode, and code construction sends the last word only after its info unit has walked the
+interleaver pattern of K_max = 164 entries at three per cycle, which takes 55 cycles. The start
+waits for the last word. The first f step comes n + 3 cycles after the start (section 8), at least
+8 cycles at N = 32, and every boundary ends a node. After the last boundary the core passes its
+final and result states before it returns to idle, so the next start is at least three cycles
+later.
+
 8 Cycle Budget
 ==============
 
