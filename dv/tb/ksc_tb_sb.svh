@@ -29,6 +29,7 @@ typedef struct {
   bit payload[140];
   bit gate_exceeded;
   bit early;
+  int cycles;
 } outcome_t;
 
 class ksc_tb_sb extends ksc_tb_mem_listener;
@@ -110,6 +111,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
   int                   ready_count[$];
   longint unsigned      ready_base;
   int                   cancel_measured;
+  int                   cancel_behind;
   int                   cancel_worst = -1;
   int                   arrival_worst = -1;
   string                cancel_worst_text;
@@ -494,6 +496,26 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
       cause = {cause, ", descriptor returned after it"};
     end
     latency = ready_between(start, aw);
+
+    // A decode that is not cancelled is not stopped, and a cancelled group on its core waits for
+    // it and the release of its result. The core is not visible, so every such decode whose
+    // record was written between the cancel and this record may have been the one, and the
+    // longest of them is added: its walk from the model, the 40 cycles of fixed overhead and the
+    // 68 of the release.
+    if (latency > bound && bound == cancel_bound) begin
+      int longest = -1;
+      foreach (cands[k]) begin
+        ksc_tb_cand other = cands[k];
+        if (other.writes != 0 && other.code >= CODE_DCI_FOUND && other.code <= CODE_MIB_CRC_FAIL &&
+            other.aw_cycle > start && other.aw_cycle < aw && other.model_cycles > longest)
+          longest = other.model_cycles;
+      end
+      if (longest >= 0) begin
+        bound = cancel_bound + longest + 40 + arrival_bound;
+        cause = {cause, $sformatf(", bound %0d with a running decode of %0d cycles", bound, longest)};
+        cancel_behind++;
+      end
+    end
     text    = $sformatf("%s at %0d, record AW at %0d (%0d cycles, %0d with the writer ready): %s", cause, start, aw,
                         aw - start, latency, rec.describe());
     cancel_measured++;
@@ -507,8 +529,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
 
   function void cancel_report();
     if (!cancel_check) return;
-    ksc_tb_log::info($sformatf("cancel latency: %0d records measured, worst %0d of %0d cycles with the writer ready%s",
-                               cancel_measured, cancel_worst, cancel_bound,
+    ksc_tb_log::info($sformatf("cancel latency: %0d records measured (%0d above %0d allowed behind a running decode), worst %0d of %0d cycles with the writer ready%s",
+                               cancel_measured, cancel_behind, cancel_bound, cancel_worst, cancel_bound,
                                (cancel_worst >= 0) ? {", ", cancel_worst_text} : ""));
     if (arrival_worst >= 0) begin
       ksc_tb_log::info($sformatf("cancel latency of descriptors returned after their cancel: worst %0d of %0d",
@@ -771,6 +793,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     result.metric        = 0;
     result.gate_exceeded = scl.status == ksc_pkg::DEC_GATE;
     result.early         = scl.status == ksc_pkg::DEC_EARLY;
+    result.cycles        = scl.cycles;
     if (scl.status == ksc_pkg::DEC_EARLY) begin
       result.code = CODE_CRC_EARLY_STOP;
     end else if (scl.status == ksc_pkg::DEC_GATE) begin
@@ -871,6 +894,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
       outcome_t option = predict(ctx, cand, masks[i]);
       bit       known = 0;
       if (same_outcome(rec, option)) match = 1;
+      if (option.cycles > cand.model_cycles) cand.model_cycles = option.cycles;
       if (option.gate_exceeded) any_gate = 1;
       else all_gate = 0;
       foreach (options[j]) if (same_outcome_o(options[j], option)) known = 1;
@@ -989,6 +1013,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     result.metric   = 0;
     result.code     = CODE_MIB_CRC_FAIL;
     result.early    = scl.status == ksc_pkg::DEC_EARLY;
+    result.cycles   = scl.cycles;
     decoded         = new[0];
 
     // the last boundary's gate check, which a PBCH decode must not make
@@ -1011,6 +1036,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     bit              sent;
     bit              seen[32];
     expect_ = predict_mib(ctx, cand, decoded);
+    cand.model_cycles  = expect_.cycles;
     cand.gate_exceeded = expect_.gate_exceeded;
     cand.early         = expect_.early;
     known   = $cast(frame, cand.frame) && frame != null && frame.same_mib(cand.desc.cell_id, cand.desc.lmax);

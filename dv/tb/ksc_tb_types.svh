@@ -302,6 +302,7 @@ class ksc_tb_cand;
   int              code = -1;
   int              metric;
   bit [15:0]       allowed_extra;
+  int              model_cycles = -1;
 
   function string describe();
     return $sformatf("carrier %0d ring %0d %s", carrier, ring_idx, desc.describe());
