@@ -69,13 +69,17 @@ module ksc_regs
     ARR_GATE_AL
   } reg_arr_e;
 
-  typedef struct packed {
-    reg_sel_e   sel;
-    reg_arr_e   arr;
-    logic [3:0] index;
-  } reg_hit_t;
-
   localparam int REG_BYTES = APB_DATA_W / 8;
+  localparam int WORD_LSB = $clog2(REG_BYTES);
+  localparam int RING_STRIDE_LSB = $clog2(REG_RING_STRIDE);
+  localparam int INDEX_W = $clog2(NUM_RNTI);
+  localparam int CNT_INDEX_W = $clog2(NUM_CNT);
+
+  typedef struct packed {
+    reg_sel_e           sel;
+    reg_arr_e           arr;
+    logic [INDEX_W-1:0] index;
+  } reg_hit_t;
 
   function automatic logic in_array(input logic [APB_ADDR_W-1:0] addr,
                                     input logic [APB_ADDR_W-1:0] base, input int count,
@@ -83,11 +87,11 @@ module ksc_regs
     return (addr >= base) && (int'(addr) < int'(base) + count * stride);
   endfunction
 
-  function automatic logic [3:0] word_index(input logic [APB_ADDR_W-1:0] addr,
-                                            input logic [APB_ADDR_W-1:0] base);
+  function automatic logic [INDEX_W-1:0] word_index(input logic [APB_ADDR_W-1:0] addr,
+                                                    input logic [APB_ADDR_W-1:0] base);
     logic [APB_ADDR_W-1:0] offset;
     offset = addr - base;
-    return 4'(offset >> 2);
+    return INDEX_W'(offset >> WORD_LSB);
   endfunction
 
   function automatic reg_hit_t reg_decode(input logic [APB_ADDR_W-1:0] addr);
@@ -97,7 +101,7 @@ module ksc_regs
     hit.arr   = ARR_NONE;
     hit.index = '0;
 
-    if (addr[1:0] == 2'b00) begin
+    if (addr[WORD_LSB-1:0] == '0) begin
       // single registers
       unique case (addr)
         REG_ID:          hit.sel = SEL_ID;
@@ -131,8 +135,8 @@ module ksc_regs
       // descriptor rings
       if (in_array(addr, REG_RING_BASE, NUM_CARRIERS, REG_RING_STRIDE)) begin
         ring_offset = addr - REG_RING_BASE;
-        hit.index   = 4'(ring_offset / REG_RING_STRIDE);
-        unique case (APB_ADDR_W'(ring_offset % REG_RING_STRIDE))
+        hit.index   = INDEX_W'(ring_offset >> RING_STRIDE_LSB);
+        unique case (APB_ADDR_W'(ring_offset[RING_STRIDE_LSB-1:0]))
           RING_BASE_LO: hit.sel = SEL_RING_BASE_LO;
           RING_BASE_HI: hit.sel = SEL_RING_BASE_HI;
           RING_SIZE:    hit.sel = SEL_RING_SIZE;
@@ -239,8 +243,7 @@ module ksc_regs
   // APB phases
   // ==========================================================================
 
-  // The address is decoded in the setup phase and registered, so every write
-  // in the access phase starts from a flop rather than from PADDR.
+  // The setup-phase decode is registered to keep PADDR off the write paths.
   reg_hit_t                       setup_hit;
   reg_hit_t                       access_hit;
   logic                           capture;
@@ -287,8 +290,7 @@ module ksc_regs
   // Gate settings per aggregation level
   // ==========================================================================
 
-  // GATE_AL[a] maps gate_al_cfg_t onto two words from bit 0 up, whatever its
-  // fields, and the bits past the struct read 0.
+  // GATE_AL[a] holds gate_al_cfg_t from bit 0 up, and bits past it read 0.
   localparam int GATE_AL_W = $bits(gate_al_cfg_t);
   localparam int GATE_AL_WORDS = REG_GATE_AL_STRIDE / REG_BYTES;
   localparam int GATE_AL_WORD_W = $clog2(GATE_AL_WORDS);
@@ -325,7 +327,7 @@ module ksc_regs
     gate_al_sel  = GATE_AL_NUM'(1) << (access_hit.index >> GATE_AL_WORD_W);
   end
 
-  // size writes outside 0 .. RING_LOG_MAX are ignored
+  // Size writes above RING_LOG_MAX are ignored.
   logic size_value_ok;
   logic res_size_write;
   logic ring_size_write;
@@ -341,10 +343,9 @@ module ksc_regs
   // ==========================================================================
 
   // The step (new - old) is formed in the setup phase and the free space is
-  // registered every cycle, so the access cycle only compares. RING_CONS only
-  // rises, so the free space of the previous cycle is never too large. The
-  // setup phase takes the ring from the address bits alone, without the full
-  // decode, because any address outside the rings leaves the step unused.
+  // registered, so the access phase only compares. A free space one cycle old
+  // is safe because RING_CONS only rises. The step takes its ring from the raw
+  // address bits, since any address outside the rings leaves it unused.
   logic      [APB_ADDR_W-1:0] setup_offset;
   logic      [ CARRIER_W-1:0] setup_ring;
   logic                       prod_write;
@@ -353,7 +354,7 @@ module ksc_regs
 
   always_comb begin
     setup_offset = apb.paddr - REG_RING_BASE;
-    setup_ring   = CARRIER_W'(setup_offset >> $clog2(REG_RING_STRIDE));
+    setup_ring   = CARRIER_W'(setup_offset >> RING_STRIDE_LSB);
     prod_old     = ring_prod_q[setup_ring];
     prod_write   = wr_sel(SEL_RING_PROD);
     prod_accept  = prod_step_q <= ring_free_q[access_hit.index[CARRIER_W-1:0]];
@@ -365,8 +366,7 @@ module ksc_regs
     end
   end
 
-  // A ring reset clears both indices, so the free space is the whole ring
-  // while the consumer index still shows its old value.
+  // A ring reset frees the whole ring while RING_CONS still shows its old value.
   ring_space_t [NUM_CARRIERS-1:0] ring_capacity;
   ring_space_t [NUM_CARRIERS-1:0] ring_used;
 
@@ -609,7 +609,7 @@ module ksc_regs
       if (res.wr_error) err_addr_q <= res.wr_error_addr;
       if (cap_write) carrier_cap_q <= cap_value;
 
-      // write-one-to-clear flags, where a new event wins over the clear
+      // W1C flags, where a new event wins over the clear
       slot_done_q  <= (slot_done_q & ~slot_done_clear) | ctx.close;
       abort_done_q <= (abort_done_q & ~abort_done_clear) | ring.abort_done;
       prod_ovf_q   <= (prod_ovf_q & ~prod_ovf_clear) | prod_reject;
@@ -620,12 +620,16 @@ module ksc_regs
   // Counters
   // ==========================================================================
 
-  // two sources may count the same event kind in one cycle
-  logic [NUM_CNT-1:0][1:0] cnt_step;
+  // Events per counter and cycle
+  localparam int CNT_SOURCES = 3;
+  localparam int CNT_STEP_W = $clog2(CNT_SOURCES + 1);
+
+  logic [NUM_CNT-1:0][CNT_STEP_W-1:0] cnt_step;
 
   always_comb begin
     for (int n = 0; n < NUM_CNT; n++) begin
-      cnt_step[n] = 2'(evt_sched.cnt[n]) + 2'(evt_softbuf.cnt[n]) + 2'(evt_writer.cnt[n]);
+      cnt_step[n] = CNT_STEP_W'(evt_sched.cnt[n]) + CNT_STEP_W'(evt_softbuf.cnt[n]) +
+          CNT_STEP_W'(evt_writer.cnt[n]);
     end
   end
 
@@ -634,7 +638,7 @@ module ksc_regs
       cnt_q <= '0;
     end else begin
       for (int n = 0; n < NUM_CNT; n++) begin
-        if (wr_arr(ARR_CNT) && (access_hit.index == 4'(n))) begin
+        if (wr_arr(ARR_CNT) && (access_hit.index == INDEX_W'(n))) begin
           cnt_q[n] <= '0;
         end else begin
           cnt_q[n] <= cnt_q[n] + CNT_W'(cnt_step[n]);
@@ -647,17 +651,16 @@ module ksc_regs
   // Read data
   // ==========================================================================
 
-  // Read data and the error response are formed in the setup phase and held
-  // for the access phase, which keeps the read mux off the bus output path.
-  // Each array takes its index straight from the address bits, so that only
-  // the register select waits for the full decode.
+  // Read data and PSLVERR are formed in the setup phase and held, to keep the
+  // read mux off the bus outputs. Array indices come from the raw address bits,
+  // so that only the register select waits for the full decode.
   logic      [    APB_DATA_W-1:0] read_value;
   logic      [     CARRIER_W-1:0] read_ring;
   logic      [     CARRIER_W-1:0] read_region;
   logic      [     CARRIER_W-1:0] read_deadline;
-  logic      [               3:0] read_rnti;
-  logic      [               2:0] read_cnt;
-  logic      [               3:0] read_gate_al_index;
+  logic      [       INDEX_W-1:0] read_rnti;
+  logic      [   CNT_INDEX_W-1:0] read_cnt;
+  logic      [       INDEX_W-1:0] read_gate_al_index;
   logic      [GATE_AL_WORD_W-1:0] read_gate_al_word;
   logic      [   GATE_AL_NUM-1:0] read_gate_al_sel;
   axi_addr_t                      read_base;
@@ -667,7 +670,7 @@ module ksc_regs
     read_region        = CARRIER_W'(word_index(apb.paddr, REG_REGION));
     read_deadline      = CARRIER_W'(word_index(apb.paddr, REG_DEADLINE));
     read_rnti          = word_index(apb.paddr, REG_RNTI);
-    read_cnt           = 3'(word_index(apb.paddr, REG_CNT));
+    read_cnt           = CNT_INDEX_W'(word_index(apb.paddr, REG_CNT));
     read_gate_al_index = word_index(apb.paddr, REG_GATE_AL);
     read_gate_al_word  = read_gate_al_index[GATE_AL_WORD_W-1:0];
     read_gate_al_sel   = GATE_AL_NUM'(1) << (read_gate_al_index >> GATE_AL_WORD_W);
