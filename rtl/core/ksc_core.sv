@@ -29,11 +29,14 @@ module ksc_core
   // Code tables
   // ==========================================================================
 
+  localparam int CODE_ADDR_W = 8;
+  localparam int DTYPE_W = $bits(desc_type_e);
+
   typedef info_entry_t [INFO_ROWS-1:0][NODE_BITS-1:0] info_table_t;
 
   logic                          code_valid_q;
   code_kind_e                    code_kind_q;
-  logic        [            7:0] code_addr_q;
+  logic        [CODE_ADDR_W-1:0] code_addr_q;
   logic        [CODE_DATA_W-1:0] code_data_q;
   logic                          code_last_q;
   logic                          code_full_q;
@@ -42,7 +45,7 @@ module ksc_core
   code_param_t                   code_param;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [    GROUP_W-1:0] group_next_q;
-  logic        [            1:0] dtype_next_q;
+  logic        [    DTYPE_W-1:0] dtype_next_q;
   logic        [      CTX_W-1:0] ctx_next_q;
   logic        [    N_LOG_W-1:0] n_log_next_q;
   logic        [   NUM_RNTI-1:0] rnti_mask_next_q;
@@ -75,7 +78,7 @@ module ksc_core
     code_data_q <= code.data;
   end
 
-  // K is implied by the frozen mask and A by the info entries, so the core keeps neither
+  // K and A follow from the frozen mask and the info entries, so neither is kept.
   assign code_param = code_data_q[$bits(code_param_t)-1:0];
 
   always_ff @(posedge clk) begin
@@ -95,13 +98,15 @@ module ksc_core
         end
         CODE_FROZEN: begin
           for (int w = 0; w < CODE_FROZEN_WORDS; w++) begin
-            if (code_addr_q == 8'(w)) frozen_next_q[CODE_DATA_W*w+:CODE_DATA_W] <= code_data_q;
+            if (code_addr_q == CODE_ADDR_W'(w)) begin
+              frozen_next_q[CODE_DATA_W*w+:CODE_DATA_W] <= code_data_q;
+            end
           end
         end
         CODE_INFO: begin
           for (int e = 0; e < INFO_PER_WORD; e++) begin
             for (int w = 0; w < INFO_WORDS; w++) begin
-              if (code_addr_q == 8'(w)) begin
+              if (code_addr_q == CODE_ADDR_W'(w)) begin
                 info_next_q[(INFO_PER_WORD*w+e)/NODE_BITS][(INFO_PER_WORD*w+e)%NODE_BITS] <=
                     code_data_q[INFO_ENTRY_W*e+:INFO_ENTRY_W];
               end
@@ -116,6 +121,8 @@ module ksc_core
   // ==========================================================================
   // Decode control
   // ==========================================================================
+
+  localparam int CYCLE_W = 16;
 
   typedef enum logic [2:0] {
     CORE_IDLE   = 3'd0,
@@ -134,12 +141,12 @@ module ksc_core
   logic                      cancel_now;
   logic                      cancel_q;
   logic                      gate_reject;
-  logic        [       15:0] cycles_q;
+  logic        [CYCLE_W-1:0] cycles_q;
 
   assign start      = (state_q == CORE_IDLE) && code_full_q && chan_full;
   assign cancel_now = dec.cancel[group_q];
 
-  // The walk stops on a registered cancel, which keeps the cancel select off the issue path
+  // The walk stops on a registered cancel to keep the cancel select off the issue path.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cancel_q <= 1'b0;
@@ -161,7 +168,7 @@ module ksc_core
   always_ff @(posedge clk) begin
     if (start) begin
       n_log_q     <= n_log_next_q;
-      pbch_q      <= dtype_next_q == 2'(DESC_PBCH);
+      pbch_q      <= dtype_next_q == DTYPE_W'(DESC_PBCH);
       ctx_q       <= ctx_next_q;
       rnti_mask_q <= rnti_mask_next_q;
       crc_seed_q  <= crc_seed_next_q;
@@ -179,12 +186,12 @@ module ksc_core
       cancelled_q <= 1'b0;
       cycles_q    <= '0;
     end else begin
-      if (cycles_q != '1) cycles_q <= cycles_q + 16'd1;
+      if (cycles_q != '1) cycles_q <= cycles_q + CYCLE_W'(1);
       case (state_q)
         CORE_IDLE: begin
           if (start) begin
             group_q     <= group_next_q;
-            cycles_q    <= 16'd1;
+            cycles_q    <= CYCLE_W'(1);
             cancelled_q <= dec.cancel[group_next_q];
             state_q     <= dec.cancel[group_next_q] ? CORE_RESULT : CORE_INIT;
           end
@@ -230,9 +237,9 @@ module ksc_core
   assign result_load = (state_q == CORE_RESULT) && !res_valid_q;
   assign early       = ctl.et_en && bits.all_failed;
 
-  // Early termination and the gate report a boundary in the same cycle, so the first cycle with
-  // either verdict names the outcome, and early termination wins a tie. The CRC state is valid
-  // from the first walk cycle on.
+  // Early termination and the gate can report in the same cycle. The first cycle with either
+  // verdict names the outcome, and early termination wins a tie. The CRC state is valid from the
+  // first walk cycle on.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       verdict_q      <= 1'b0;
@@ -268,7 +275,7 @@ module ksc_core
     if (result_load) begin
       dec.res_group   <= group_q;
       dec.res_status  <= status;
-      dec.res_cycles  <= (cycles_q == '1) ? cycles_q : cycles_q + 16'd1;
+      dec.res_cycles  <= (cycles_q == '1) ? cycles_q : cycles_q + CYCLE_W'(1);
       dec.res_payload <= final_res.payload;
       for (int r = 0; r < NUM_RNTI; r++) begin
         dec.res_rnti[r] <= final_res.rnti[r];
@@ -295,24 +302,29 @@ module ksc_core
   assign ctl.et_en       = ctx.cfg[ctx_q].et_en;
   assign ctl.frozen      = frozen_q;
 
-  // Information roles of the node being issued. Bank b holds the entries k with k mod 8 = b,
-  // so eight consecutive entries are one row per bank followed by a rotation.
+  // Info entries of the issued node. Bank b holds the entries k with k mod NODE_BITS = b,
+  // so the node's entries are one row per bank followed by a rotation.
+  localparam int BANK_W = $clog2(NODE_BITS);
+  localparam int INFO_ROW_W = K_W - BANK_W;
+
   info_entry_t [NODE_BITS-1:0] bank_entry;
 
   always_comb begin
-    logic [K_W-4:0] row;
+    logic [INFO_ROW_W-1:0] row;
     for (int b = 0; b < NODE_BITS; b++) begin
-      row = node.k0[K_W-1:3] + ((3'(b) < node.k0[2:0]) ? (K_W - 3)'(1) : '0);
+      row = node.k0[K_W-1:BANK_W] + ((BANK_W'(b) < node.k0[BANK_W-1:0]) ? INFO_ROW_W'(1) : '0);
       bank_entry[b] = '0;
       for (int r = 0; r < INFO_ROWS; r++) begin
-        if (row == (K_W - 3)'(r)) bank_entry[b] = info_q[r][b];
+        if (row == INFO_ROW_W'(r)) bank_entry[b] = info_q[r][b];
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (node.valid) begin
-      for (int e = 0; e < NODE_BITS; e++) info.entry[e] <= bank_entry[3'(e)+node.k0[2:0]];
+      for (int e = 0; e < NODE_BITS; e++) begin
+        info.entry[e] <= bank_entry[BANK_W'(e)+node.k0[BANK_W-1:0]];
+      end
     end
   end
 
@@ -348,7 +360,7 @@ module ksc_core
         .reject     (gate_reject)
     );
 
-    // The gate takes no frozen count
+    // No frozen count in the gate
     logic unused_frozen;
     assign unused_frozen = ^node.frozen;
   end else begin : g_no_gate

@@ -2,11 +2,9 @@
 // ksc_core_psum.sv : partial-sum registers of the eight paths
 // ----------------------------------------------------------------------------
 
-// part[l][s] holds the word of the left child at stage s on path l. A finished node XORs its
-// word into every stage at and above its own, into the blocks that its u block covers, so the
-// left child's word is complete when the g step of its sibling reads it. An f step clears the
-// stage it writes. beta is registered in the step's read cycle from the values that the registers
-// take at its end, so a node that finishes in that cycle is already included.
+// A finished node XORs its word into every stage at and above its own, so the left child's word
+// is complete when its sibling's g step reads it. beta is taken from the next-state values, so a
+// node that finishes in the read cycle is already included.
 module ksc_core_psum
   import ksc_pkg::*;
   import ksc_core_pkg::*;
@@ -35,20 +33,20 @@ module ksc_core_psum
     localparam int BEATS = (SIZE + PE_COUNT - 1) / PE_COUNT;
     localparam int PE_LANES = (SIZE < PE_COUNT) ? SIZE : PE_COUNT;
     localparam int TOP = (s < WORD_LOG) ? s : WORD_LOG;
+    localparam int BLOCK_MASK = SIZE - 1;
 
     logic [LIST_SIZE-1:0][SIZE-1:0] part_q;
     logic [LIST_SIZE-1:0][SIZE-1:0] part_next;
     logic [LIST_SIZE-1:0][SIZE-1:0] gain;
 
-    // Bits that a finished node of size 2^t adds: block c of this stage takes the node's word
-    // when c lies inside the node's block index b (c AND NOT b is zero).
+    // Block c takes the word of a finished node at block b when (c AND NOT b) is zero.
     always_comb begin
       for (int l = 0; l < LIST_SIZE; l++) begin
         for (int j = 0; j < SIZE; j++) begin
           gain[l][j] = 1'b0;
           for (int t = 0; t <= TOP; t++) begin
             if (node_stage == N_LOG_W'(t)) begin
-              gain[l][j] = (((j >> t) & ~((int'(node_leaf) % SIZE) >> t)) == 0) && node_word[l][j%(1<<t)];
+              gain[l][j] = (((j >> t) & ~((int'(node_leaf) & BLOCK_MASK) >> t)) == 0) && node_word[l][j%(1<<t)];
             end
           end
         end

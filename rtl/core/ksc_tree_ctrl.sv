@@ -20,14 +20,12 @@ module ksc_tree_ctrl
   // Node-type map
   // ==========================================================================
 
-  // Each stage registers its pattern flags from the stage below, so the map settles STAGES
-  // cycles after init. Flags: all frozen, all information, repetition, single parity check.
+  // Pattern flags per stage, settled STAGES cycles after init
   logic [N_MAX-1:0] leaf_frozen;
   assign leaf_frozen = ctl.frozen;
 
-  // Pattern flags of the three nodes that the walk can move to: the root, the left child of the
-  // current node (f step) and the next right child (g step). Each lookup uses registered positions
-  // only, so the type is ready before the walk decides which step to take.
+  // Flags of the root, the f-step child and the next g-step child. Lookups use registered
+  // positions only, so the type is ready before the walk picks its step.
   typedef struct packed {
     logic frozen;
     logic info;
