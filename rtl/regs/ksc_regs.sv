@@ -474,9 +474,12 @@ module ksc_regs
 
   logic [NUM_CARRIERS-1:0] prod_reject;
   logic [NUM_CARRIERS-1:0] abort_start;
+  logic [NUM_CARRIERS-1:0] size_locked;
 
+  // A RING_SIZE write is ignored from the ring's ABORT write until its abort is done.
   always_comb begin
     prod_reject = (prod_write && !prod_accept) ? ring_sel : '0;
+    size_locked = abort_req_q | ring.abort_pending;
     abort_start = '0;
     if (wr_sel(SEL_ABORT)) begin
       abort_start = wdata[NUM_CARRIERS-1:0] & ~ring.abort_pending & ~abort_req_q;
@@ -501,7 +504,7 @@ module ksc_regs
           if (wr_sel(SEL_RING_BASE_HI)) begin
             ring_base_q[c][AXI_ADDR_W-1:ADDR_LO_W] <= wdata[ADDR_HI_W-1:0];
           end
-          if (ring_size_write) begin
+          if (ring_size_write && !size_locked[c]) begin
             ring_size_q[c]  <= wdata[RING_LOG_W-1:0];
             ring_prod_q[c]  <= '0;
             ring_reset_q[c] <= 1'b1;

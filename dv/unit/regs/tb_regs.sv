@@ -1179,18 +1179,42 @@ module tb_regs #(
     for (c = 0; c < NUM_CARRIERS; c++) wr(ring_reg(c, 12'h08), 32'h0);
   endtask
 
-  // ABORT requests go out for carriers without an abort pending.
+  // ABORT requests go out for carriers without an abort pending. RING_SIZE of a
+  // ring is ignored from its ABORT write until ABORT_DONE.
   task automatic test_abort();
     int previous[NUM_CARRIERS];
+    int resets  [NUM_CARRIERS];
     $display("test: ABORT");
+    for (int c = 0; c < 4; c++) wr(ring_reg(c, 12'h08), 32'h3);
+    idle(2);
     foreach (previous[c]) previous[c] = abort_req_pulses[c];
-    wr(12'h028, 32'h05);
+    foreach (resets[c]) resets[c] = ring_reset_pulses[c];
+
+    // RING_SIZE of ring 0 straight after the ABORT write
+    begin
+      logic [31:0] unused_rdata;
+      bit          slverr;
+      apb_access(1'b1, 12'h028, 32'h05, unused_rdata, slverr);
+      apb_access(1'b1, ring_reg(0, 12'h08), 32'h6, unused_rdata, slverr);
+    end
     idle(2);
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       check(abort_req_pulses[c] == previous[c] + int'(c == 0 || c == 2), $sformatf(
             "abort pulse %0d", c));
     end
     rd_check(12'h00C, 32'h0000_0501, "STATUS abort pending");
+    wr(ring_reg(2, 12'h08), 32'h6);
+    wr(ring_reg(3, 12'h08), 32'h6);
+    idle(2);
+    rd_check(ring_reg(0, 12'h08), 32'h3, "RING_SIZE ignored straight after ABORT");
+    rd_check(ring_reg(2, 12'h08), 32'h3, "RING_SIZE ignored while its abort is pending");
+    check(ring.size_log[0] == 4'd3 && ring.size_log[2] == 4'd3,
+          "ring.size_log kept while aborting");
+    check(ring_reset_pulses[0] == resets[0] && ring_reset_pulses[2] == resets[2],
+          "no ring reset while aborting");
+    rd_check(ring_reg(3, 12'h08), 32'h6, "RING_SIZE of a ring without abort taken");
+    check(ring_reset_pulses[3] == resets[3] + 1, "ring reset of a ring without abort");
+
     foreach (previous[c]) previous[c] = abort_req_pulses[c];
     wr(12'h028, 32'h07);
     idle(2);
@@ -1206,6 +1230,11 @@ module tb_regs #(
     ring.abort_done = '0;
     rd_check(12'h030, 32'h07, "ABORT_DONE");
     rd_check(12'h00C, 32'h0000_0001, "no abort pending");
+    wr(ring_reg(0, 12'h08), 32'h6);
+    idle(2);
+    rd_check(ring_reg(0, 12'h08), 32'h6, "RING_SIZE taken after ABORT_DONE");
+    check(ring_reset_pulses[0] == resets[0] + 1, "ring reset after ABORT_DONE");
+    for (int c = 0; c < 4; c++) wr(ring_reg(c, 12'h08), 32'h0);
     wr(12'h030, 32'hFF);
     wr(12'h010, 32'hF);
   endtask
