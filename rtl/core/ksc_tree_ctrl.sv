@@ -131,43 +131,47 @@ module ksc_tree_ctrl
     ACT_ADVANCE = 1'b1
   } walk_act_e;
 
+  localparam int WAIT_W = 4;
+  localparam int BEAT_W = 2;
+
   walk_state_e               state_q;
   walk_act_e                 act_q;
   logic        [N_LOG_W-1:0] cur_stage_q;
   node_e                     cur_type_q;
   logic        [N_LOG_W-1:0] next_stage_q;
   logic                      walk_end_q;
-  logic        [        3:0] wait_q;
-  logic        [        1:0] beat_q;
-  logic        [        1:0] beat_last_q;
+  logic        [ WAIT_W-1:0] wait_q;
+  logic        [ BEAT_W-1:0] beat_q;
+  logic        [ BEAT_W-1:0] beat_last_q;
   logic                      beat_gstep_q;
   logic        [N_LOG_W-1:0] beat_stage_q;
   logic                      beat_busy_q;
   logic        [    K_W-1:0] k_q;
-  logic        [        3:0] map_wait_q;
+  logic        [ WAIT_W-1:0] map_wait_q;
 
   // Beats of a step whose child has 2^stage LLRs
-  function automatic logic [1:0] step_last_beat(input logic [N_LOG_W-1:0] stage);
-    if (stage == N_LOG_W'(8)) return 2'd3;
-    if (stage == N_LOG_W'(7)) return 2'd1;
-    return 2'd0;
+  function automatic logic [BEAT_W-1:0] step_last_beat(input logic [N_LOG_W-1:0] stage);
+    if (stage == N_LOG_W'(8)) return BEAT_W'(3);
+    if (stage == N_LOG_W'(7)) return BEAT_W'(1);
+    return BEAT_W'(0);
   endfunction
 
   // Node latency in cycles
-  function automatic logic [3:0] node_latency(input node_e kind, input logic [N_LOG_W-1:0] stage);
+  function automatic logic [WAIT_W-1:0] node_latency(input node_e kind,
+                                                     input logic [N_LOG_W-1:0] stage);
     case (kind)
-      NODE_RATE0: return 4'd1;
-      NODE_REP:   return 4'd3;
+      NODE_RATE0: return WAIT_W'(1);
+      NODE_REP:   return WAIT_W'(3);
       NODE_RATE1: begin
         case (stage)
-          N_LOG_W'(0): return 4'd2;
-          N_LOG_W'(1): return 4'd4;
-          N_LOG_W'(2): return 4'd9;
-          default:     return 4'd15;
+          N_LOG_W'(0): return WAIT_W'(2);
+          N_LOG_W'(1): return WAIT_W'(4);
+          N_LOG_W'(2): return WAIT_W'(9);
+          default:     return WAIT_W'(15);
         endcase
       end
-      NODE_SPC:   return (stage == N_LOG_W'(2)) ? 4'd7 : 4'd15;
-      default:    return 4'd1;
+      NODE_SPC:   return (stage == N_LOG_W'(2)) ? WAIT_W'(7) : WAIT_W'(15);
+      default:    return WAIT_W'(1);
     endcase
   endfunction
 
@@ -230,17 +234,17 @@ module ksc_tree_ctrl
       k_q          <= '0;
       map_wait_q   <= '0;
     end else begin
-      if (wait_q != '0) wait_q <= wait_q - 4'd1;
+      if (wait_q != '0) wait_q <= wait_q - WAIT_W'(1);
       if (beat_busy_q) begin
-        beat_q <= beat_q + 2'd1;
-        if (beat_q + 2'd1 == beat_last_q) beat_busy_q <= 1'b0;
+        beat_q <= beat_q + BEAT_W'(1);
+        if (beat_q + BEAT_W'(1) == beat_last_q) beat_busy_q <= 1'b0;
       end
 
       case (state_q)
         WALK_IDLE: begin
           if (ctl.init) begin
             state_q     <= WALK_MAP;
-            map_wait_q  <= 4'(ctl.n_log);
+            map_wait_q  <= WAIT_W'(ctl.n_log);
             cur_stage_q <= ctl.n_log;
             cur_leaf_q  <= '0;
             k_q         <= '0;
@@ -249,8 +253,8 @@ module ksc_tree_ctrl
 
         // The root's flags are final once every stage up to n has registered
         WALK_MAP: begin
-          map_wait_q <= map_wait_q - 4'd1;
-          if (map_wait_q == 4'd0) begin
+          map_wait_q <= map_wait_q - WAIT_W'(1);
+          if (map_wait_q == '0) begin
             state_q    <= WALK_RUN;
             act_q      <= ACT_VISIT;
             cur_type_q <= node_type(hit_at(root_hit, cur_stage_q), cur_stage_q);
@@ -267,7 +271,7 @@ module ksc_tree_ctrl
               cur_stage_q <= look_stage;
               if (issue_g) cur_leaf_q <= next_leaf_q;
               cur_type_q   <= look_type;
-              wait_q       <= 4'(step_last_beat(look_stage)) + 4'd1;
+              wait_q       <= WAIT_W'(step_last_beat(look_stage)) + WAIT_W'(1);
               beat_q       <= '0;
               beat_last_q  <= step_last_beat(look_stage);
               beat_gstep_q <= issue_g;
@@ -275,7 +279,7 @@ module ksc_tree_ctrl
               beat_busy_q  <= step_last_beat(look_stage) != '0;
             end else begin
               act_q  <= ACT_ADVANCE;
-              wait_q <= node_latency(cur_type_q, cur_stage_q) - 4'd1;
+              wait_q <= node_latency(cur_type_q, cur_stage_q) - WAIT_W'(1);
               k_q    <= k_q + node_info_bits(cur_type_q, cur_stage_q);
             end
           end
@@ -299,7 +303,7 @@ module ksc_tree_ctrl
   assign step.valid = issue_f || issue_g || beat_busy_q;
   assign step.gstep = beat_busy_q ? beat_gstep_q : (act_q == ACT_ADVANCE);
   assign step.stage = beat_busy_q ? beat_stage_q : look_stage;
-  assign step.beat  = beat_busy_q ? beat_q + 2'd1 : '0;
+  assign step.beat  = beat_busy_q ? beat_q + BEAT_W'(1) : '0;
   assign step.first = !beat_busy_q;
 
   assign node.valid = issue_node;
