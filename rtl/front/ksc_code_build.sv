@@ -18,11 +18,11 @@ module ksc_code_build
 
   localparam int FROZEN_WORD_W = $clog2(CODE_FROZEN_WORDS);
   localparam int WORD_LOG = $clog2(CODE_DATA_W);
-  localparam logic [NUM_RNTI-1:0] PBCH_RNTI_MASK = 16'h0001;
+  localparam int CODE_ADDR_W = 8;
+  localparam logic [NUM_RNTI-1:0] PBCH_RNTI_MASK = NUM_RNTI'(1);
 
-  // CRC of 24 ones followed by A zeros, the accumulator seed of a DCI. Entries above A_MAX
-  // are zero so that every index of a_q is defined. The constant functions run at
-  // elaboration only, so line coverage leaves them out.
+  // DCI seeds, the CRC of 24 ones followed by A zeros. Entries above A_MAX are zero so that
+  // every a_q is defined. Line coverage leaves out the elaboration-time function.
   localparam int SEED_LEN = 1 << A_W;
 
   // verilator coverage_off
@@ -107,7 +107,7 @@ module ksc_code_build
   logic                   frozen_done;
   logic [      N_MAX-1:0] frozen;
   logic                   info_valid;
-  logic [            7:0] info_addr;
+  logic [CODE_ADDR_W-1:0] info_addr;
   logic [CODE_DATA_W-1:0] info_data;
   logic                   info_done;
 
@@ -182,7 +182,7 @@ module ksc_code_build
   logic                          out_valid_q;
   logic                          out_last_q;
   code_kind_e                    out_kind_q;
-  logic        [            7:0] out_addr_q;
+  logic        [CODE_ADDR_W-1:0] out_addr_q;
   logic        [CODE_DATA_W-1:0] out_data_q;
   code_param_t                   param;
 
@@ -221,7 +221,7 @@ module ksc_code_build
       out_data_q <= info_data;
     end else begin
       out_kind_q <= CODE_FROZEN;
-      out_addr_q <= 8'(word_q);
+      out_addr_q <= CODE_ADDR_W'(word_q);
       out_data_q <= frozen[CODE_DATA_W*int'(word_q)+:CODE_DATA_W];
     end
   end

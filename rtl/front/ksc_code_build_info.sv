@@ -5,13 +5,15 @@
 module ksc_code_build_info
   import ksc_pkg::*;
   import ksc_tables_pkg::*;
-(
+#(
+    localparam int ADDR_W = 8
+) (
     input  logic                   clk,
     input  logic                   rst_n,
     input  logic                   start,
     input  logic [        A_W-1:0] a,
     output logic                   word_valid,
-    output logic [            7:0] word_addr,
+    output logic [     ADDR_W-1:0] word_addr,
     output logic [CODE_DATA_W-1:0] word_data,
     output logic                   done
 );
@@ -28,9 +30,8 @@ module ksc_code_build_info
   localparam int PACK_SLOT_W = $clog2(PACK_SLOTS + 1);
   localparam int PAYLOAD_LIMIT = K_MAX - CRC_W;
 
-  // Tables padded to a power of two, so a beat index past the pattern reads a defined entry,
-  // and the padding is never kept. The functions run at elaboration only, so line coverage
-  // leaves them out.
+  // Tables padded to a power of two, so a beat past the pattern reads a defined entry that is
+  // never kept. Line coverage leaves out the elaboration-time functions.
   localparam int TABLE_LEN = PACK_LANES << BEAT_W;
 
   // verilator coverage_off
@@ -53,9 +54,8 @@ module ksc_code_build_info
   endfunction
   // verilator coverage_on
 
-  // Role of each pattern entry. With K = A + 24, entry p stands for c_{p - 140 + A}, so its
-  // payload column x^(163 - p) and its CRC index p - 140 do not depend on A. The index field
-  // is filled in per job.
+  // With K = A + 24, pattern entry p is c_{p - 140 + A}, so its payload column x^(163 - p) and
+  // its CRC index p - 140 do not depend on A. The index field is filled in per job.
   // verilator coverage_off
   function automatic info_entry_t [TABLE_LEN-1:0] pattern_roles();
     info_entry_t [TABLE_LEN-1:0] roles;
