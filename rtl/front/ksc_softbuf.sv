@@ -37,9 +37,9 @@ module ksc_softbuf
   typedef logic [NUM_CARRIERS-1:0][ROW_ADDR_W-1:0] carrier_rows_t;
 
   // 8-bit stream LLR clamped to the 6-bit channel range
-  function automatic llr_ch_t clamp_lane(input logic signed [7:0] value);
-    if (value > 8'sd31) return LLR_CH_W'(LLR_CH_MAX);
-    if (value < -8'sd31) return LLR_CH_W'(-LLR_CH_MAX);
+  function automatic llr_ch_t clamp_lane(input llr_t value);
+    if (value > llr_t'(LLR_CH_MAX)) return LLR_CH_W'(LLR_CH_MAX);
+    if (value < llr_t'(-LLR_CH_MAX)) return LLR_CH_W'(-LLR_CH_MAX);
     return value[LLR_CH_W-1:0];
   endfunction
 
@@ -90,7 +90,7 @@ module ksc_softbuf
   always_ff @(posedge clk) begin
     if (beat) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        s1_row[lane*LLR_CH_W+:LLR_CH_W] <= clamp_lane(axis.tdata[lane*8+:8]);
+        s1_row[lane*LLR_CH_W+:LLR_CH_W] <= clamp_lane(axis.tdata[lane*LLR_W+:LLR_W]);
       end
       s1_first   <= axis.tuser[TUSER_FIRST_BIT];
       s1_last    <= axis.tlast;
@@ -377,10 +377,9 @@ module ksc_softbuf
   // Read port
   // ==========================================================================
 
-  // The stream owns a segment in the cycle it writes it, so a read of that segment waits.
-  // A waiting read holds TREADY low for one cycle, which empties the write stage three
-  // cycles later. While such a gap is on its way (yield_q not zero) no further one is taken,
-  // so the stream keeps at least three cycles in four and a read waits at most four cycles.
+  // A read of the segment that the stream writes in this cycle waits. It holds TREADY low for
+  // one cycle, and no further gap is taken while one is on its way (yield_q not zero), so the
+  // stream keeps three cycles in four and a read waits at most four cycles.
   logic             read_clash;
   logic             yield_now;
   logic             rd_fire;

@@ -23,7 +23,7 @@ module ksc_ram_sp #(
   localparam int FLOP_MAX_BITS = 4096;
   localparam int MACRO_WORDS = 256;
   localparam int MACRO_BITS = 32;
-  localparam int MACRO_ADDR_W = 8;
+  localparam int MACRO_ADDR_W = $clog2(MACRO_WORDS);
 
   localparam int COLS = (WIDTH + MACRO_BITS - 1) / MACRO_BITS;
   localparam int TILES = (DEPTH + MACRO_WORDS - 1) / MACRO_WORDS;
