@@ -16,10 +16,12 @@ module ksc_result_writer
   localparam int ENTRIES = REC_WRITES_OUT;
   localparam int ENTRY_W = $clog2(ENTRIES);
   localparam int PTR_W = ENTRY_W + 1;
-  localparam int REC_W = 2 * AXI_DATA_W;
+  localparam int REC_BEATS = 2;
+  localparam int REC_W = REC_BEATS * AXI_DATA_W;
   localparam int REC_ADDR_LSB = $clog2(REC_BYTES);
   localparam int SPACE_W = RING_IDX_W + 1;
   localparam int COAL_SUM_W = COAL_COUNT_W + 1;
+  localparam int RESP_ERR_BIT = 1;
 
   typedef logic [PTR_W-1:0] ptr_t;
 
@@ -27,8 +29,7 @@ module ksc_result_writer
   // Write buffer
   // ==========================================================================
 
-  // One entry per outstanding record write. Entries are allocated at the
-  // hand-off, sent on AW and W independently and freed in order by B.
+  // One entry per record write in flight
   logic      [ENTRIES-1:0][REC_W-1:0] entry_data_q;
   axi_addr_t [ENTRIES-1:0]            entry_addr_q;
   logic      [ENTRIES-1:0]            entry_stale_q;
@@ -115,7 +116,7 @@ module ksc_result_writer
     axi.awvalid = aw_ptr_q != alloc_ptr_q;
     axi.awid    = '0;
     axi.awaddr  = entry_addr_q[aw_entry];
-    axi.awlen   = AXI_LEN_W'(1);
+    axi.awlen   = AXI_LEN_W'(REC_BEATS - 1);
     axi.awsize  = AXI_SIZE_16B;
     axi.awburst = AXI_BURST_INCR;
 
@@ -160,8 +161,7 @@ module ksc_result_writer
         if (!entry_stale_q[b_entry]) prod_q <= prod_q + 1'b1;
       end
 
-      // Writes still in flight at a ring reset complete on the bus but no
-      // longer move the cleared producer index.
+      // Writes in flight at a ring reset complete but no longer move the producer index.
       if (res.ring_reset) begin
         issue_idx_q   <= '0;
         prod_q        <= '0;
@@ -188,13 +188,13 @@ module ksc_result_writer
       wr_error_q  <= 1'b0;
       record_ok_q <= 1'b0;
     end else begin
-      wr_error_q  <= b_done && axi.bresp[1];
-      record_ok_q <= b_done && !axi.bresp[1];
+      wr_error_q  <= b_done && axi.bresp[RESP_ERR_BIT];
+      record_ok_q <= b_done && !axi.bresp[RESP_ERR_BIT];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (b_done && axi.bresp[1]) wr_error_addr_q <= entry_addr_q[b_entry];
+    if (b_done && axi.bresp[RESP_ERR_BIT]) wr_error_addr_q <= entry_addr_q[b_entry];
   end
 
   // ==========================================================================
@@ -263,6 +263,6 @@ module ksc_result_writer
 
   // the enable bit does not stop records of decodes already started
   logic unused_inputs;
-  assign unused_inputs = ^{res.enable, axi.bid, axi.bresp[0]};
+  assign unused_inputs = ^{res.enable, axi.bid, axi.bresp[RESP_ERR_BIT-1:0]};
 
 endmodule
