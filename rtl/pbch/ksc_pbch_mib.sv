@@ -95,10 +95,8 @@ module ksc_pbch_mib
   // Stage 1: scrambling word from the cell ID
   // ==========================================================================
 
-  // c(n) = x1(n + 1600) + x2(n + 1600) mod 2. x1 always starts from the same state, so its part
-  // is the constant PBCH_GOLD_X1, and x2 is a linear recurrence started from c_init, so its part
-  // is the parity of the cell ID bits that PBCH_GOLD_X2[n] selects. Each bit therefore costs one
-  // small XOR tree, and no 1600-step run is needed.
+  // c(n) = x1(n + 1600) + x2(n + 1600) mod 2. The x1 part is the constant PBCH_GOLD_X1 and the
+  // x2 part is linear in c_init, so each bit is one small XOR tree and no 1600-step run is needed.
   logic [ PBCH_GOLD_LEN-1:0] gold;
   logic [$clog2(PHASES)-1:0] phase;
   logic                      lmax_64;
