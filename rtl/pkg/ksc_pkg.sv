@@ -355,8 +355,7 @@ package ksc_pkg;
   // reset values
   localparam logic [CAP_W-1:0] CARRIER_CAP_RESET = 4'd8;
 
-  // Gate settings of one aggregation level, AL = 2^a for a = 0 to 4. Register GATE_AL[a] holds
-  // bits [31:0] at offset 0 and bits [63:32] at offset 4, and bits past the struct read as 0.
+  // Gate settings per aggregation level, AL = 2^a
   localparam int GATE_AL_NUM = AL_LOG_MAX + 1;
   localparam int GATE_BASE_W = 16;
   localparam int GATE_AL_SLOPE_W = 16;
