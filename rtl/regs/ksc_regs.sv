@@ -327,7 +327,7 @@ module ksc_regs
     gate_al_sel  = GATE_AL_NUM'(1) << (access_hit.index >> GATE_AL_WORD_W);
   end
 
-  // Size writes above RING_LOG_MAX are ignored.
+  // Size writes up to RING_LOG_MAX
   logic size_value_ok;
   logic res_size_write;
   logic ring_size_write;
@@ -583,7 +583,7 @@ module ksc_regs
     prod_ovf_clear               = wr_sel(SEL_PROD_OVF) ? wdata[NUM_CARRIERS-1:0] : '0;
   end
 
-  // CARRIER_CAP takes 1 to 8 only
+  // CARRIER_CAP range check
   always_comb begin
     cap_value = wdata[CAP_W-1:0];
     cap_write = wr_sel(SEL_CARRIER_CAP) && (cap_value inside {[1 : CARRIER_CAP_MAX]});
