@@ -29,7 +29,7 @@ module ksc_result_writer
   // Write buffer
   // ==========================================================================
 
-  // One entry per record write in flight
+  // Records in flight
   logic      [ENTRIES-1:0][REC_W-1:0] entry_data_q;
   axi_addr_t [ENTRIES-1:0]            entry_addr_q;
   logic      [ENTRIES-1:0]            entry_stale_q;
