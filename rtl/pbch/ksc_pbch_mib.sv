@@ -67,7 +67,7 @@ module ksc_pbch_mib
     return mask;
   endfunction
 
-  // Sequence index j of each scrambled position, counted in interleaved order
+  // Sequence index per scrambled position
   function automatic rank_map_t scramble_ranks(input logic [PBCH_A-1:0] mask);
     rank_map_t ranks;
     int        j;
@@ -112,7 +112,7 @@ module ksc_pbch_mib
   // The reserved LMAX value 3 decodes as L_max = 64
   assign lmax_64 = (lmax != LMAX_4) && (lmax != LMAX_8);
 
-  // Bit c(j + v M) per position
+  // c(j + v M) per position
   for (genvar p = 0; p < PBCH_A; p++) begin : g_position
     logic [PHASES-1:0] choice_8;
     logic [PHASES-1:0] choice_64;
