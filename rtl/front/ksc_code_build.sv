@@ -91,7 +91,7 @@ module ksc_code_build
     end
   end
 
-  // Code length, rate-matching mode and seed
+  // Code length, mode and seed
   always_ff @(posedge clk) begin
     if (state_q == ST_SETUP) begin
       n_log_q    <= code_n_log(k_q, e_q);

@@ -195,7 +195,7 @@ module ksc_code_build_frozen
   logic [STREAM_LANE_W-1:0] ahead;
   logic [        N_MAX-1:0] clear;
 
-  // ahead counts the candidates in lower lanes
+  // Candidates in lower lanes
   always_comb begin
     ahead = '0;
     for (int lane = 0; lane < STREAM_LANES; lane++) begin

@@ -197,7 +197,7 @@ module ksc_code_build_info
     end
   end
 
-  // Unused entries of the final word are zero
+  // Zero fill of the final word
   always_ff @(posedge clk) begin
     if (read_valid_q) begin
       word_data <= CODE_DATA_W'(slot[PACK_LANES-1:0]);

@@ -36,7 +36,7 @@ module ksc_softbuf
 
   typedef logic [NUM_CARRIERS-1:0][ROW_ADDR_W-1:0] carrier_rows_t;
 
-  // 8-bit stream LLR clamped to the 6-bit channel range
+  // Stream LLR to channel range
   function automatic llr_ch_t clamp_lane(input llr_t value);
     if (value > llr_t'(LLR_CH_MAX)) return LLR_CH_W'(LLR_CH_MAX);
     if (value < llr_t'(-LLR_CH_MAX)) return LLR_CH_W'(-LLR_CH_MAX);
