@@ -27,7 +27,7 @@ module ksc_crc_select
     return (1 << CRC_IDX_W)'(acc);
   endfunction
 
-  // Columns of the node's payload bits decided as one, per path
+  // Payload columns per path
   logic [LIST_SIZE-1:0][   CRC_W-1:0] node_xor;
   logic [LIST_SIZE-1:0][   CRC_W-1:0] acc_next;
   logic [LIST_SIZE-1:0][NUM_RNTI-1:0] mask_next;

@@ -95,7 +95,7 @@ module ksc_tree_ctrl
     end
   end
 
-  // Flags of one stage, stages past the root reading as none
+  // Flags of one stage
   function automatic node_hit_t hit_at(input node_hit_t [STAGES:0] hits,
                                        input logic [N_LOG_W-1:0] stage);
     node_hit_t hit;
@@ -106,7 +106,7 @@ module ksc_tree_ctrl
     return hit;
   endfunction
 
-  // Type with the size limits applied
+  // Node type within size limits
   function automatic node_e node_type(input node_hit_t hit, input logic [N_LOG_W-1:0] stage);
     if (hit.frozen) return NODE_RATE0;
     if (hit.info && (stage <= N_LOG_W'($clog2(RATE1_MAX)))) return NODE_RATE1;
@@ -149,7 +149,7 @@ module ksc_tree_ctrl
   logic        [    K_W-1:0] k_q;
   logic        [ WAIT_W-1:0] map_wait_q;
 
-  // Beats of a step whose child has 2^stage LLRs
+  // Last beat of a step
   function automatic logic [BEAT_W-1:0] step_last_beat(input logic [N_LOG_W-1:0] stage);
     if (stage == N_LOG_W'(8)) return BEAT_W'(3);
     if (stage == N_LOG_W'(7)) return BEAT_W'(1);
@@ -205,7 +205,7 @@ module ksc_tree_ctrl
   assign issue_node = act_now && !stop_now && (act_q == ACT_VISIT) && (cur_type_q != NODE_SPLIT);
   assign issue_g    = act_now && !stop_now && (act_q == ACT_ADVANCE) && !walk_end_q;
 
-  // Stage and type of the step that the walk would take next
+  // Next step's stage and type
   always_comb begin
     if (act_q == ACT_VISIT) begin
       look_stage = cur_stage_q - N_LOG_W'(1);
