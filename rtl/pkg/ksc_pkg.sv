@@ -225,7 +225,7 @@ package ksc_pkg;
   localparam int REC_PAYLOAD_HI_W = A_MAX - REC_PAYLOAD_LO_W;
   localparam int SEQ_W = 16;
 
-  // Record content handed to the result writer, before sequence and phase
+  // Record content for the writer
   typedef struct packed {
     logic [CAND_ID_W-1:0]    cand_id;
     logic [RING_IDX_W-1:0]   ring_idx;
@@ -339,7 +339,7 @@ package ksc_pkg;
   localparam int REGION_BASE_LSB = 0;
   localparam int REGION_SIZE_LSB = 16;
 
-  // counters, in address order from REG_CNT
+  // Counters in address order
   typedef enum int {
     CNT_DESC     = 0,
     CNT_DECODE   = 1,
@@ -355,7 +355,7 @@ package ksc_pkg;
   // reset values
   localparam logic [CAP_W-1:0] CARRIER_CAP_RESET = 4'd8;
 
-  // Gate settings per aggregation level, AL = 2^a
+  // Gate settings per aggregation level
   localparam int GATE_AL_NUM = AL_LOG_MAX + 1;
   localparam int GATE_BASE_W = 16;
   localparam int GATE_AL_SLOPE_W = 16;
@@ -431,7 +431,7 @@ package ksc_pkg;
 
   localparam int INFO_ENTRY_W = $bits(info_entry_t);
 
-  // Decode parameters, written once per decode as the CODE_PARAM word
+  // Decode parameters (CODE_PARAM word)
   typedef struct packed {
     logic [AL_LOG_W-1:0]   al_log;
     logic [GROUP_W-1:0]    group;
