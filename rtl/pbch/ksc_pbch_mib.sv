@@ -67,7 +67,7 @@ module ksc_pbch_mib
     return mask;
   endfunction
 
-  // Sequence index j of each scrambled position, counted in interleaved order
+  // Sequence index per scrambled position
   function automatic rank_map_t scramble_ranks(input logic [PBCH_A-1:0] mask);
     rank_map_t ranks;
     int        j;
@@ -95,10 +95,8 @@ module ksc_pbch_mib
   // Stage 1: scrambling word from the cell ID
   // ==========================================================================
 
-  // c(n) = x1(n + 1600) + x2(n + 1600) mod 2. x1 always starts from the same state, so its part
-  // is the constant PBCH_GOLD_X1, and x2 is a linear recurrence started from c_init, so its part
-  // is the parity of the cell ID bits that PBCH_GOLD_X2[n] selects. Each bit therefore costs one
-  // small XOR tree, and no 1600-step run is needed.
+  // c(n) = x1(n + 1600) + x2(n + 1600) mod 2. The x1 part is the constant PBCH_GOLD_X1 and the
+  // x2 part is linear in c_init, so each bit is one small XOR tree and no 1600-step run is needed.
   logic [ PBCH_GOLD_LEN-1:0] gold;
   logic [$clog2(PHASES)-1:0] phase;
   logic                      lmax_64;
@@ -114,7 +112,7 @@ module ksc_pbch_mib
   // The reserved LMAX value 3 decodes as L_max = 64
   assign lmax_64 = (lmax != LMAX_4) && (lmax != LMAX_8);
 
-  // Bit c(j + v M) per position
+  // c(j + v M) per position
   for (genvar p = 0; p < PBCH_A; p++) begin : g_position
     logic [PHASES-1:0] choice_8;
     logic [PHASES-1:0] choice_64;
