@@ -198,8 +198,8 @@ number and phase return to zero, and the stream waits for a first beat.
 CTRL.ENABLE is 0 after reset. While it is 0 the block starts no decode and no descriptor fetch,
 except the fetch of a ring with a pending abort up to its abort snapshot (section 8.4). Fetches and
 decodes already started complete, and their records are written. STATUS.IDLE is 1 when no AXI4
-transaction is outstanding, no abort is pending, no decode or rate recovery runs and no record waits
-to be written. To reset the block without resetting its bus partners, software clears ENABLE, waits
+transaction is outstanding, no abort is requested or pending, no decode or rate recovery runs and no
+record waits to be written. A STATUS read that shows an abort pending therefore shows IDLE 0. To reset the block without resetting its bus partners, software clears ENABLE, waits
 for IDLE and then resets the block.
 
 4 Soft-Bit Stream
@@ -571,8 +571,8 @@ decodes that were started are always written. Software changes RES_SIZE only whi
 -----------------------------
 
 Ring c (c = 0 to 7) has the registers below at offset 0x100 + 0x20 x c. RING_SIZE can be written
-only while CTRL.ENABLE is 0, and a write of 0 to 12 resets both indices of the ring. Other values
-are ignored. A ring of size 0 is not fetched.
+only while CTRL.ENABLE is 0 and no abort of the ring is pending (section 8.4), and a write of 0 to
+12 resets both indices of the ring. Other values are ignored. A ring of size 0 is not fetched.
 
 .. list-table:: Descriptor ring registers
    :header-rows: 1
@@ -888,8 +888,9 @@ context.
 An abort completes whatever the value of ENABLE. While the abort of ring c is pending and ENABLE is
 0, ring c is fetched by the rules of section 7.2, with every burst also ending at the snapshot, and
 the descriptors retire as ABORTED by the descriptor checks without a decode. No other ring is
-fetched and no group is dispatched while ENABLE is 0. RING_SIZE of ring c must not be written while
-its abort is pending.
+fetched and no group is dispatched while ENABLE is 0. A RING_SIZE write to ring c is ignored from
+the cycle after the ABORT write until the abort completes, so a pending abort never applies its old
+snapshot to a reset ring.
 
 8.5 Retirement
 --------------

@@ -688,7 +688,7 @@ module ksc_regs
       end
       SEL_CTRL:         read_value[CTRL_ENABLE_BIT] = enable_q;
       SEL_STATUS: begin
-        read_value[STATUS_IDLE_BIT]                     = ring.idle && res.idle;
+        read_value[STATUS_IDLE_BIT]                     = ring.idle && res.idle && (size_locked == '0);
         read_value[STATUS_RES_FULL_BIT]                 = res.full;
         read_value[STATUS_CTX_OPEN_LSB+:NUM_CTX]        = ctx_valid_q;
         read_value[STATUS_ABORT_PEND_LSB+:NUM_CARRIERS] = ring.abort_pending;

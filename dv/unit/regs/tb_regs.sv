@@ -754,7 +754,8 @@ module tb_regs #(
     for (int n = 0; n < NUM_CNT; n++) wr(12'h300 + 12'(4 * n), 32'h0);
   endtask
 
-  // STATUS follows the idle, full, context and abort inputs.
+  // STATUS follows the idle, full, context and abort inputs. IDLE reads 0 while an abort is
+  // pending.
   task automatic test_status();
     $display("test: STATUS");
     for (int k = 0; k < 16; k++) begin
@@ -764,7 +765,9 @@ module tb_regs #(
       res.idle = 1'($urandom);
       res.full = 1'($urandom);
       ring.abort_pending = 8'($urandom);
-      expected = 32'(ring.idle && res.idle) | (32'(res.full) << 1) | (32'(ring.abort_pending) << 8);
+      if (k % 2 == 0) ring.abort_pending = '0;
+      expected = 32'(ring.idle && res.idle && (ring.abort_pending == '0)) | (32'(res.full) << 1) |
+          (32'(ring.abort_pending) << 8);
       rd_check(12'h00C, expected, "STATUS");
     end
     @(negedge clk);
@@ -1212,7 +1215,7 @@ module tb_regs #(
       check(abort_req_pulses[c] == previous[c] + int'(c == 0 || c == 2), $sformatf(
             "abort pulse %0d", c));
     end
-    rd_check(12'h00C, 32'h0000_0501, "STATUS abort pending");
+    rd_check(12'h00C, 32'h0000_0500, "STATUS abort pending, not idle");
     wr(ring_reg(2, 12'h08), 32'h6);
     wr(ring_reg(3, 12'h08), 32'h6);
     idle(2);
