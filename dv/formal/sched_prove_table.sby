@@ -1,22 +1,26 @@
 # ----------------------------------------------------------------------------
-# sched_prove_table.sby : unbounded insert properties, 4-entry table
+# sched_prove_table.sby : table insert, hand-off and retire bound, unbounded
 # ----------------------------------------------------------------------------
+
+# k-induction over 4 steps. The a_inv_ assertions of the harness are the strengthening
+# invariants and are proved along with the properties that need them.
 
 [options]
 mode prove
+depth 4
 multiclock off
 timeout 900
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 exec -- sed -i -e "s/TABLE_DEPTH = 64;/TABLE_DEPTH = 4;/" -e "s/GROUP_W = 6;/GROUP_W = 2;/" rtl/pkg/ksc_pkg.sv
 exec -expect-return 0 -- grep -q "TABLE_DEPTH = 4;" rtl/pkg/ksc_pkg.sv
 exec -expect-return 0 -- grep -q "GROUP_W = 2;" rtl/pkg/ksc_pkg.sv
-read_slang -D FORMAL --unroll-limit 100000 -f dv/formal/ksc_sched_formal.f --top ksc_sched_formal -G RESET_CYCLES=2
+read_slang -D FORMAL --unroll-limit 100000 -f dv/formal/ksc_sched_formal.f --top ksc_sched_formal -G RESET_CYCLES=1
 prep -top ksc_sched_formal
-chformal -assert -remove t:$check c:*a_beat_inserted* c:*a_insert_free_entry* %u %d
+chformal -assert -remove t:$check c:*a_inv_* c:*a_beat_inserted* c:*a_insert_has_entry* c:*a_insert_free_entry* c:*a_handoff_once* c:*a_state_matches_scoreboard* c:*a_bounded_retire* c:*a_held_covers_table* c:*a_held_max* c:*a_cap_at_issue* c:*a_bursts_outstanding* %u %u %u %u %u %u %u %u %u %u %d
 
 [files]
 rtl rtl

@@ -17,7 +17,7 @@ exec -expect-return 0 -- grep -q "TABLE_DEPTH = 4;" rtl/pkg/ksc_pkg.sv
 exec -expect-return 0 -- grep -q "GROUP_W = 2;" rtl/pkg/ksc_pkg.sv
 read_slang -D FORMAL --unroll-limit 100000 -f dv/formal/ksc_sched_formal.f --top ksc_sched_formal -G RESET_CYCLES=2
 prep -top ksc_sched_formal
-chformal -remove t:$check c:*a_bounded_retire* %i
+chformal -remove t:$check c:*a_inv_* %i
 
 [files]
 rtl rtl
