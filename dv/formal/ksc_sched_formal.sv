@@ -560,6 +560,7 @@ module ksc_sched_formal
   entry_state_e [TABLE_DEPTH-1:0]                  table_state;
   entry_vec_t   [TABLE_DEPTH-1:0]                  arrived_before;
   logic         [TABLE_DEPTH-1:0][RANK_W-1:0]      rank;
+  logic         [TABLE_DEPTH-1:0][COUNT_W-1:0]     retire_wait;
   entry_vec_t                                      unpicked;
   entry_vec_t                                      retirable;
   entry_vec_t   [     STAGES-1:0]                  in_stage;
@@ -614,7 +615,8 @@ module ksc_sched_formal
     logic [COUNT_W-1:0] waited;
     logic               rank_unique;
 
-    assign waited = u_dut.u_chk.g_entry[e].wait_q;
+    assign waited         = u_dut.u_chk.g_entry[e].wait_q;
+    assign retire_wait[e] = waited;
 
     // Arrival order is a total order exactly when no two entries have the same rank
     always_comb begin
@@ -770,7 +772,106 @@ module ksc_sched_formal
                                      u_dut.u_table.cand_q[e].carrier)) &&
                 (!in_stage[3][e] || (u_dut.u_retire.out_q.carrier ==
                                      u_dut.u_table.cand_q[e].carrier)));
+
+        a_inv_stage_index :
+        assert ((!in_stage[1][e] || (u_dut.u_retire.p1_cand_q.ring_idx ==
+                                     u_dut.u_table.cand_q[e].ring_idx)) &&
+                (!in_stage[2][e] || (u_dut.u_retire.p2_cand_q.ring_idx ==
+                                     u_dut.u_table.cand_q[e].ring_idx)) &&
+                (!in_stage[3][e] || (u_dut.u_retire.out_q.ring_idx ==
+                                     u_dut.u_table.cand_q[e].ring_idx)));
       end
+    end
+  end
+
+  // ==========================================================================
+  // Fetch invariants
+  // ==========================================================================
+
+  // These make the fetch order and the ring index properties inductive. A ring's fetch pointer
+  // leads the harness count of requested descriptors by the request not yet accepted, and that
+  // count leads the consumer index by the beats still owed. A ring not locked by last cycle's
+  // request holds a burst size and address that are still valid for its fetch pointer.
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_fetch_inv
+    logic [RING_IDX_W-1:0] pending;
+    logic [RING_IDX_W-1:0] fptr;
+    logic [RING_IDX_W-1:0] cons;
+    logic [RING_IDX_W-1:0] slot;
+    logic [           8:0] page_end;
+
+    assign fptr = u_dut.u_fetch.fptr_q[c];
+    assign cons = u_dut.u_fetch.cons_q[c];
+    assign pending = (u_dut.u_fetch.ar_valid_q && (u_dut.u_fetch.ar_ring_q == CARRIER_W'(c))) ?
+        RING_IDX_W'(u_dut.u_fetch.ar_beats_q) : '0;
+    assign slot = fptr & RING_IDX_W'(RING_ENTRIES - 1);
+    assign page_end = 9'(u_dut.u_fetch.addr_q[c][11:4]) + 9'(u_dut.u_fetch.beats_q[c]);
+
+    always_comb begin
+      if (rst_n) begin
+        a_inv_fetch_count :
+        assert ((fptr == (fetched_q[c] + pending)) && (returned_q[c] == cons) &&
+                (fetched_q[c] == (cons + ((c < RINGS_ON) ? RING_IDX_W'(owed[c % RINGS_ON]) :
+                                          '0))));
+
+        a_inv_fetch_window :
+        assert (((fptr - cons) <= (prod_q[c] - cons)) &&
+                ((prod_q[c] - cons) <= RING_IDX_W'(RING_ENTRIES)));
+
+        a_inv_lock :
+        assert (!u_dut.u_fetch.lock_q[c] ||
+                (u_dut.u_fetch.ar_valid_q && (u_dut.u_fetch.ar_ring_q == CARRIER_W'(c))));
+
+        a_inv_burst_next :
+        assert ((c >= RINGS_ON) || u_dut.u_fetch.lock_q[c] || (u_dut.u_fetch.beats_q[c] == '0) ||
+                ((RING_IDX_W'(u_dut.u_fetch.beats_q[c]) <= (prod_q[c] - fptr)) &&
+                 ((slot + RING_IDX_W'(u_dut.u_fetch.beats_q[c])) <= RING_IDX_W'(RING_ENTRIES)) &&
+                 (u_dut.u_fetch.addr_q[c] == (base_in[c] + (AXI_ADDR_W'(slot) << 4))) &&
+                 (page_end <= 9'd256)));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Watched descriptor invariants
+  // ==========================================================================
+
+  // These make a_error_retire_bound inductive. Until its hand-off, a watched descriptor that
+  // returned with a read error is in one insert stage, having waited at most one counted cycle
+  // per stage, or in a table entry as a finished BUS_ERROR record, having waited at most three
+  // counted cycles more than the entry's own retire count.
+  logic                   watch_open;
+  logic [  TABLE_DEPTH:0] watch_entry_ok;
+  logic [            2:0] watch_stage_ok;
+
+  assign watch_open = watch_q && !watch_done_q && watch_err_q;
+
+  always_comb begin
+    watch_stage_ok[0] = u_dut.u_fetch.b0_valid_q && (u_dut.u_fetch.b0_ring_q == watch_ring_q) &&
+        (u_dut.u_fetch.b0_idx_q == watch_idx_q) && u_dut.u_fetch.b0_err_q &&
+        (watch_wait_q == '0);
+    watch_stage_ok[1] = u_dut.u_check.b1_valid_q &&
+        (u_dut.u_check.b1_cand_q.carrier == watch_ring_q) &&
+        (u_dut.u_check.b1_cand_q.ring_idx == watch_idx_q) &&
+        (u_dut.u_check.b1_code_q == RES_BUS_ERROR) && (watch_wait_q <= COUNT_W'(1));
+    watch_stage_ok[2] = u_dut.u_table.i_valid_q &&
+        (u_dut.u_table.i_cand_q.carrier == watch_ring_q) &&
+        (u_dut.u_table.i_cand_q.ring_idx == watch_idx_q) &&
+        (u_dut.u_table.i_code_q == RES_BUS_ERROR) && (watch_wait_q <= COUNT_W'(2));
+    watch_entry_ok = '0;
+    for (int e = 0; e < TABLE_DEPTH; e++) begin
+      watch_entry_ok[e] = ((table_state[e] == ENT_DONE) || (table_state[e] == ENT_RET)) &&
+          (u_dut.u_table.cand_q[e].carrier == watch_ring_q) &&
+          (u_dut.u_table.cand_q[e].ring_idx == watch_idx_q) &&
+          (u_dut.u_table.code_q[e] == RES_BUS_ERROR) && !u_dut.u_table.decoded_q[e] &&
+          (watch_wait_q <= (COUNT_W'(3) + retire_wait[e]));
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      a_inv_watch_idle : assert (watch_q || (watch_wait_q == '0));
+
+      a_inv_watch_found : assert (!watch_open || (watch_stage_ok != '0) || (watch_entry_ok != '0));
     end
   end
 
