@@ -4,7 +4,7 @@
 
 [options]
 mode cover
-depth 25
+depth 26
 multiclock off
 timeout 900
 vcd off
