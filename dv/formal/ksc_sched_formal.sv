@@ -12,7 +12,8 @@ module ksc_sched_formal
     parameter int NUM_CORES = 2,
     parameter int RINGS_ON = 2,
     parameter int RING_LOG = 2,
-    parameter int RESET_CYCLES = 1
+    parameter int RESET_CYCLES = 1,
+    parameter bit INVARIANTS = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -546,333 +547,339 @@ module ksc_sched_formal
     end
   end
 
-  // ==========================================================================
-  // Retire invariants
-  // ==========================================================================
+  // The strengthening invariants of the induction proof are left out of the bounded proofs,
+  // whose elaboration at 64 entries they would slow down.
+  if (INVARIANTS) begin : g_inv
 
-  // These strengthen a_bounded_retire and the scoreboard properties of the checker so that they
-  // are inductive. Entries form one arrival order, every RET entry sits in exactly one stage of
-  // the retire pipeline, and an entry that can retire has waited at most as many counted cycles
-  // as it has older entries that have left the running for a pick.
-  localparam int RANK_W = $clog2(TABLE_DEPTH) + 2;
-  localparam int STAGES = 4;
+    // ==========================================================================
+    // Retire invariants
+    // ==========================================================================
 
-  entry_state_e [TABLE_DEPTH-1:0]                  table_state;
-  entry_vec_t   [TABLE_DEPTH-1:0]                  arrived_before;
-  logic         [TABLE_DEPTH-1:0][RANK_W-1:0]      rank;
-  logic         [TABLE_DEPTH-1:0][COUNT_W-1:0]     retire_wait;
-  entry_vec_t                                      unpicked;
-  entry_vec_t                                      retirable;
-  entry_vec_t   [     STAGES-1:0]                  in_stage;
-  entry_vec_t                                      alloc_vec;
-  entry_vec_t                                      pick_vec;
+    // These strengthen a_bounded_retire and the scoreboard properties of the checker so that they
+    // are inductive. Entries form one arrival order, every RET entry sits in exactly one stage of
+    // the retire pipeline, and an entry that can retire has waited at most as many counted cycles
+    // as it has older entries that have left the running for a pick.
+    localparam int RANK_W = $clog2(TABLE_DEPTH) + 2;
+    localparam int STAGES = 4;
 
-  assign table_state = u_dut.u_table.state_q;
-  assign alloc_vec   = u_dut.u_table.alloc_vec_q;
-  assign pick_vec    = u_dut.u_table.rpick_q;
+    entry_state_e [TABLE_DEPTH-1:0]                  table_state;
+    entry_vec_t   [TABLE_DEPTH-1:0]                  arrived_before;
+    logic         [TABLE_DEPTH-1:0][RANK_W-1:0]      rank;
+    logic         [TABLE_DEPTH-1:0][COUNT_W-1:0]     retire_wait;
+    entry_vec_t                                      unpicked;
+    entry_vec_t                                      retirable;
+    entry_vec_t   [     STAGES-1:0]                  in_stage;
+    entry_vec_t                                      alloc_vec;
+    entry_vec_t                                      pick_vec;
 
-  always_comb begin
-    for (int i = 0; i < TABLE_DEPTH; i++) begin
-      rank[i] = '0;
-      for (int j = 0; j < TABLE_DEPTH; j++) begin
-        if (i < j) arrived_before[j][i] = !u_dut.u_table.u_age.older_q[i][j];
-        else if (i > j) arrived_before[j][i] = u_dut.u_table.u_age.older_q[j][i];
-        else arrived_before[j][i] = 1'b0;
-        if (arrived_before[j][i]) rank[i] += 1'b1;
-      end
-      unpicked[i] = (table_state[i] == ENT_WAIT) || (table_state[i] == ENT_DISP) ||
-          (table_state[i] == ENT_DONE);
-      retirable[i] = (table_state[i] == ENT_DONE) ||
-          ((table_state[i] == ENT_DISP) && u_dut.ret.members[i]);
-      in_stage[0][i] = u_dut.u_table.rpick_valid_q && pick_vec[i];
-      in_stage[1][i] = u_dut.u_retire.p1_valid_q && (u_dut.u_retire.p1_idx_q == entry_idx_t'(i));
-      in_stage[2][i] = u_dut.u_retire.p2_valid_q && (u_dut.u_retire.p2_idx_q == entry_idx_t'(i));
-      in_stage[3][i] = u_dut.u_retire.out_valid_q && (u_dut.u_retire.out_idx_q == entry_idx_t'(i));
-    end
-  end
-
-  always_comb begin
-    if (rst_n) begin
-      a_inv_alloc_one : assert ((alloc_vec & (alloc_vec - 1'b1)) == '0);
-
-      a_inv_alloc_free : assert ((alloc_vec & ~u_dut.u_table.is_free) == '0);
-
-      a_inv_alloc_index :
-      assert ((u_dut.u_table.alloc_ok_q == (alloc_vec != '0)) &&
-              (!u_dut.u_table.alloc_ok_q ||
-               (alloc_vec == (entry_vec_t'(1) << u_dut.u_table.alloc_idx_q))));
-
-      a_inv_pick_one :
-      assert (((pick_vec & (pick_vec - 1'b1)) == '0) &&
-              (u_dut.u_table.rpick_valid_q == (pick_vec != '0)));
-    end
-  end
-
-  for (genvar e = 0; e < TABLE_DEPTH; e++) begin : g_retire_inv
-    logic [ RANK_W-1:0] ahead;
-    logic [ RANK_W-1:0] stages;
-    logic [ RANK_W-1:0] stage;
-    logic [COUNT_W-1:0] waited;
-    logic               rank_unique;
-
-    assign waited         = u_dut.u_chk.g_entry[e].wait_q;
-    assign retire_wait[e] = waited;
-
-    // Arrival order is a total order exactly when no two entries have the same rank
-    always_comb begin
-      rank_unique = 1'b1;
-      for (int j = 0; j < e; j++) begin
-        if (rank[j] == rank[e]) rank_unique = 1'b0;
-      end
-    end
+    assign table_state = u_dut.u_table.state_q;
+    assign alloc_vec   = u_dut.u_table.alloc_vec_q;
+    assign pick_vec    = u_dut.u_table.rpick_q;
 
     always_comb begin
-      ahead  = '0;
-      stages = '0;
-      stage  = '0;
-      for (int j = 0; j < TABLE_DEPTH; j++) begin
-        if (arrived_before[j][e] && unpicked[j]) ahead += 1'b1;
-      end
-      for (int k = 0; k < STAGES; k++) begin
-        if (in_stage[k][e]) begin
-          stages += 1'b1;
-          stage = RANK_W'(k);
+      for (int i = 0; i < TABLE_DEPTH; i++) begin
+        rank[i] = '0;
+        for (int j = 0; j < TABLE_DEPTH; j++) begin
+          if (i < j) arrived_before[j][i] = !u_dut.u_table.u_age.older_q[i][j];
+          else if (i > j) arrived_before[j][i] = u_dut.u_table.u_age.older_q[j][i];
+          else arrived_before[j][i] = 1'b0;
+          if (arrived_before[j][i]) rank[i] += 1'b1;
         end
+        unpicked[i] = (table_state[i] == ENT_WAIT) || (table_state[i] == ENT_DISP) ||
+            (table_state[i] == ENT_DONE);
+        retirable[i] = (table_state[i] == ENT_DONE) ||
+            ((table_state[i] == ENT_DISP) && u_dut.ret.members[i]);
+        in_stage[0][i] = u_dut.u_table.rpick_valid_q && pick_vec[i];
+        in_stage[1][i] = u_dut.u_retire.p1_valid_q && (u_dut.u_retire.p1_idx_q == entry_idx_t'(i));
+        in_stage[2][i] = u_dut.u_retire.p2_valid_q && (u_dut.u_retire.p2_idx_q == entry_idx_t'(i));
+        in_stage[3][i] = u_dut.u_retire.out_valid_q && (u_dut.u_retire.out_idx_q == entry_idx_t'(i));
       end
     end
 
     always_comb begin
       if (rst_n) begin
-        a_inv_age_order : assert (rank_unique);
+        a_inv_alloc_one : assert ((alloc_vec & (alloc_vec - 1'b1)) == '0);
 
-        a_inv_ret_staged : assert ((table_state[e] == ENT_RET) == (stages == RANK_W'(1)));
+        a_inv_alloc_free : assert ((alloc_vec & ~u_dut.u_table.is_free) == '0);
 
-        a_inv_stage_once : assert (stages <= RANK_W'(1));
+        a_inv_alloc_index :
+        assert ((u_dut.u_table.alloc_ok_q == (alloc_vec != '0)) &&
+                (!u_dut.u_table.alloc_ok_q ||
+                 (alloc_vec == (entry_vec_t'(1) << u_dut.u_table.alloc_idx_q))));
 
-        a_inv_state_legal : assert (table_state[e] <= ENT_RET);
-
-        a_inv_wait_idle :
-        assert (retirable[e] || (table_state[e] == ENT_RET) || (waited == '0));
-
-        a_inv_wait_rank :
-        assert (!retirable[e] || ((COUNT_W'(ahead) + waited) <= COUNT_W'(TABLE_DEPTH - 1)));
-
-        a_inv_wait_stage :
-        assert ((table_state[e] != ENT_RET) || (waited <= COUNT_W'(TABLE_DEPTH) + COUNT_W'(stage)));
+        a_inv_pick_one :
+        assert (((pick_vec & (pick_vec - 1'b1)) == '0) &&
+                (u_dut.u_table.rpick_valid_q == (pick_vec != '0)));
       end
     end
-  end
 
-  // ==========================================================================
-  // Reservation invariants
-  // ==========================================================================
+    for (genvar e = 0; e < TABLE_DEPTH; e++) begin : g_retire_inv
+      logic [ RANK_W-1:0] ahead;
+      logic [ RANK_W-1:0] stages;
+      logic [ RANK_W-1:0] stage;
+      logic [COUNT_W-1:0] waited;
+      logic               rank_unique;
 
-  // These make a_insert_has_entry and the held-count properties inductive. A ring's reservation
-  // covers its descriptors from the read request to the hand-off: the request not yet accepted,
-  // the beats still owed by the read slave, the three insert stages and the table entries.
-  localparam int HELD_SUM_W = HELD_W + 3;
+      assign waited         = u_dut.u_chk.g_entry[e].wait_q;
+      assign retire_wait[e] = waited;
 
-  logic [NUM_CARRIERS-1:0][HELD_SUM_W-1:0] reserved;
-  logic [  RINGS_ON-1:0][HELD_SUM_W-1:0]   owed;
-  logic [           3:0]                   queued;
-  logic                                    model_sound;
-
-  always_comb begin
-    model_sound = 1'b1;
-    queued      = '0;
-    for (int r = 0; r < RINGS_ON; r++) begin
-      owed[r] = '0;
-      queued += 4'(q_cnt[r]);
-      for (int i = 0; i < QUEUE; i++) begin
-        owed[r] += HELD_SUM_W'(q_len[r][i]);
-        if ((3'(i) < q_cnt[r]) != (q_len[r][i] != '0)) model_sound = 1'b0;
-        if (q_len[r][i] > 4'(DESC_BURST_MAX)) model_sound = 1'b0;
+      // Arrival order is a total order exactly when no two entries have the same rank
+      always_comb begin
+        rank_unique = 1'b1;
+        for (int j = 0; j < e; j++) begin
+          if (rank[j] == rank[e]) rank_unique = 1'b0;
+        end
       end
-      owed[r] -= HELD_SUM_W'(q_beat[r]);
-      if ((q_cnt[r] != '0) ? (q_beat[r] >= q_len[r][0]) : (q_beat[r] != '0)) model_sound = 1'b0;
+
+      always_comb begin
+        ahead  = '0;
+        stages = '0;
+        stage  = '0;
+        for (int j = 0; j < TABLE_DEPTH; j++) begin
+          if (arrived_before[j][e] && unpicked[j]) ahead += 1'b1;
+        end
+        for (int k = 0; k < STAGES; k++) begin
+          if (in_stage[k][e]) begin
+            stages += 1'b1;
+            stage = RANK_W'(k);
+          end
+        end
+      end
+
+      always_comb begin
+        if (rst_n) begin
+          a_inv_age_order : assert (rank_unique);
+
+          a_inv_ret_staged : assert ((table_state[e] == ENT_RET) == (stages == RANK_W'(1)));
+
+          a_inv_stage_once : assert (stages <= RANK_W'(1));
+
+          a_inv_state_legal : assert (table_state[e] <= ENT_RET);
+
+          a_inv_wait_idle :
+          assert (retirable[e] || (table_state[e] == ENT_RET) || (waited == '0));
+
+          a_inv_wait_rank :
+          assert (!retirable[e] || ((COUNT_W'(ahead) + waited) <= COUNT_W'(TABLE_DEPTH - 1)));
+
+          a_inv_wait_stage :
+          assert ((table_state[e] != ENT_RET) || (waited <= COUNT_W'(TABLE_DEPTH) + COUNT_W'(stage)));
+        end
+      end
     end
-    if (rvalid_q && ((rid_q >= CARRIER_W'(RINGS_ON)) || (q_cnt[rid_q] == '0) ||
-                     (rlast_q != ((q_beat[rid_q] + 1'b1) == q_len[rid_q][0])))) begin
-      model_sound = 1'b0;
-    end
-  end
 
-  always_comb begin
-    for (int c = 0; c < NUM_CARRIERS; c++) begin
-      reserved[c] = '0;
-      if (u_dut.u_fetch.ar_valid_q && (u_dut.u_fetch.ar_ring_q == CARRIER_W'(c))) begin
-        reserved[c] += HELD_SUM_W'(u_dut.u_fetch.ar_beats_q);
+    // ==========================================================================
+    // Reservation invariants
+    // ==========================================================================
+
+    // These make a_insert_has_entry and the held-count properties inductive. A ring's reservation
+    // covers its descriptors from the read request to the hand-off: the request not yet accepted,
+    // the beats still owed by the read slave, the three insert stages and the table entries.
+    localparam int HELD_SUM_W = HELD_W + 3;
+
+    logic [NUM_CARRIERS-1:0][HELD_SUM_W-1:0] reserved;
+    logic [  RINGS_ON-1:0][HELD_SUM_W-1:0]   owed;
+    logic [           3:0]                   queued;
+    logic                                    model_sound;
+
+    always_comb begin
+      model_sound = 1'b1;
+      queued      = '0;
+      for (int r = 0; r < RINGS_ON; r++) begin
+        owed[r] = '0;
+        queued += 4'(q_cnt[r]);
+        for (int i = 0; i < QUEUE; i++) begin
+          owed[r] += HELD_SUM_W'(q_len[r][i]);
+          if ((3'(i) < q_cnt[r]) != (q_len[r][i] != '0)) model_sound = 1'b0;
+          if (q_len[r][i] > 4'(DESC_BURST_MAX)) model_sound = 1'b0;
+        end
+        owed[r] -= HELD_SUM_W'(q_beat[r]);
+        if ((q_cnt[r] != '0) ? (q_beat[r] >= q_len[r][0]) : (q_beat[r] != '0)) model_sound = 1'b0;
       end
-      if (c < RINGS_ON) reserved[c] += owed[c];
-      if (u_dut.u_fetch.b0_valid_q && (u_dut.u_fetch.b0_ring_q == CARRIER_W'(c))) begin
-        reserved[c] += 1'b1;
+      if (rvalid_q && ((rid_q >= CARRIER_W'(RINGS_ON)) || (q_cnt[rid_q] == '0) ||
+                       (rlast_q != ((q_beat[rid_q] + 1'b1) == q_len[rid_q][0])))) begin
+        model_sound = 1'b0;
       end
-      if (u_dut.u_check.b1_valid_q && (u_dut.u_check.b1_cand_q.carrier == CARRIER_W'(c))) begin
-        reserved[c] += 1'b1;
-      end
-      if (u_dut.u_table.i_valid_q && (u_dut.u_table.i_cand_q.carrier == CARRIER_W'(c))) begin
-        reserved[c] += 1'b1;
-      end
-      for (int e = 0; e < TABLE_DEPTH; e++) begin
-        if ((table_state[e] != ENT_FREE) &&
-            (u_dut.u_table.cand_q[e].carrier == CARRIER_W'(c))) begin
+    end
+
+    always_comb begin
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        reserved[c] = '0;
+        if (u_dut.u_fetch.ar_valid_q && (u_dut.u_fetch.ar_ring_q == CARRIER_W'(c))) begin
+          reserved[c] += HELD_SUM_W'(u_dut.u_fetch.ar_beats_q);
+        end
+        if (c < RINGS_ON) reserved[c] += owed[c];
+        if (u_dut.u_fetch.b0_valid_q && (u_dut.u_fetch.b0_ring_q == CARRIER_W'(c))) begin
           reserved[c] += 1'b1;
         end
+        if (u_dut.u_check.b1_valid_q && (u_dut.u_check.b1_cand_q.carrier == CARRIER_W'(c))) begin
+          reserved[c] += 1'b1;
+        end
+        if (u_dut.u_table.i_valid_q && (u_dut.u_table.i_cand_q.carrier == CARRIER_W'(c))) begin
+          reserved[c] += 1'b1;
+        end
+        for (int e = 0; e < TABLE_DEPTH; e++) begin
+          if ((table_state[e] != ENT_FREE) &&
+              (u_dut.u_table.cand_q[e].carrier == CARRIER_W'(c))) begin
+            reserved[c] += 1'b1;
+          end
+        end
       end
     end
-  end
-
-  always_comb begin
-    if (rst_n) begin
-      a_inv_model_sound : assert (model_sound);
-
-      a_inv_request_sound :
-      assert (!u_dut.u_fetch.ar_valid_q ||
-              ((u_dut.u_fetch.ar_ring_q < CARRIER_W'(RINGS_ON)) &&
-               (u_dut.u_fetch.ar_beats_q != '0) &&
-               (u_dut.u_fetch.ar_beats_q <= BEATS_W'(DESC_BURST_MAX))));
-
-      a_inv_bursts_counted :
-      assert (u_dut.u_fetch.out_total_q ==
-              3'(queued) + 3'(u_dut.u_fetch.ar_valid_q));
-
-      a_inv_bursts_limit : assert (u_dut.u_fetch.out_total_q <= 3'(QUEUE));
-
-      a_inv_beat_stages :
-      assert ((u_dut.u_chk.beat_pipe_q[0] == u_dut.u_fetch.b0_valid_q) &&
-              (u_dut.u_chk.beat_pipe_q[1] == u_dut.u_check.b1_valid_q));
-    end
-  end
-
-  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_held_inv
-    always_comb begin
-      if (rst_n) begin
-        a_inv_held_reserved : assert (HELD_SUM_W'(u_dut.u_fetch.held_q[c]) == reserved[c]);
-
-        a_inv_held_cap :
-        assert (u_dut.u_fetch.held_q[c] <= ((c < RINGS_ON) ? HELD_W'(cap_in) : '0));
-
-        a_inv_ring_bursts :
-        assert ((c < RINGS_ON) ?
-                (u_dut.u_fetch.out_ring_q[c] ==
-                 q_cnt[c % RINGS_ON] + 3'(u_dut.u_fetch.ar_valid_q &&
-                                          (u_dut.u_fetch.ar_ring_q == CARRIER_W'(c)))) :
-                ((u_dut.u_fetch.out_ring_q[c] == '0) && (u_dut.u_fetch.beats_q[c] == '0)));
-      end
-    end
-  end
-
-  for (genvar e = 0; e < TABLE_DEPTH; e++) begin : g_stage_inv
-    always_comb begin
-      if (rst_n) begin
-        a_inv_stage_carrier :
-        assert ((!in_stage[1][e] || (u_dut.u_retire.p1_cand_q.carrier ==
-                                     u_dut.u_table.cand_q[e].carrier)) &&
-                (!in_stage[2][e] || (u_dut.u_retire.p2_cand_q.carrier ==
-                                     u_dut.u_table.cand_q[e].carrier)) &&
-                (!in_stage[3][e] || (u_dut.u_retire.out_q.carrier ==
-                                     u_dut.u_table.cand_q[e].carrier)));
-
-        a_inv_stage_index :
-        assert ((!in_stage[1][e] || (u_dut.u_retire.p1_cand_q.ring_idx ==
-                                     u_dut.u_table.cand_q[e].ring_idx)) &&
-                (!in_stage[2][e] || (u_dut.u_retire.p2_cand_q.ring_idx ==
-                                     u_dut.u_table.cand_q[e].ring_idx)) &&
-                (!in_stage[3][e] || (u_dut.u_retire.out_q.ring_idx ==
-                                     u_dut.u_table.cand_q[e].ring_idx)));
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Fetch invariants
-  // ==========================================================================
-
-  // These make the fetch order and the ring index properties inductive. A ring's fetch pointer
-  // leads the harness count of requested descriptors by the request not yet accepted, and that
-  // count leads the consumer index by the beats still owed. A ring not locked by last cycle's
-  // request holds a burst size and address that are still valid for its fetch pointer.
-  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_fetch_inv
-    logic [RING_IDX_W-1:0] pending;
-    logic [RING_IDX_W-1:0] fptr;
-    logic [RING_IDX_W-1:0] cons;
-    logic [RING_IDX_W-1:0] slot;
-    logic [           8:0] page_end;
-
-    assign fptr = u_dut.u_fetch.fptr_q[c];
-    assign cons = u_dut.u_fetch.cons_q[c];
-    assign pending = (u_dut.u_fetch.ar_valid_q && (u_dut.u_fetch.ar_ring_q == CARRIER_W'(c))) ?
-        RING_IDX_W'(u_dut.u_fetch.ar_beats_q) : '0;
-    assign slot = fptr & RING_IDX_W'(RING_ENTRIES - 1);
-    assign page_end = 9'(u_dut.u_fetch.addr_q[c][11:4]) + 9'(u_dut.u_fetch.beats_q[c]);
 
     always_comb begin
       if (rst_n) begin
-        a_inv_fetch_count :
-        assert ((fptr == (fetched_q[c] + pending)) && (returned_q[c] == cons) &&
-                (fetched_q[c] == (cons + ((c < RINGS_ON) ? RING_IDX_W'(owed[c % RINGS_ON]) :
-                                          '0))));
+        a_inv_model_sound : assert (model_sound);
 
-        a_inv_fetch_window :
-        assert (((fptr - cons) <= (prod_q[c] - cons)) &&
-                ((prod_q[c] - cons) <= RING_IDX_W'(RING_ENTRIES)));
+        a_inv_request_sound :
+        assert (!u_dut.u_fetch.ar_valid_q ||
+                ((u_dut.u_fetch.ar_ring_q < CARRIER_W'(RINGS_ON)) &&
+                 (u_dut.u_fetch.ar_beats_q != '0) &&
+                 (u_dut.u_fetch.ar_beats_q <= BEATS_W'(DESC_BURST_MAX))));
 
-        a_inv_lock :
-        assert (!u_dut.u_fetch.lock_q[c] ||
-                (u_dut.u_fetch.ar_valid_q && (u_dut.u_fetch.ar_ring_q == CARRIER_W'(c))));
+        a_inv_bursts_counted :
+        assert (u_dut.u_fetch.out_total_q ==
+                3'(queued) + 3'(u_dut.u_fetch.ar_valid_q));
 
-        a_inv_burst_next :
-        assert ((c >= RINGS_ON) || u_dut.u_fetch.lock_q[c] || (u_dut.u_fetch.beats_q[c] == '0) ||
-                ((RING_IDX_W'(u_dut.u_fetch.beats_q[c]) <= (prod_q[c] - fptr)) &&
-                 ((slot + RING_IDX_W'(u_dut.u_fetch.beats_q[c])) <= RING_IDX_W'(RING_ENTRIES)) &&
-                 (u_dut.u_fetch.addr_q[c] == (base_in[c] + (AXI_ADDR_W'(slot) << 4))) &&
-                 (page_end <= 9'd256)));
+        a_inv_bursts_limit : assert (u_dut.u_fetch.out_total_q <= 3'(QUEUE));
+
+        a_inv_beat_stages :
+        assert ((u_dut.u_chk.beat_pipe_q[0] == u_dut.u_fetch.b0_valid_q) &&
+                (u_dut.u_chk.beat_pipe_q[1] == u_dut.u_check.b1_valid_q));
       end
     end
-  end
 
-  // ==========================================================================
-  // Watched descriptor invariants
-  // ==========================================================================
+    for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_held_inv
+      always_comb begin
+        if (rst_n) begin
+          a_inv_held_reserved : assert (HELD_SUM_W'(u_dut.u_fetch.held_q[c]) == reserved[c]);
 
-  // These make a_error_retire_bound inductive. Until its hand-off, a watched descriptor that
-  // returned with a read error is in one insert stage, having waited at most one counted cycle
-  // per stage, or in a table entry as a finished BUS_ERROR record, having waited at most three
-  // counted cycles more than the entry's own retire count.
-  logic                   watch_open;
-  logic [  TABLE_DEPTH:0] watch_entry_ok;
-  logic [            2:0] watch_stage_ok;
+          a_inv_held_cap :
+          assert (u_dut.u_fetch.held_q[c] <= ((c < RINGS_ON) ? HELD_W'(cap_in) : '0));
 
-  assign watch_open = watch_q && !watch_done_q && watch_err_q;
-
-  always_comb begin
-    watch_stage_ok[0] = u_dut.u_fetch.b0_valid_q && (u_dut.u_fetch.b0_ring_q == watch_ring_q) &&
-        (u_dut.u_fetch.b0_idx_q == watch_idx_q) && u_dut.u_fetch.b0_err_q &&
-        (watch_wait_q == '0);
-    watch_stage_ok[1] = u_dut.u_check.b1_valid_q &&
-        (u_dut.u_check.b1_cand_q.carrier == watch_ring_q) &&
-        (u_dut.u_check.b1_cand_q.ring_idx == watch_idx_q) &&
-        (u_dut.u_check.b1_code_q == RES_BUS_ERROR) && (watch_wait_q <= COUNT_W'(1));
-    watch_stage_ok[2] = u_dut.u_table.i_valid_q &&
-        (u_dut.u_table.i_cand_q.carrier == watch_ring_q) &&
-        (u_dut.u_table.i_cand_q.ring_idx == watch_idx_q) &&
-        (u_dut.u_table.i_code_q == RES_BUS_ERROR) && (watch_wait_q <= COUNT_W'(2));
-    watch_entry_ok = '0;
-    for (int e = 0; e < TABLE_DEPTH; e++) begin
-      watch_entry_ok[e] = ((table_state[e] == ENT_DONE) || (table_state[e] == ENT_RET)) &&
-          (u_dut.u_table.cand_q[e].carrier == watch_ring_q) &&
-          (u_dut.u_table.cand_q[e].ring_idx == watch_idx_q) &&
-          (u_dut.u_table.code_q[e] == RES_BUS_ERROR) && !u_dut.u_table.decoded_q[e] &&
-          (watch_wait_q <= (COUNT_W'(3) + retire_wait[e]));
+          a_inv_ring_bursts :
+          assert ((c < RINGS_ON) ?
+                  (u_dut.u_fetch.out_ring_q[c] ==
+                   q_cnt[c % RINGS_ON] + 3'(u_dut.u_fetch.ar_valid_q &&
+                                            (u_dut.u_fetch.ar_ring_q == CARRIER_W'(c)))) :
+                  ((u_dut.u_fetch.out_ring_q[c] == '0) && (u_dut.u_fetch.beats_q[c] == '0)));
+        end
+      end
     end
-  end
 
-  always_comb begin
-    if (rst_n) begin
-      a_inv_watch_idle : assert (watch_q || (watch_wait_q == '0));
+    for (genvar e = 0; e < TABLE_DEPTH; e++) begin : g_stage_inv
+      always_comb begin
+        if (rst_n) begin
+          a_inv_stage_carrier :
+          assert ((!in_stage[1][e] || (u_dut.u_retire.p1_cand_q.carrier ==
+                                       u_dut.u_table.cand_q[e].carrier)) &&
+                  (!in_stage[2][e] || (u_dut.u_retire.p2_cand_q.carrier ==
+                                       u_dut.u_table.cand_q[e].carrier)) &&
+                  (!in_stage[3][e] || (u_dut.u_retire.out_q.carrier ==
+                                       u_dut.u_table.cand_q[e].carrier)));
 
-      a_inv_watch_found : assert (!watch_open || (watch_stage_ok != '0) || (watch_entry_ok != '0));
+          a_inv_stage_index :
+          assert ((!in_stage[1][e] || (u_dut.u_retire.p1_cand_q.ring_idx ==
+                                       u_dut.u_table.cand_q[e].ring_idx)) &&
+                  (!in_stage[2][e] || (u_dut.u_retire.p2_cand_q.ring_idx ==
+                                       u_dut.u_table.cand_q[e].ring_idx)) &&
+                  (!in_stage[3][e] || (u_dut.u_retire.out_q.ring_idx ==
+                                       u_dut.u_table.cand_q[e].ring_idx)));
+        end
+      end
     end
+
+    // ==========================================================================
+    // Fetch invariants
+    // ==========================================================================
+
+    // These make the fetch order and the ring index properties inductive. A ring's fetch pointer
+    // leads the harness count of requested descriptors by the request not yet accepted, and that
+    // count leads the consumer index by the beats still owed. A ring not locked by last cycle's
+    // request holds a burst size and address that are still valid for its fetch pointer.
+    for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_fetch_inv
+      logic [RING_IDX_W-1:0] pending;
+      logic [RING_IDX_W-1:0] fptr;
+      logic [RING_IDX_W-1:0] cons;
+      logic [RING_IDX_W-1:0] slot;
+      logic [           8:0] page_end;
+
+      assign fptr = u_dut.u_fetch.fptr_q[c];
+      assign cons = u_dut.u_fetch.cons_q[c];
+      assign pending = (u_dut.u_fetch.ar_valid_q && (u_dut.u_fetch.ar_ring_q == CARRIER_W'(c))) ?
+          RING_IDX_W'(u_dut.u_fetch.ar_beats_q) : '0;
+      assign slot = fptr & RING_IDX_W'(RING_ENTRIES - 1);
+      assign page_end = 9'(u_dut.u_fetch.addr_q[c][11:4]) + 9'(u_dut.u_fetch.beats_q[c]);
+
+      always_comb begin
+        if (rst_n) begin
+          a_inv_fetch_count :
+          assert ((fptr == (fetched_q[c] + pending)) && (returned_q[c] == cons) &&
+                  (fetched_q[c] == (cons + ((c < RINGS_ON) ? RING_IDX_W'(owed[c % RINGS_ON]) :
+                                            '0))));
+
+          a_inv_fetch_window :
+          assert (((fptr - cons) <= (prod_q[c] - cons)) &&
+                  ((prod_q[c] - cons) <= RING_IDX_W'(RING_ENTRIES)));
+
+          a_inv_lock :
+          assert (!u_dut.u_fetch.lock_q[c] ||
+                  (u_dut.u_fetch.ar_valid_q && (u_dut.u_fetch.ar_ring_q == CARRIER_W'(c))));
+
+          a_inv_burst_next :
+          assert ((c >= RINGS_ON) || u_dut.u_fetch.lock_q[c] || (u_dut.u_fetch.beats_q[c] == '0) ||
+                  ((RING_IDX_W'(u_dut.u_fetch.beats_q[c]) <= (prod_q[c] - fptr)) &&
+                   ((slot + RING_IDX_W'(u_dut.u_fetch.beats_q[c])) <= RING_IDX_W'(RING_ENTRIES)) &&
+                   (u_dut.u_fetch.addr_q[c] == (base_in[c] + (AXI_ADDR_W'(slot) << 4))) &&
+                   (page_end <= 9'd256)));
+        end
+      end
+    end
+
+    // ==========================================================================
+    // Watched descriptor invariants
+    // ==========================================================================
+
+    // These make a_error_retire_bound inductive. Until its hand-off, a watched descriptor that
+    // returned with a read error is in one insert stage, having waited at most one counted cycle
+    // per stage, or in a table entry as a finished BUS_ERROR record, having waited at most three
+    // counted cycles more than the entry's own retire count.
+    logic                   watch_open;
+    logic [  TABLE_DEPTH:0] watch_entry_ok;
+    logic [            2:0] watch_stage_ok;
+
+    assign watch_open = watch_q && !watch_done_q && watch_err_q;
+
+    always_comb begin
+      watch_stage_ok[0] = u_dut.u_fetch.b0_valid_q && (u_dut.u_fetch.b0_ring_q == watch_ring_q) &&
+          (u_dut.u_fetch.b0_idx_q == watch_idx_q) && u_dut.u_fetch.b0_err_q &&
+          (watch_wait_q == '0);
+      watch_stage_ok[1] = u_dut.u_check.b1_valid_q &&
+          (u_dut.u_check.b1_cand_q.carrier == watch_ring_q) &&
+          (u_dut.u_check.b1_cand_q.ring_idx == watch_idx_q) &&
+          (u_dut.u_check.b1_code_q == RES_BUS_ERROR) && (watch_wait_q <= COUNT_W'(1));
+      watch_stage_ok[2] = u_dut.u_table.i_valid_q &&
+          (u_dut.u_table.i_cand_q.carrier == watch_ring_q) &&
+          (u_dut.u_table.i_cand_q.ring_idx == watch_idx_q) &&
+          (u_dut.u_table.i_code_q == RES_BUS_ERROR) && (watch_wait_q <= COUNT_W'(2));
+      watch_entry_ok = '0;
+      for (int e = 0; e < TABLE_DEPTH; e++) begin
+        watch_entry_ok[e] = ((table_state[e] == ENT_DONE) || (table_state[e] == ENT_RET)) &&
+            (u_dut.u_table.cand_q[e].carrier == watch_ring_q) &&
+            (u_dut.u_table.cand_q[e].ring_idx == watch_idx_q) &&
+            (u_dut.u_table.code_q[e] == RES_BUS_ERROR) && !u_dut.u_table.decoded_q[e] &&
+            (watch_wait_q <= (COUNT_W'(3) + retire_wait[e]));
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        a_inv_watch_idle : assert (watch_q || (watch_wait_q == '0));
+
+        a_inv_watch_found : assert (!watch_open || (watch_stage_ok != '0) || (watch_entry_ok != '0));
+      end
+    end
+
   end
 
   // ==========================================================================
