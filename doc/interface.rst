@@ -195,11 +195,12 @@ Reset clears every control state. Registers take their reset values. The rings' 
 candidate table, the slot contexts, the fill levels and the result ring's producer index, sequence
 number and phase return to zero, and the stream waits for a first beat.
 
-CTRL.ENABLE is 0 after reset. While it is 0 the block starts no descriptor fetch and no decode.
-Fetches and decodes already started complete, and their records are written. STATUS.IDLE is 1 when
-no AXI4 transaction is outstanding, no decode or rate recovery runs and no record waits to be
-written. To reset the block without resetting its bus partners, software clears ENABLE, waits for
-IDLE and then resets the block.
+CTRL.ENABLE is 0 after reset. While it is 0 the block starts no decode and no descriptor fetch,
+except the fetch of a ring with a pending abort up to its abort snapshot (section 8.4). Fetches and
+decodes already started complete, and their records are written. STATUS.IDLE is 1 when no AXI4
+transaction is outstanding, no abort is pending, no decode or rate recovery runs and no record waits
+to be written. To reset the block without resetting its bus partners, software clears ENABLE, waits
+for IDLE and then resets the block.
 
 4 Soft-Bit Stream
 =================
@@ -859,14 +860,17 @@ first member.
 
 When carrier c of context x expires, its expired flag stays set until the context closes, and every
 table entry of that context and carrier is cancelled. A member that has not been dispatched retires
-as UNDERRUN if its region did not cover it in the cycle before the expiry and as DEADLINE
-otherwise. A dispatched member retires as DEADLINE. Its decode is dropped or stopped within the
-core's cancel latency (Decoder Algorithm, section 8), and a finished result that has not been
-handed to the result writer is replaced. A cancel does not stop rate recovery, so a group whose
-input is still in rate recovery is dropped only after its rate recovery has ended. A candidate that
-has passed the descriptor checks but is not yet in the table when the expiry or an abort occurs is
-cancelled as a table entry. A descriptor that arrives later for an expired
-context and carrier retires at once by the same rule.
+as UNDERRUN if its region did not cover it in the cycle before the expiry and as DEADLINE otherwise.
+A dispatched member retires as DEADLINE. Its decode is dropped or stopped within the core's cancel
+latency (Decoder Algorithm, section 8), and a finished result that has not been handed to the result
+writer is replaced. Rate recovery stops the job of a cancelled group. It presents no new soft-bit
+read, takes the rows already read, releases the partly filled buffer and writes one row of zeros
+marked as the last to the group's core, which then drops the group without decoding. A dispatched
+group that is cancelled before rate recovery has taken its job is taken without a buffer, so it does
+not wait for the reads of the job ahead, and gets the same row. Code construction is not stopped. A
+candidate that has passed the descriptor checks but is not yet in the table when the expiry or an
+abort occurs is cancelled as a table entry. A descriptor that arrives later for an expired context
+and carrier retires at once by the same rule.
 
 8.4 Host abort
 --------------
@@ -879,8 +883,13 @@ once RING_CONS has reached the snapshot, no read for ring c is outstanding and e
 entry of carrier c has been handed to the result writer. A cancelled group takes no new members, so
 a descriptor posted after the abort never joins a group that will not be decoded. An ABORT write
 for a carrier whose abort is pending is ignored. An abort does not expire the carrier in any
-context. Because no descriptor is fetched while ENABLE is 0, an abort of a ring that still holds
-unfetched descriptors below its snapshot completes only after ENABLE is set again.
+context.
+
+An abort completes whatever the value of ENABLE. While the abort of ring c is pending and ENABLE is
+0, ring c is fetched by the rules of section 7.2, with every burst also ending at the snapshot, and
+the descriptors retire as ABORTED by the descriptor checks without a decode. No other ring is
+fetched and no group is dispatched while ENABLE is 0. RING_SIZE of ring c must not be written while
+its abort is pending.
 
 8.5 Retirement
 --------------
@@ -893,16 +902,27 @@ its group's result is available) is handed off within 68 cycles in which the wri
 members of one group are handed off in arrival order. Records of different groups appear in
 completion order, and the order between the two cores' results is free.
 
-An entry that a deadline or an abort cancels is handed off within 754 cycles in which the writer
+An entry that a deadline or an abort cancels is handed off within 300 cycles in which the writer
 is ready, counted from the cycle after the ABORT write or the expiry, or from the return of its
-descriptor when that is later. The figure is the sum of three terms. The first is the longer of
-the hand-off and release of the core's previous result (68 cycles) and the rest of the rate
-recovery of a dispatched group, which is dropped only when its rate recovery ends (section 8.3).
-Rate recovery reads at most ceil(E / 16) + 1 rows at one row every six cycles or faster (section
-4.4), which is 654 cycles at E = 1,728. The cancelled decode then ends within 32 cycles (Decoder
-Algorithm, section 8), and the members of the cancelled group are handed off within 68 cycles. A
-descriptor that returns after the cancel has its code decided by the descriptor checks and needs
-only the last term, 68 cycles from its return.
+descriptor when that is later. The figure is the sum of three terms. The first, 200 cycles, is the
+longest of the steps that a dispatched group still needs before its core can drop it, which run
+side by side:
+
+* the hand-off and release of the core's previous result (68 cycles)
+* code construction, which takes one job at a time and is not stopped by a cancel, so a group
+  that has not been taken waits for the job ahead and then for its own, each of which writes its
+  last code-table word fewer than 100 cycles after it is taken
+* the end of the group's rate recovery, which writes the last row to the core within 96 cycles of
+  the later of the cancel and the taking of the job (section 8.3).
+
+The cancelled decode then ends within 32 cycles (Decoder Algorithm, section 8), and the members of
+the cancelled group are handed off within 68 cycles. A descriptor that returns after the cancel
+has its code decided by the descriptor checks and needs only the last term, 68 cycles from its
+return.
+
+The bound holds when the core of the cancelled group is not decoding a group that is not
+cancelled. Such a decode is not stopped, and the cancelled group waits for it and for the release
+of its result, whose time (Decoder Algorithm, section 8) is then added to the bound.
 
 9 Records and Result Ring
 =========================
