@@ -4,7 +4,7 @@
 
 [options]
 mode cover
-depth 26
+depth 27
 multiclock off
 timeout 900
 vcd off
