@@ -107,7 +107,7 @@ module ksc_path_mgr
   logic                                commit;
   logic    [LIST_SIZE-1:0]             new_live;
   logic    [LIST_SIZE-1:0][PATH_W-1:0] new_parent;
-  logic    [LIST_SIZE-1:0]             new_bit;
+  logic    [LIST_SIZE-1:0][ CANDS-1:0] new_take;
   metric_t [LIST_SIZE-1:0]             new_metric;
   metric_t                             min_metric;
 
@@ -124,7 +124,7 @@ module ksc_path_mgr
       .commit        (commit),
       .new_live      (new_live),
       .new_parent    (new_parent),
-      .new_bit       (new_bit),
+      .new_take      (new_take),
       .new_metric    (new_metric),
       .min_metric    (min_metric)
   );
@@ -278,6 +278,28 @@ module ksc_path_mgr
     end
   end
 
+  // Context of each candidate (2 x parent + bit), formed from the registers beside the selection,
+  // so that a commit only selects
+  logic    [CANDS-1:0][NODE_WORD-1:0] cand_word;
+  logic    [CANDS-1:0]                cand_flip0;
+  metric_t [CANDS-1:0]                cand_pen1;
+
+  always_comb begin
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      logic [NODE_WORD-1:0] flip;
+      flip = '0;
+      flip[5'(order_q[l][c2_split_q])] = 1'b1;
+      if (kind_q == NODE_SPC) flip[5'(order_q[l][0])] = 1'b1;
+      cand_word[2*l]    = (kind_q == NODE_REP) ? '0 : word_q[l];
+      cand_word[2*l+1]  = (kind_q == NODE_REP) ? '1 : word_q[l] ^ flip;
+      cand_flip0[2*l]   = flip0_q[l];
+      cand_flip0[2*l+1] = flip0_q[l] ^ (kind_q == NODE_SPC);
+      for (int b = 0; b < 2; b++) begin
+        cand_pen1[2*l+b] = ((kind_q == NODE_SPC) && cand_flip0[2*l+b]) ? next_minus[l] : next_plus[l];
+      end
+    end
+  end
+
   // Node context: loaded from the node statistics, copied and flipped at each commit
   always_ff @(posedge clk) begin
     if (ctl.init) begin
@@ -307,22 +329,31 @@ module ksc_path_mgr
       end
     end else if (commit) begin
       for (int t = 0; t < LIST_SIZE; t++) begin
-        logic [   PATH_W-1:0] p;
-        logic [NODE_WORD-1:0] flip;
-        logic                 flip0;
-        p     = new_parent[t];
-        flip  = '0;
-        flip0 = flip0_q[p] ^ ((kind_q == NODE_SPC) && new_bit[t]);
-        if (new_bit[t]) begin
-          flip[5'(order_q[p][c2_split_q])] = 1'b1;
-          if (kind_q == NODE_SPC) flip[5'(order_q[p][0])] = 1'b1;
+        logic     [NODE_WORD-1:0]      word;
+        logic                          flip0;
+        metric_t                       pen1;
+        logic     [NODE_BITS-1:0][2:0] order;
+        llr_abs_t [NODE_BITS-1:0]      order_abs;
+        word      = '0;
+        flip0     = 1'b0;
+        pen1      = '0;
+        order     = '0;
+        order_abs = '0;
+        for (int c = 0; c < CANDS; c++) begin
+          if (new_take[t][c]) begin
+            word      = word | cand_word[c];
+            flip0     = flip0 | cand_flip0[c];
+            pen1      = pen1 | cand_pen1[c];
+            order     = order | order_q[c/2];
+            order_abs = order_abs | order_abs_q[c/2];
+          end
         end
-        order_q[t]     <= order_q[p];
-        order_abs_q[t] <= order_abs_q[p];
+        order_q[t]     <= order;
+        order_abs_q[t] <= order_abs;
         flip0_q[t]     <= flip0;
-        word_q[t]      <= (kind_q == NODE_REP) ? {NODE_WORD{new_bit[t]}} : word_q[p] ^ flip;
+        word_q[t]      <= word;
         pen0_q[t]      <= '0;
-        pen1_q[t]      <= ((kind_q == NODE_SPC) && flip0) ? next_minus[p] : next_plus[p];
+        pen1_q[t]      <= pen1;
       end
     end
   end
