@@ -19,6 +19,8 @@ module ksc_core_path_chk
     input logic                                    stage_a,
     input logic        [LIST_SIZE-1:0]             live,
     input metric_t     [LIST_SIZE-1:0]             metric,
+    input metric_t     [LIST_SIZE-1:0]             select_metric,
+    input metric_t     [LIST_SIZE-1:0]             rebase_metric,
     input metric_t     [LIST_SIZE-1:0]             penalty0,
     input metric_t     [LIST_SIZE-1:0]             penalty1,
     input logic        [LIST_SIZE-1:0]             new_live,
@@ -128,6 +130,10 @@ module ksc_core_path_chk
 
   a_rebased :
   assert property (commit || add_now |=> rebased);
+
+  // The copies that feed the selection and the rebasing compares follow metric_q
+  a_metric_copies :
+  assert property ((select_metric == metric) && (rebase_metric == metric));
 
   a_offset_grows :
   assert property (!init |=> offset >= $past(offset));

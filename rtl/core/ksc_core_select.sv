@@ -51,8 +51,16 @@ module ksc_core_select
       exists[2*l]   = live[l];
       exists[2*l+1] = live[l];
     end
+    // Saturation flags, compared beside the sums
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      logic first_full;
+      logic next_full;
+      first_full  = metric[l] >= metric_t'(METRIC_MAX) - first_penalty1[l];
+      next_full   = metric[l] >= metric_t'(METRIC_MAX) - penalty1[l];
+      full[2*l]   = metric[l] >= metric_t'(METRIC_MAX) - penalty0[l];
+      full[2*l+1] = first ? first_full : next_full;
+    end
     for (int c = 0; c < CANDS; c++) begin
-      full[c] = total[c] >= (METRIC_W + 1)'(METRIC_MAX);
       cand[c] = full[c] ? metric_t'(METRIC_MAX) : total[c][METRIC_W-1:0];
     end
     for (int c = 0; c < CANDS; c++) begin

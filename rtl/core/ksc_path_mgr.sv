@@ -24,6 +24,13 @@ module ksc_path_mgr
   metric_t     [LIST_SIZE-1:0]                     metric_q;
   metric_abs_t                                     offset_q;
 
+  // Copies of metric_q for the selection and for the rebasing compares, each with a part of the
+  // fan-out. The keep attribute stops synthesis from merging them back into metric_q.
+  (* keep *)
+  metric_t     [LIST_SIZE-1:0]                     select_metric_q;
+  (* keep *)
+  metric_t     [LIST_SIZE-1:0]                     rebase_metric_q;
+
   // Node context, copied with the path at every commit
   logic        [LIST_SIZE-1:0][NODE_WORD-1:0]      word_q;
   logic        [LIST_SIZE-1:0][NODE_BITS-1:0][2:0] order_q;
@@ -116,7 +123,7 @@ module ksc_path_mgr
       .rst_n         (rst_n),
       .start         (c1_fire),
       .live          (live_q),
-      .metric        (metric_q),
+      .metric        (select_metric_q),
       .penalty0      (pen0_q),
       .penalty1      (pen1_q),
       .first         (!c1_sched_q),
@@ -150,25 +157,27 @@ module ksc_path_mgr
   // sources and selected behind the subtractors, because zero_add_q has a large fanout.
   always_comb begin
     logic        [LIST_SIZE-1:0][   METRIC_W:0]               spc_total;
+    logic        [LIST_SIZE-1:0]                              spc_full;
     logic signed [LIST_SIZE-1:0][LIST_SIZE-1:0][METRIC_W+1:0] zero_diff;
     logic signed [LIST_SIZE-1:0][LIST_SIZE-1:0][METRIC_W+1:0] spc_diff;
     logic signed [LIST_SIZE-1:0][LIST_SIZE-1:0][METRIC_W+1:0] diff;
     logic        [LIST_SIZE-1:0][    ABS_W-1:0]               spc_pen;
     for (int l = 0; l < LIST_SIZE; l++) begin
       spc_pen[l]   = path.parity_abs[l];
-      spc_total[l] = {1'b0, metric_q[l]} + (METRIC_W + 1)'(spc_pen[l]);
+      spc_total[l] = {1'b0, rebase_metric_q[l]} + (METRIC_W + 1)'(spc_pen[l]);
+      spc_full[l]  = rebase_metric_q[l] >= metric_t'(METRIC_MAX) - metric_t'(spc_pen[l]);
     end
     // One sum of four terms per pair, so that a single carry chain follows the adder tree
     for (int l = 0; l < LIST_SIZE; l++) begin
       for (int m = 0; m < LIST_SIZE; m++) begin
         zero_diff[l][m] = (METRIC_W + 2)'(zero_total_q[l]) - (METRIC_W + 2)'(zero_total_q[m]);
-        spc_diff[l][m] = (METRIC_W + 2)'(metric_q[l]) + (METRIC_W + 2)'(spc_pen[l]) -
-            (METRIC_W + 2)'(metric_q[m]) - (METRIC_W + 2)'(spc_pen[m]);
+        spc_diff[l][m] = (METRIC_W + 2)'(rebase_metric_q[l]) + (METRIC_W + 2)'(spc_pen[l]) -
+            (METRIC_W + 2)'(rebase_metric_q[m]) - (METRIC_W + 2)'(spc_pen[m]);
       end
     end
     for (int l = 0; l < LIST_SIZE; l++) begin
       add_total[l] = zero_add_q ? zero_total_q[l] : spc_total[l];
-      add_full[l]  = add_total[l] >= (METRIC_W + 1)'(METRIC_MAX);
+      add_full[l]  = zero_add_q ? (zero_total_q[l] >= (METRIC_W + 1)'(METRIC_MAX)) : spc_full[l];
       diff[l]      = zero_add_q ? zero_diff[l] : spc_diff[l];
     end
     add_min = '0;
@@ -263,6 +272,19 @@ module ksc_path_mgr
 
   always_ff @(posedge clk) begin
     if (add_now) offset_amount_q <= add_min;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctl.init) begin
+      select_metric_q <= '0;
+      rebase_metric_q <= '0;
+    end else if (commit) begin
+      select_metric_q <= new_metric;
+      rebase_metric_q <= new_metric;
+    end else if (add_now) begin
+      select_metric_q <= add_metric;
+      rebase_metric_q <= add_metric;
+    end
   end
 
   // Rate-0 sums over the beats of the node's step. The penalty is registered in the node's first
