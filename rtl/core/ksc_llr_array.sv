@@ -224,33 +224,55 @@ module ksc_llr_array
   logic     [LIST_SIZE-1:0][PE_COUNT-1:0] pe_neg;
   logic     [LIST_SIZE-1:0][PE_COUNT-1:0] pe_sign;
 
+  // The g step works on the magnitudes, |b + a| being |a| + |b| when the signs agree and
+  // ||a| - |b|| when they differ. beta arrives late in the cycle, so it only picks among values
+  // already formed from the registers and does not pass through a carry chain.
   always_comb begin
     for (int l = 0; l < LIST_SIZE; l++) begin
       for (int i = 0; i < PE_COUNT; i++) begin
-        llr_t                  a;
-        llr_t                  b;
-        llr_abs_t              low;
-        logic signed [LLR_W:0] sum;
-        logic signed [LLR_W:0] sum_neg;
-        logic        [LLR_W:0] sum_mag;
+        llr_t               a;
+        llr_t               b;
+        llr_abs_t           a_mag;
+        llr_abs_t           b_mag;
+        logic     [ABS_W:0] total;
+        logic     [ABS_W:0] a_over;
+        logic     [ABS_W:0] b_over;
+        logic               a_less;
+        logic               b_less;
+        logic               a_neg;
+        llr_abs_t           low;
+        llr_abs_t           gap;
+        llr_abs_t           total_sat;
         a = pe_a_q[l][i];
         b = pe_b_q[l][i];
-        low = (llr_abs(a) < llr_abs(b)) ? llr_abs(a) : llr_abs(b);
-        // The negated sum is formed beside the sum, so the magnitude needs no second carry chain
-        sum     = path.beta[l][i] ? ((LLR_W + 1)'(b) - (LLR_W + 1)'(a)) : ((LLR_W + 1)'(b) + (LLR_W + 1)'(a));
-        sum_neg = path.beta[l][i] ? ((LLR_W + 1)'(a) - (LLR_W + 1)'(b)) : (-(LLR_W + 1)'(a) - (LLR_W + 1)'(b));
-        sum_mag = sum[LLR_W] ? sum_neg : sum;
+        a_mag = llr_abs(a);
+        b_mag = llr_abs(b);
+
+        // Magnitude sum and both differences
+        total = {1'b0, a_mag} + {1'b0, b_mag};
+        a_over = {1'b0, a_mag} - {1'b0, b_mag};
+        b_over = {1'b0, b_mag} - {1'b0, a_mag};
+        a_less = a_over[ABS_W];
+        b_less = b_over[ABS_W];
+        low = a_less ? a_mag : b_mag;
+        gap = a_less ? b_over[ABS_W-1:0] : a_over[ABS_W-1:0];
+        total_sat = total[ABS_W] ? llr_abs_t'(LLR_MAX) : total[ABS_W-1:0];
+
+        // Sign of the a term of the g step, then the larger term's sign wins
+        a_neg = a[LLR_W-1] ^ path.beta[l][i];
+
         if (pe_gstep_q) begin
-          pe_out[l][i] = sat_llr(sum);
-          pe_neg[l][i] = sum[LLR_W];
-          pe_sign[l][i] = sum[LLR_W];
-          pe_mag[l][i] = (sum_mag > (LLR_W + 1)'(LLR_MAX)) ? llr_abs_t'(LLR_MAX) : sum_mag[ABS_W-1:0];
+          pe_mag[l][i]  = (a_neg == b[LLR_W-1]) ? total_sat : gap;
+          pe_neg[l][i]  = a_less ? b[LLR_W-1] : (a_neg && (b_less || b[LLR_W-1]));
+          pe_sign[l][i] = pe_neg[l][i];
         end else begin
           pe_sign[l][i] = a[LLR_W-1] ^ b[LLR_W-1];
           pe_neg[l][i]  = pe_sign[l][i] && (low != '0);
-          pe_out[l][i]  = pe_neg[l][i] ? -llr_t'({1'b0, low}) : llr_t'({1'b0, low});
           pe_mag[l][i]  = low;
         end
+
+        // Saturated to +-LLR_MAX, as the magnitude is
+        pe_out[l][i] = pe_neg[l][i] ? -llr_t'({1'b0, pe_mag[l][i]}) : llr_t'({1'b0, pe_mag[l][i]});
       end
     end
   end
