@@ -10,7 +10,8 @@ module ksc_core_node_stat
     input  logic                          load,
     input  llr_abs_t [ PE_COUNT-1:0]      magnitude,
     input  logic     [ PE_COUNT-1:0]      negative,
-    input  logic     [ PE_COUNT-1:0]      sign,
+    input  llr_abs_t [ PE_COUNT-1:0]      neg_magnitude,
+    input  llr_abs_t [ PE_COUNT-1:0]      pos_magnitude,
     input  logic     [  N_LOG_W-1:0]      stage,
     output logic     [    SUM_W-1:0]      neg_sum,
     output logic     [    SUM_W-1:0]      pos_sum,
@@ -57,13 +58,13 @@ module ksc_core_node_stat
     for (int g = 0; g < NEG_GROUPS; g++) begin
       neg_part[g] = '0;
       for (int i = GROUP * g; i < GROUP * (g + 1); i++) begin
-        neg_part[g] = neg_part[g] + ((lane_on[i] && sign[i]) ? PART_W'(magnitude[i]) : '0);
+        neg_part[g] = neg_part[g] + (lane_on[i] ? PART_W'(neg_magnitude[i]) : '0);
       end
     end
     for (int g = 0; g < POS_GROUPS; g++) begin
       pos_part[g] = '0;
       for (int i = GROUP * g; i < GROUP * (g + 1); i++) begin
-        pos_part[g] = pos_part[g] + ((lane_on[i] && !sign[i]) ? PART_W'(magnitude[i]) : '0);
+        pos_part[g] = pos_part[g] + (lane_on[i] ? PART_W'(pos_magnitude[i]) : '0);
       end
     end
   end

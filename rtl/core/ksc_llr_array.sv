@@ -217,16 +217,19 @@ module ksc_llr_array
   // Processing elements
   // ==========================================================================
 
-  // Each PE also gives the magnitude and sign of its output for the node statistics
-  // pe_sign may be set on a zero magnitude, which the sums do not mind and which saves the zero
-  // test on their path. pe_neg is the exact sign for the hard decisions.
+  // Each PE also gives the magnitude and sign of its output for the node statistics, and its
+  // magnitude split by sign for their sums. The f step splits by pe_sign, which may be set on a
+  // zero magnitude, which the sums do not mind and which saves the zero test on their path.
+  // pe_neg is the exact sign for the hard decisions.
   llr_abs_t [LIST_SIZE-1:0][PE_COUNT-1:0] pe_mag;
   logic     [LIST_SIZE-1:0][PE_COUNT-1:0] pe_neg;
+  llr_abs_t [LIST_SIZE-1:0][PE_COUNT-1:0] pe_neg_mag;
+  llr_abs_t [LIST_SIZE-1:0][PE_COUNT-1:0] pe_pos_mag;
   logic     [LIST_SIZE-1:0][PE_COUNT-1:0] pe_sign;
 
   // The g step works on the magnitudes, |b + a| being |a| + |b| when the signs agree and
-  // ||a| - |b|| when they differ. beta arrives late in the cycle, so it only picks among values
-  // already formed from the registers and does not pass through a carry chain.
+  // ||a| - |b|| when they differ. beta arrives late in the cycle, so every output is formed
+  // for both of its values from the registers and beta only makes the last pick.
   always_comb begin
     for (int l = 0; l < LIST_SIZE; l++) begin
       for (int i = 0; i < PE_COUNT; i++) begin
@@ -243,6 +246,10 @@ module ksc_llr_array
         llr_abs_t           low;
         llr_abs_t           gap;
         llr_abs_t           total_sat;
+        llr_abs_t [    1:0] mag;
+        logic     [    1:0] neg;
+        llr_abs_t [    1:0] neg_mag;
+        llr_abs_t [    1:0] pos_mag;
         a = pe_a_q[l][i];
         b = pe_b_q[l][i];
         a_mag = llr_abs(a);
@@ -258,18 +265,28 @@ module ksc_llr_array
         gap = a_less ? b_over[ABS_W-1:0] : a_over[ABS_W-1:0];
         total_sat = total[ABS_W] ? llr_abs_t'(LLR_MAX) : total[ABS_W-1:0];
 
-        // Sign of the a term of the g step, then the larger term's sign wins
-        a_neg = a[LLR_W-1] ^ path.beta[l][i];
-
-        if (pe_gstep_q) begin
-          pe_mag[l][i]  = (a_neg == b[LLR_W-1]) ? total_sat : gap;
-          pe_neg[l][i]  = a_less ? b[LLR_W-1] : (a_neg && (b_less || b[LLR_W-1]));
-          pe_sign[l][i] = pe_neg[l][i];
-        end else begin
-          pe_sign[l][i] = a[LLR_W-1] ^ b[LLR_W-1];
-          pe_neg[l][i]  = pe_sign[l][i] && (low != '0);
-          pe_mag[l][i]  = low;
+        // Outputs for beta = 0 and 1. The a term's sign is a's sign flipped by beta, and the
+        // larger term's sign wins.
+        pe_sign[l][i] = a[LLR_W-1] ^ b[LLR_W-1];
+        for (int beta = 0; beta < 2; beta++) begin
+          a_neg = a[LLR_W-1] ^ beta[0];
+          if (pe_gstep_q) begin
+            mag[beta] = (a_neg == b[LLR_W-1]) ? total_sat : gap;
+            neg[beta] = a_less ? b[LLR_W-1] : (a_neg && (b_less || b[LLR_W-1]));
+            neg_mag[beta] = neg[beta] ? mag[beta] : '0;
+            pos_mag[beta] = neg[beta] ? '0 : mag[beta];
+          end else begin
+            mag[beta] = low;
+            neg[beta] = pe_sign[l][i] && (low != '0);
+            neg_mag[beta] = pe_sign[l][i] ? low : '0;
+            pos_mag[beta] = pe_sign[l][i] ? '0 : low;
+          end
         end
+
+        pe_mag[l][i] = mag[path.beta[l][i]];
+        pe_neg[l][i] = neg[path.beta[l][i]];
+        pe_neg_mag[l][i] = neg_mag[path.beta[l][i]];
+        pe_pos_mag[l][i] = pos_mag[path.beta[l][i]];
 
         // Saturated to +-LLR_MAX, as the magnitude is
         pe_out[l][i] = pe_neg[l][i] ? -llr_t'({1'b0, pe_mag[l][i]}) : llr_t'({1'b0, pe_mag[l][i]});
@@ -292,20 +309,21 @@ module ksc_llr_array
   // cycle, so that a node can use them at once.
   for (genvar l = 0; l < LIST_SIZE; l++) begin : g_stat
     ksc_core_node_stat u_stat (
-        .clk       (clk),
-        .load      (pe_valid_q),
-        .magnitude (pe_mag[l]),
-        .negative  (pe_neg[l]),
-        .sign      (pe_sign[l]),
-        .stage     (pe_stage_q),
-        .neg_sum   (path.neg_sum[l]),
-        .pos_sum   (path.pos_sum[l]),
-        .hard      (path.hard[l]),
-        .order     (path.order[l]),
-        .order_abs (path.order_abs[l]),
-        .least_abs (path.least_abs[l]),
-        .parity    (path.parity[l]),
-        .parity_abs(path.parity_abs[l])
+        .clk          (clk),
+        .load         (pe_valid_q),
+        .magnitude    (pe_mag[l]),
+        .negative     (pe_neg[l]),
+        .neg_magnitude(pe_neg_mag[l]),
+        .pos_magnitude(pe_pos_mag[l]),
+        .stage        (pe_stage_q),
+        .neg_sum      (path.neg_sum[l]),
+        .pos_sum      (path.pos_sum[l]),
+        .hard         (path.hard[l]),
+        .order        (path.order[l]),
+        .order_abs    (path.order_abs[l]),
+        .least_abs    (path.least_abs[l]),
+        .parity       (path.parity[l]),
+        .parity_abs   (path.parity_abs[l])
     );
   end
 
