@@ -6,7 +6,8 @@
 # LIST lines: NAME FILELIST TOP DUT SEED [PLUSARGS..], '#' comments. A test passes only when
 # the simulator exits 0 and the log holds the line "TEST PASSED". A test named in the README's
 # known-issues list as "Failing test ``NAME``" may fail without failing the run; it is reported
-# either way. Tests run JOBS at a time (default: the number of processors).
+# either way. Tests run JOBS at a time (default: the number of processors), the longest first
+# by the seconds in dv/test_seconds.txt, and a test missing there first of all.
 set -u
 list=$1
 filter=${2:-}
@@ -38,14 +39,19 @@ run_one() {
 }
 export -f run_one
 export run_sim out
-printf '%s\n' "${selected[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {}
+printf '%s\n' "${selected[@]}" |
+  awk 'NR == FNR { if (!/^#/) seconds[$1] = $2; next }
+       { print ($1 in seconds ? seconds[$1] : 1e9), $0 }' dv/test_seconds.txt - |
+  sort -s -k1,1gr | cut -d' ' -f2- | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {}
 
 # Tally
 pass=0 fail=0 kfail=0 kpass=0
+: >"$out/seconds.txt"
 for line in "${selected[@]}"; do
   name=${line%% *}
   log="$out/$name.log"
   read -r status secs <"$out/$name.status" 2>/dev/null || { status=1; secs=0; }
+  echo "$name $secs" >>"$out/seconds.txt"
   ok=0
   if [[ $status -eq 0 ]] && grep -q "TEST PASSED" "$log"; then ok=1; fi
   is_known=0
