@@ -19,22 +19,24 @@ export JOBS
 all: lint test elab
 
 # ============================================================================
-# Lint, every shipped build
+# Lint, every shipped build, JOBS at a time
 # ============================================================================
 
-lint: lint-verilator lint-slang
+# Each run's output is printed in one piece when it ends
+lint:
+	@$(MAKE) --no-print-directory -Otarget -k -j$(JOBS) lint-verilator lint-slang
 
-lint-verilator:
-	@for build in $(BUILDS); do \
-	  echo "verilator lint $$build"; \
-	  verilator --lint-only -Wall rtl/lint/waivers.vlt -f rtl/ksc_$$build.f --top-module $(TOP) || exit 1; \
-	done
+lint-verilator: $(BUILDS:%=lint-verilator-%)
 
-lint-slang:
-	@for build in $(BUILDS); do \
-	  echo "slang lint $$build"; \
-	  slang --quiet -f rtl/ksc_$$build.f --top $(TOP) || exit 1; \
-	done
+lint-slang: $(BUILDS:%=lint-slang-%)
+
+lint-verilator-%:
+	@echo "verilator lint $*"
+	@verilator --lint-only -Wall rtl/lint/waivers.vlt -f rtl/ksc_$*.f --top-module $(TOP)
+
+lint-slang-%:
+	@echo "slang lint $*"
+	@slang --quiet -f rtl/ksc_$*.f --top $(TOP)
 
 # ============================================================================
 # Tests
@@ -78,14 +80,15 @@ $(BUILD)/frames:
 	dv/stim/make_frames.sh $@
 
 # ============================================================================
-# Elaboration, every shipped build
+# Elaboration, every shipped build, JOBS at a time
 # ============================================================================
 
 elab:
-	@for build in $(BUILDS); do \
-	  echo "elaborate $$build"; \
-	  $(call elab_cmd,rtl/ksc_$$build.f,$(TOP)) || exit 1; \
-	done
+	@$(MAKE) --no-print-directory -Otarget -k -j$(JOBS) $(BUILDS:%=elab-%)
+
+elab-%:
+	@echo "elaborate $*"
+	@$(call elab_cmd,rtl/ksc_$*.f,$(TOP))
 
 # ============================================================================
 # Coverage in Verilator, the test list of test-sim, JOBS at a time
