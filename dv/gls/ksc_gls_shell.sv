@@ -70,55 +70,7 @@ module ksc_top
     end
   end
 
-  ksc_top_netlist u_netlist (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .irq          (irq),
-      .apb_psel     (apb_psel),
-      .apb_penable  (apb_penable),
-      .apb_pwrite   (apb_pwrite),
-      .apb_paddr    (apb_paddr),
-      .apb_pwdata   (apb_pwdata),
-      .apb_pstrb    (apb_pstrb),
-      .apb_pprot    (apb_pprot),
-      .apb_pready   (apb_pready),
-      .apb_prdata   (apb_prdata),
-      .apb_pslverr  (apb_pslverr),
-      .m_axi_arvalid(m_axi_arvalid),
-      .m_axi_arready(m_axi_arready),
-      .m_axi_arid   (m_axi_arid),
-      .m_axi_araddr (m_axi_araddr),
-      .m_axi_arlen  (m_axi_arlen),
-      .m_axi_arsize (m_axi_arsize),
-      .m_axi_arburst(m_axi_arburst),
-      .m_axi_rvalid (m_axi_rvalid),
-      .m_axi_rready (m_axi_rready),
-      .m_axi_rid    (m_axi_rid),
-      .m_axi_rdata  (m_axi_rdata),
-      .m_axi_rresp  (m_axi_rresp),
-      .m_axi_rlast  (m_axi_rlast),
-      .m_axi_awvalid(m_axi_awvalid),
-      .m_axi_awready(m_axi_awready),
-      .m_axi_awid   (m_axi_awid),
-      .m_axi_awaddr (m_axi_awaddr),
-      .m_axi_awlen  (m_axi_awlen),
-      .m_axi_awsize (m_axi_awsize),
-      .m_axi_awburst(m_axi_awburst),
-      .m_axi_wvalid (m_axi_wvalid),
-      .m_axi_wready (m_axi_wready),
-      .m_axi_wdata  (m_axi_wdata),
-      .m_axi_wstrb  (m_axi_wstrb),
-      .m_axi_wlast  (m_axi_wlast),
-      .m_axi_bvalid (m_axi_bvalid),
-      .m_axi_bready (m_axi_bready),
-      .m_axi_bid    (m_axi_bid),
-      .m_axi_bresp  (m_axi_bresp),
-      .s_axis_tvalid(s_axis_tvalid),
-      .s_axis_tready(s_axis_tready),
-      .s_axis_tdata (s_axis_tdata),
-      .s_axis_tkeep (s_axis_tkeep),
-      .s_axis_tlast (s_axis_tlast),
-      .s_axis_tuser (s_axis_tuser)
-  );
+  // Every port of the netlist has the name and width of the shell's own
+  ksc_top_netlist u_netlist (.*);
 
 endmodule
