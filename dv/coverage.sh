@@ -101,11 +101,12 @@ start_all=$(date +%s)
 # ============================================================================
 
 # The builds and runs are written as a makefile, so that make keeps JOBS of them going and
-# starts each test as soon as its own build is done. Top-level tests come first, because they
-# are the longest. A top-level build compiles its C++ in pieces on a quarter of the processors,
-# because as a single file it keeps one gcc busy for most of the run.
+# starts each test as soon as its own build is done. Tests are listed longest first by
+# dv/test_seconds.txt, so that make starts the builds of the long tests first. A top-level build
+# compiles its C++ in pieces on a quarter of the processors, because as a single file it keeps
+# one gcc busy for most of the run.
 top_threads=$((jobs >= 8 ? jobs / 4 : (jobs >= 2 ? 2 : 1)))
-tests=() omitted=() rules=() unit_rules=() top_done=()
+tests=() omitted=() rules=()
 declare -A objs
 while read -r name filelist top dut seed rest; do
   [[ -z "$name" || "$name" == \#* ]] && continue
@@ -123,25 +124,21 @@ while read -r name filelist top dut seed rest; do
   if [[ -z ${objs[$obj]:-} ]]; then
     objs[$obj]=1
     recipe="	@$script --build $obj"
-    if [[ $filelist == dv/tb/* ]]; then
-      top_done+=("$out/obj/$obj.done")
-      rules+=("$out/obj/$obj.done:" "$recipe $top_threads $filelist $top ${params[*]:-}")
-    else
-      unit_rules+=("$out/obj/$obj.done:" "$recipe 1 $filelist $top ${params[*]:-}")
-    fi
+    threads=1
+    [[ $filelist == dv/tb/* ]] && threads=$top_threads
+    rules+=("$out/obj/$obj.done:" "$recipe $threads $filelist $top ${params[*]:-}")
   fi
   rules+=("$out/status/$name: $out/obj/$obj.done"
     "	@$script --run $name $obj $seed ${plusargs[*]:-}")
-  if [[ $filelist == dv/tb/* ]]; then tests=("$name" "${tests[@]}"); else tests+=("$name"); fi
+  tests+=("$name")
 done <"$list"
 ((${#omitted[@]} == 0)) || echo "left out of the coverage run: ${omitted[*]}"
 ((${#tests[@]} > 0)) || { echo "no test selected"; exit 1; }
-# make starts every build it can reach before it returns to a test that waits, so the unit
-# builds wait for the top-level builds, and the top-level tests get the free processors first.
-for ((i = 0; i < ${#unit_rules[@]}; i += 2)); do
-  unit_rules[i]="${unit_rules[i]} | ${top_done[*]:-}"
-done
-printf '%s\n' "all: ${tests[*]/#/$out/status/}" "${rules[@]}" "${unit_rules[@]}" >"$out/runs.mk"
+mapfile -t tests < <(printf '%s\n' "${tests[@]}" |
+  awk 'NR == FNR { if (!/^#/) seconds[$1] = $2; next }
+       { print ($1 in seconds ? seconds[$1] : 1e9), $1 }' dv/test_seconds.txt - |
+  sort -s -k1,1gr | cut -d' ' -f2)
+printf '%s\n' "all: ${tests[*]/#/$out/status/}" "${rules[@]}" >"$out/runs.mk"
 echo "${#objs[@]} builds and ${#tests[@]} tests, $jobs at a time"
 COVERAGE_OUT=$out env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory -k -j"$jobs" -f "$out/runs.mk" all
 
