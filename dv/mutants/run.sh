@@ -48,18 +48,25 @@ if [[ ${1:-} == --run ]]; then
   exit 0
 fi
 
-# One equivalence proof in a scratch folder that holds the unchanged rtl/ and dv/, with the row's
-# tree in mutant/rtl
+# One equivalence proof, once the row's tests are done and none killed it or failed to build it,
+# in a scratch folder that holds the unchanged rtl/ and dv/, with the row's tree in mutant/rtl.
+# eqy's own make takes its processors from the jobserver of the run's makefile.
 if [[ ${1:-} == --prove ]]; then
-  row=$2 proof_jobs=$3
+  row=$2 proof=$3
   copy=$out/$row
   scratch=$copy/equiv
+  [[ -f $copy/killed ]] || grep -qs "^nobuild" "$copy"/verdict/* && exit 0
   rm -rf "$scratch"
   mkdir -p "$scratch/mutant"
   cp -r rtl dv "$scratch/"
   cp -r "$copy/rtl" "$scratch/mutant/"
-  (cd "$scratch" && eqy -j "$proof_jobs" -f "dv/mutants/equiv/$row.eqy") >"$copy/eqy.log" 2>&1
-  echo "$?" >"$copy/eqy.status"
+  start=$(date +%s)
+  if [[ $proof == *.eqy ]]; then
+    (cd "$scratch" && eqy -f "$proof")
+  else
+    (cd "$scratch" && yosys -q -l yosys.log -s "$proof")
+  fi >"$copy/proof.log" 2>&1
+  echo "$? $(($(date +%s) - start))" >"$copy/proof.status"
   exit 0
 fi
 
@@ -149,28 +156,38 @@ done <"$table"
 # ============================================================================
 
 # The unchanged tree runs every test that a row uses, so that a kill always means a test that
-# passes without the fault.
+# passes without the fault. A row with a proof file is proved after its tests, and the proofs
+# come first, because they are the longest.
 make_copy "$out/base"
 declare -A base_tests
 rules=()
 targets=()
+proofs=()
 for id in "${rows[@]}"; do
+  runs=()
   for name in ${tests_of[$id]}; do
     base_tests[$name]=1
-    targets+=("$id/$name")
+    runs+=("$id/$name")
     rules+=("$id/$name:" "	@$root/dv/mutants/run.sh --run $id $name ${test_line[$name]}")
   done
+  targets+=("${runs[@]}")
+  proof=$(ls dv/mutants/equiv/"$id".{eqy,ys} 2>/dev/null)
+  [[ -n $proof ]] || continue
+  proofs+=("$id")
+  rules+=("$id/prove: ${runs[*]}" "	+@$root/dv/mutants/run.sh --prove $id $proof")
 done
 for name in "${!base_tests[@]}"; do
   targets=("base/$name" "${targets[@]}")
   rules+=("base/$name:" "	@$root/dv/mutants/run.sh --run base $name ${test_line[$name]}")
 done
+targets=("${proofs[@]/%//prove}" "${targets[@]}")
 {
   echo ".PHONY: all ${targets[*]}"
   echo "all: ${targets[*]}"
   printf '%s\n' "${rules[@]}"
 } >"$out/runs.mk"
-echo "${#rows[@]} rows, ${#targets[@]} test runs with the unchanged ones, $jobs at a time"
+echo "${#rows[@]} rows, $((${#targets[@]} - ${#proofs[@]})) test runs with the unchanged ones and" \
+  "${#proofs[@]} equivalence proofs, $jobs processes at a time"
 env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory -k -j"$jobs" -f "$out/runs.mk" all
 
 # ============================================================================
@@ -178,8 +195,8 @@ env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory -k -j"$jobs" -
 # ============================================================================
 
 # A row is KILLED when one of its tests fails by a check, an assertion or the cycle watchdog,
-# EQUIVALENT when dv/mutants/equiv/ID.eqy proves it with eqy, and WAIVED by waived.txt. eqy runs
-# in a scratch folder that holds the unchanged rtl/ and dv/, with the row's tree in mutant/rtl.
+# EQUIVALENT when dv/mutants/equiv/ID.eqy proves it with eqy or ID.ys with Yosys' equiv passes,
+# and WAIVED by waived.txt.
 base_failed=0
 for name in "${!base_tests[@]}"; do
   read -r verdict _ 2>/dev/null <"$out/base/verdict/$name" || verdict=missing
@@ -192,23 +209,6 @@ waived_count=$(grep -cE '^M[0-9]+ ' "$waived" 2>/dev/null)
 if ((${waived_count:-0} > 2)); then
   echo "waived.txt holds $waived_count rows, at most two may be waived"
   base_failed=1
-fi
-
-# Rows that no test killed and that have a proof file are proved side by side, the processors
-# shared among the proofs
-proofs=()
-for id in "${rows[@]}"; do
-  [[ -f dv/mutants/equiv/$id.eqy && ! -f $out/$id/killed ]] || continue
-  grep -qs "^nobuild" "$out/$id"/verdict/* && continue
-  proofs+=("$id")
-done
-if ((${#proofs[@]} > 0)); then
-  # Each proof may use half the processors, so that a long proof takes them over once the short
-  # ones are done
-  parallel=$((${#proofs[@]} < jobs ? ${#proofs[@]} : jobs))
-  proof_jobs=$((jobs / 2 > 0 ? jobs / 2 : 1))
-  echo "${#proofs[@]} equivalence proofs, $parallel at a time with $proof_jobs jobs each"
-  printf '%s\n' "${proofs[@]}" | xargs -P "$parallel" -I{} "$root/dv/mutants/run.sh" --prove {} "$proof_jobs"
 fi
 
 killed=0 equivalent=0 waived_rows=0 survived=0 nobuild=0 timeouts=0
@@ -235,14 +235,15 @@ for id in "${rows[@]}"; do
   fi
   [[ $all == *" timeout "* ]] && note="$note (a test reached the ${limit}s wall-clock limit, no kill)"
   [[ $all == *" missing "* ]] && note="$note (a test left no verdict)"
-  proof=dv/mutants/equiv/$id.eqy
-  if [[ -f $proof ]]; then
-    scratch=$copy/equiv
-    read -r status 2>/dev/null <"$copy/eqy.status" || status=missing
-    if [[ $status == 0 ]] && [[ -f $scratch/$id/PASS ]] && grep -q "DONE (PASS" "$copy/eqy.log"; then
-      echo "EQUIVALENT $id $unit, proved by $proof$note"; equivalent=$((equivalent + 1)); continue
+  proof=$(ls dv/mutants/equiv/"$id".{eqy,ys} 2>/dev/null)
+  if [[ -n $proof ]]; then
+    read -r status secs 2>/dev/null <"$copy/proof.status" || status=missing
+    if [[ $status == 0 ]] && { [[ -f $copy/equiv/$id/PASS ]] && grep -q "DONE (PASS" "$copy/proof.log" ||
+      grep -q "Equivalence successfully proven" "$copy/equiv/yosys.log" 2>/dev/null; }; then
+      echo "EQUIVALENT $id $unit, proved by $proof in ${secs}s$note"
+      equivalent=$((equivalent + 1)); continue
     fi
-    echo "            $id: $proof did not prove it (exit $status), see $copy/eqy.log"
+    echo "            $id: $proof did not prove it (exit $status), see $copy/proof.log"
   fi
   if grep -q "^$id " "$waived" 2>/dev/null; then
     echo "WAIVED    $id $unit ($(grep "^$id " "$waived" | cut -d' ' -f2-))$note"
