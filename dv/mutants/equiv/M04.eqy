@@ -1,14 +1,17 @@
-# M04 against the unmutated CRC select. The mutant's extra loop pass writes only past the end of
-# abs_q and beats_q, so every register and output is expected to match.
+# ----------------------------------------------------------------------------
+# M04.eqy : mutant M04 against the unmutated CRC select
+# ----------------------------------------------------------------------------
+# The mutant's extra loop pass writes only past the end of abs_q and beats_q, so every register
+# and output is expected to match. The select is read alone, its interface ports taken as
+# top-level ports with every input free. The gate is the row's tree in mutant/.
 
 [gold]
-read_slang rtl/pkg/ksc_pkg.sv rtl/pkg/ksc_tables_pkg.sv rtl/core/ksc_core_pkg.sv rtl/core/ksc_core_ctl_if.sv rtl/core/ksc_core_bits_if.sv rtl/core/ksc_core_info_if.sv rtl/core/ksc_core_final_if.sv rtl/core/ksc_crc_select.sv dv/mutants/equiv/ksc_crc_select_flat.sv --top ksc_crc_select_flat
-prep -flatten -top ksc_crc_select_flat
+read_slang rtl/pkg/ksc_pkg.sv rtl/pkg/ksc_tables_pkg.sv rtl/core/ksc_core_pkg.sv rtl/core/ksc_core_ctl_if.sv rtl/core/ksc_core_bits_if.sv rtl/core/ksc_core_info_if.sv rtl/core/ksc_core_final_if.sv rtl/core/ksc_crc_select.sv --allow-toplevel-iface-ports --top ksc_crc_select
+prep -flatten -top ksc_crc_select
 
 [gate]
-!python3 dv/mutants/equiv/apply.py M04 build/mutants/equiv/M04
-read_slang rtl/pkg/ksc_pkg.sv rtl/pkg/ksc_tables_pkg.sv rtl/core/ksc_core_pkg.sv rtl/core/ksc_core_ctl_if.sv rtl/core/ksc_core_bits_if.sv rtl/core/ksc_core_info_if.sv rtl/core/ksc_core_final_if.sv build/mutants/equiv/M04/ksc_crc_select.sv dv/mutants/equiv/ksc_crc_select_flat.sv --top ksc_crc_select_flat
-prep -flatten -top ksc_crc_select_flat
+read_slang rtl/pkg/ksc_pkg.sv rtl/pkg/ksc_tables_pkg.sv rtl/core/ksc_core_pkg.sv rtl/core/ksc_core_ctl_if.sv rtl/core/ksc_core_bits_if.sv rtl/core/ksc_core_info_if.sv rtl/core/ksc_core_final_if.sv mutant/rtl/core/ksc_crc_select.sv --allow-toplevel-iface-ports --top ksc_crc_select
+prep -flatten -top ksc_crc_select
 
 # One partition per matched signal. The plain SAT solver proves most of them quickly, and the
 # word-level solver takes the partitions that it gives up on.
