@@ -34,8 +34,6 @@ bind ksc_path_mgr ksc_core_path_chk u_path_chk (
     .metric       (metric_q),
     .select_metric(select_metric_q),
     .rebase_metric(rebase_metric_q),
-    .sched        (c1_sched_q),
-    .steer        (c1_steer_q),
     .penalty0     (pen0_q),
     .penalty1     (c1_sched_q ? pen1_q : first_pen1),
     .new_live     (new_live),

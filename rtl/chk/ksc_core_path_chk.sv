@@ -21,8 +21,6 @@ module ksc_core_path_chk
     input metric_t     [LIST_SIZE-1:0]             metric,
     input metric_t     [LIST_SIZE-1:0]             select_metric,
     input metric_t     [LIST_SIZE-1:0]             rebase_metric,
-    input logic                                    sched,
-    input logic                                    steer,
     input metric_t     [LIST_SIZE-1:0]             penalty0,
     input metric_t     [LIST_SIZE-1:0]             penalty1,
     input logic        [LIST_SIZE-1:0]             new_live,
@@ -136,10 +134,6 @@ module ksc_core_path_chk
   // The copies that feed the selection and the rebasing compares follow metric_q
   a_metric_copies :
   assert property ((select_metric == metric) && (rebase_metric == metric));
-
-  // The split-select copy follows c1_sched_q
-  a_steer_copy :
-  assert property (steer == sched);
 
   a_offset_grows :
   assert property (!init |=> offset >= $past(offset));

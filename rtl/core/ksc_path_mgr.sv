@@ -47,12 +47,6 @@ module ksc_path_mgr
   logic        [          2:0]                     split_q;
   logic        [          2:0]                     split_last_q;
   logic                                            c1_sched_q;
-
-  // Copy of c1_sched_q for the split selects at the head of the penalty and selection path,
-  // away from the other loads of c1_sched_q. The keep attribute stops synthesis from merging
-  // the two.
-  (* keep *)
-  logic                                            c1_steer_q;
   logic        [          2:0]                     c2_split_q;
   logic                                            c2_end_q;
 
@@ -63,8 +57,8 @@ module ksc_path_mgr
   // A rate-1 node of one or two leaves makes its first split in its issue cycle. Every other split
   // is scheduled from the registers, so c1_sched_q alone tells the two apart.
   assign c1_fire  = c1_sched_q || (node.valid && (node.kind == NODE_RATE1) && (node.stage <= N_LOG_W'(1)));
-  assign c1_split = c1_steer_q ? split_q : 3'd0;
-  assign c1_last = c1_steer_q ? split_last_q : ((node.stage == '0) ? 3'd0 : 3'd1);
+  assign c1_split = c1_sched_q ? split_q : 3'd0;
+  assign c1_last = c1_sched_q ? split_last_q : ((node.stage == '0) ? 3'd0 : 3'd1);
 
   // Splits per node: rate-1 min(L - 1, S), SPC min(L, S) - 1 starting at p1, repetition one
   function automatic logic [2:0] last_split(input node_e kind, input logic [N_LOG_W-1:0] stage);
@@ -228,7 +222,6 @@ module ksc_path_mgr
       split_q       <= '0;
       split_last_q  <= '0;
       c1_sched_q    <= 1'b0;
-      c1_steer_q    <= 1'b0;
       c2_split_q    <= '0;
       c2_end_q      <= 1'b0;
       zero_sum_q    <= 1'b0;
@@ -239,7 +232,6 @@ module ksc_path_mgr
       metric_q      <= '0;
       offset_q      <= '0;
       c1_sched_q    <= 1'b0;
-      c1_steer_q    <= 1'b0;
       zero_sum_q    <= 1'b0;
       zero_add_q    <= 1'b0;
       offset_wait_q <= 1'b0;
@@ -256,14 +248,11 @@ module ksc_path_mgr
         split_q <= (node.kind == NODE_SPC) ? 3'd1 : 3'd0;
         c1_sched_q   <= (node.kind == NODE_REP) || (node.kind == NODE_SPC) ||
             ((node.kind == NODE_RATE1) && (node.stage >= N_LOG_W'(2)));
-        c1_steer_q   <= (node.kind == NODE_REP) || (node.kind == NODE_SPC) ||
-            ((node.kind == NODE_RATE1) && (node.stage >= N_LOG_W'(2)));
         zero_sum_q <= node.kind == NODE_RATE0;
       end
 
       if (c1_fire) begin
         c1_sched_q <= 1'b0;
-        c1_steer_q <= 1'b0;
         split_q    <= c1_split + 3'd1;
         c2_split_q <= c1_split;
         c2_end_q   <= c1_split == c1_last;
@@ -274,7 +263,6 @@ module ksc_path_mgr
         metric_q <= new_metric;
         offset_q <= offset_add(offset_q, min_metric);
         if (!c2_end_q) c1_sched_q <= 1'b1;
-        if (!c2_end_q) c1_steer_q <= 1'b1;
       end else if (add_now) begin
         metric_q <= add_metric;
       end
