@@ -19,27 +19,25 @@ bind ksc_core ksc_core_chk u_core_chk (
 );
 
 bind ksc_path_mgr ksc_core_path_chk u_path_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .init         (ctl.init),
-    .node_valid   (node.valid),
-    .c1_fire      (c1_fire),
-    .c1_sched     (c1_sched_q),
-    .commit       (commit),
-    .add_now      (add_now),
-    .offset_wait  (offset_wait_q),
-    .done         (node.done),
-    .stage_a      (a_valid_q),
-    .live         (live_q),
-    .metric       (metric_q),
-    .select_metric(select_metric_q),
-    .rebase_metric(rebase_metric_q),
-    .penalty0     (pen0_q),
-    .penalty1     (c1_sched_q ? pen1_q : first_pen1),
-    .new_live     (new_live),
-    .new_parent   (new_parent),
-    .new_take     (new_take),
-    .offset       (offset_q)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .init       (ctl.init),
+    .node_valid (node.valid),
+    .c1_fire    (c1_fire),
+    .c1_sched   (c1_sched_q),
+    .commit     (commit),
+    .add_now    (add_now),
+    .offset_wait(offset_wait_q),
+    .done       (node.done),
+    .stage_a    (a_valid_q),
+    .live       (live_q),
+    .metric     (metric_q),
+    .penalty0   (pen0_q),
+    .penalty1   (c1_sched_q ? pen1_q : first_pen1),
+    .new_live   (new_live),
+    .new_parent (new_parent),
+    .new_bit    (new_bit),
+    .offset     (offset_q)
 );
 
 bind ksc_llr_array ksc_core_array_chk u_array_chk (

@@ -19,13 +19,11 @@ module ksc_core_path_chk
     input logic                                    stage_a,
     input logic        [LIST_SIZE-1:0]             live,
     input metric_t     [LIST_SIZE-1:0]             metric,
-    input metric_t     [LIST_SIZE-1:0]             select_metric,
-    input metric_t     [LIST_SIZE-1:0]             rebase_metric,
     input metric_t     [LIST_SIZE-1:0]             penalty0,
     input metric_t     [LIST_SIZE-1:0]             penalty1,
     input logic        [LIST_SIZE-1:0]             new_live,
     input logic        [LIST_SIZE-1:0][PATH_W-1:0] new_parent,
-    input logic        [LIST_SIZE-1:0][ CANDS-1:0] new_take,
+    input logic        [LIST_SIZE-1:0]             new_bit,
     input metric_abs_t                             offset
 );
 
@@ -45,31 +43,15 @@ module ksc_core_path_chk
     distinct = 1'b1;
     for (int t = 0; t < LIST_SIZE; t++) begin
       for (int u = t + 1; u < LIST_SIZE; u++) begin
-        if ((new_take[t] & new_take[u]) != '0) distinct = 1'b0;
+        if (new_live[t] && new_live[u] && (new_parent[t] == new_parent[u]) && (new_bit[t] == new_bit[u])) begin
+          distinct = 1'b0;
+        end
       end
     end
   end
 
   a_distinct :
   assert property (commit |-> distinct);
-
-  // A live slot takes exactly one candidate, of its parent, and an empty slot takes none
-  logic take_matches;
-
-  always_comb begin
-    take_matches = 1'b1;
-    for (int t = 0; t < LIST_SIZE; t++) begin
-      if (new_live[t]) begin
-        if (!$onehot(new_take[t])) take_matches = 1'b0;
-        if (!new_take[t][2*new_parent[t]] && !new_take[t][2*new_parent[t]+1]) take_matches = 1'b0;
-      end else if (new_take[t] != '0) begin
-        take_matches = 1'b0;
-      end
-    end
-  end
-
-  a_take_matches :
-  assert property (commit |-> take_matches);
 
   // Every survivor descends from a live path, and a parent keeps its own slot
   logic lineage;
@@ -130,10 +112,6 @@ module ksc_core_path_chk
 
   a_rebased :
   assert property (commit || add_now |=> rebased);
-
-  // The copies that feed the selection and the rebasing compares follow metric_q
-  a_metric_copies :
-  assert property ((select_metric == metric) && (rebase_metric == metric));
 
   a_offset_grows :
   assert property (!init |=> offset >= $past(offset));

@@ -18,7 +18,7 @@ module ksc_core_select
     output logic                                commit,
     output logic    [LIST_SIZE-1:0]             new_live,
     output logic    [LIST_SIZE-1:0][PATH_W-1:0] new_parent,
-    output logic    [LIST_SIZE-1:0][ CANDS-1:0] new_take,
+    output logic    [LIST_SIZE-1:0]             new_bit,
     output metric_t [LIST_SIZE-1:0]             new_metric,
     output metric_t                             min_metric
 );
@@ -51,16 +51,8 @@ module ksc_core_select
       exists[2*l]   = live[l];
       exists[2*l+1] = live[l];
     end
-    // Saturation flags, compared beside the sums
-    for (int l = 0; l < LIST_SIZE; l++) begin
-      logic first_full;
-      logic next_full;
-      first_full  = metric[l] >= metric_t'(METRIC_MAX) - first_penalty1[l];
-      next_full   = metric[l] >= metric_t'(METRIC_MAX) - penalty1[l];
-      full[2*l]   = metric[l] >= metric_t'(METRIC_MAX) - penalty0[l];
-      full[2*l+1] = first ? first_full : next_full;
-    end
     for (int c = 0; c < CANDS; c++) begin
+      full[c] = total[c] >= (METRIC_W + 1)'(METRIC_MAX);
       cand[c] = full[c] ? metric_t'(METRIC_MAX) : total[c][METRIC_W-1:0];
     end
     for (int c = 0; c < CANDS; c++) begin
@@ -118,10 +110,6 @@ module ksc_core_select
     for (int c = 0; c < CANDS; c++) rebased[c] = cand_q[c] - min_metric;
   end
 
-  // The slot logic also gives each new slot its candidate as one bit of new_take, so that the
-  // path state is copied through AND-OR selects rather than behind a decoder of the index.
-  logic [LIST_SIZE-1:0][LIST_SIZE-1:0] move;
-
   always_comb begin
     for (int l = 0; l < LIST_SIZE; l++) begin
       keep[l]  = survive_q[2*l] || survive_q[2*l+1];
@@ -133,33 +121,20 @@ module ksc_core_select
       extra_rank[l] = (PATH_W + 1)'($countones(extra & below));
       free_rank[l]  = (PATH_W + 1)'($countones(~keep & below));
     end
-
-    // Second survivor of parent l into free slot t
     for (int t = 0; t < LIST_SIZE; t++) begin
-      for (int l = 0; l < LIST_SIZE; l++) begin
-        move[t][l] = !keep[t] && extra[l] && (extra_rank[l] == free_rank[t]);
-      end
-    end
-
-    for (int t = 0; t < LIST_SIZE; t++) begin
-      new_take[t]        = '0;
-      new_take[t][2*t]   = survive_q[2*t];
-      new_take[t][2*t+1] = survive_q[2*t+1] && !survive_q[2*t];
-      new_live[t]        = keep[t];
-      new_parent[t]      = PATH_W'(t);
-      for (int l = 0; l < LIST_SIZE; l++) begin
-        if (move[t][l]) begin
-          new_take[t][2*l+1] = 1'b1;
-          new_live[t]        = 1'b1;
-          new_parent[t]      = PATH_W'(l);
+      new_live[t]   = keep[t];
+      new_parent[t] = PATH_W'(t);
+      new_bit[t]    = !survive_q[2*t];
+      new_metric[t] = survive_q[2*t] ? rebased[2*t] : rebased[2*t+1];
+      if (!keep[t]) begin
+        for (int l = 0; l < LIST_SIZE; l++) begin
+          if (extra[l] && (extra_rank[l] == free_rank[t])) begin
+            new_live[t]   = 1'b1;
+            new_parent[t] = PATH_W'(l);
+            new_bit[t]    = 1'b1;
+            new_metric[t] = rebased[2*l+1];
+          end
         end
-      end
-    end
-
-    for (int t = 0; t < LIST_SIZE; t++) begin
-      new_metric[t] = '0;
-      for (int c = 0; c < CANDS; c++) begin
-        if (new_take[t][c]) new_metric[t] = new_metric[t] | rebased[c];
       end
     end
   end

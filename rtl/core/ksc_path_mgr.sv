@@ -24,13 +24,6 @@ module ksc_path_mgr
   metric_t     [LIST_SIZE-1:0]                     metric_q;
   metric_abs_t                                     offset_q;
 
-  // Copies of metric_q for the selection and for the rebasing compares, each with a part of the
-  // fan-out. The keep attribute stops synthesis from merging them back into metric_q.
-  (* keep *)
-  metric_t     [LIST_SIZE-1:0]                     select_metric_q;
-  (* keep *)
-  metric_t     [LIST_SIZE-1:0]                     rebase_metric_q;
-
   // Node context, copied with the path at every commit
   logic        [LIST_SIZE-1:0][NODE_WORD-1:0]      word_q;
   logic        [LIST_SIZE-1:0][NODE_BITS-1:0][2:0] order_q;
@@ -114,7 +107,7 @@ module ksc_path_mgr
   logic                                commit;
   logic    [LIST_SIZE-1:0]             new_live;
   logic    [LIST_SIZE-1:0][PATH_W-1:0] new_parent;
-  logic    [LIST_SIZE-1:0][ CANDS-1:0] new_take;
+  logic    [LIST_SIZE-1:0]             new_bit;
   metric_t [LIST_SIZE-1:0]             new_metric;
   metric_t                             min_metric;
 
@@ -123,7 +116,7 @@ module ksc_path_mgr
       .rst_n         (rst_n),
       .start         (c1_fire),
       .live          (live_q),
-      .metric        (select_metric_q),
+      .metric        (metric_q),
       .penalty0      (pen0_q),
       .penalty1      (pen1_q),
       .first         (!c1_sched_q),
@@ -131,7 +124,7 @@ module ksc_path_mgr
       .commit        (commit),
       .new_live      (new_live),
       .new_parent    (new_parent),
-      .new_take      (new_take),
+      .new_bit       (new_bit),
       .new_metric    (new_metric),
       .min_metric    (min_metric)
   );
@@ -157,27 +150,25 @@ module ksc_path_mgr
   // sources and selected behind the subtractors, because zero_add_q has a large fanout.
   always_comb begin
     logic        [LIST_SIZE-1:0][   METRIC_W:0]               spc_total;
-    logic        [LIST_SIZE-1:0]                              spc_full;
     logic signed [LIST_SIZE-1:0][LIST_SIZE-1:0][METRIC_W+1:0] zero_diff;
     logic signed [LIST_SIZE-1:0][LIST_SIZE-1:0][METRIC_W+1:0] spc_diff;
     logic signed [LIST_SIZE-1:0][LIST_SIZE-1:0][METRIC_W+1:0] diff;
     logic        [LIST_SIZE-1:0][    ABS_W-1:0]               spc_pen;
     for (int l = 0; l < LIST_SIZE; l++) begin
       spc_pen[l]   = path.parity_abs[l];
-      spc_total[l] = {1'b0, rebase_metric_q[l]} + (METRIC_W + 1)'(spc_pen[l]);
-      spc_full[l]  = rebase_metric_q[l] >= metric_t'(METRIC_MAX) - metric_t'(spc_pen[l]);
+      spc_total[l] = {1'b0, metric_q[l]} + (METRIC_W + 1)'(spc_pen[l]);
     end
     // One sum of four terms per pair, so that a single carry chain follows the adder tree
     for (int l = 0; l < LIST_SIZE; l++) begin
       for (int m = 0; m < LIST_SIZE; m++) begin
         zero_diff[l][m] = (METRIC_W + 2)'(zero_total_q[l]) - (METRIC_W + 2)'(zero_total_q[m]);
-        spc_diff[l][m] = (METRIC_W + 2)'(rebase_metric_q[l]) + (METRIC_W + 2)'(spc_pen[l]) -
-            (METRIC_W + 2)'(rebase_metric_q[m]) - (METRIC_W + 2)'(spc_pen[m]);
+        spc_diff[l][m] = (METRIC_W + 2)'(metric_q[l]) + (METRIC_W + 2)'(spc_pen[l]) -
+            (METRIC_W + 2)'(metric_q[m]) - (METRIC_W + 2)'(spc_pen[m]);
       end
     end
     for (int l = 0; l < LIST_SIZE; l++) begin
       add_total[l] = zero_add_q ? zero_total_q[l] : spc_total[l];
-      add_full[l]  = zero_add_q ? (zero_total_q[l] >= (METRIC_W + 1)'(METRIC_MAX)) : spc_full[l];
+      add_full[l]  = add_total[l] >= (METRIC_W + 1)'(METRIC_MAX);
       diff[l]      = zero_add_q ? zero_diff[l] : spc_diff[l];
     end
     add_min = '0;
@@ -274,19 +265,6 @@ module ksc_path_mgr
     if (add_now) offset_amount_q <= add_min;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || ctl.init) begin
-      select_metric_q <= '0;
-      rebase_metric_q <= '0;
-    end else if (commit) begin
-      select_metric_q <= new_metric;
-      rebase_metric_q <= new_metric;
-    end else if (add_now) begin
-      select_metric_q <= add_metric;
-      rebase_metric_q <= add_metric;
-    end
-  end
-
   // Rate-0 sums over the beats of the node's step. The penalty is registered in the node's first
   // cycle and added to the metric in the next, and the rebasing follows in the third. The next
   // node uses the metrics two cycles later at the earliest.
@@ -297,28 +275,6 @@ module ksc_path_mgr
       if (path.alpha_valid) zero_acc_q[l] <= total;
       if (node.valid) zero_pen_q[l] <= sat_metric((ACC_W + 1)'(total));
       if (zero_sum_q) zero_total_q[l] <= {1'b0, metric_q[l]} + {1'b0, zero_pen_q[l]};
-    end
-  end
-
-  // Context of each candidate (2 x parent + bit), formed from the registers beside the selection,
-  // so that a commit only selects
-  logic    [CANDS-1:0][NODE_WORD-1:0] cand_word;
-  logic    [CANDS-1:0]                cand_flip0;
-  metric_t [CANDS-1:0]                cand_pen1;
-
-  always_comb begin
-    for (int l = 0; l < LIST_SIZE; l++) begin
-      logic [NODE_WORD-1:0] flip;
-      flip = '0;
-      flip[5'(order_q[l][c2_split_q])] = 1'b1;
-      if (kind_q == NODE_SPC) flip[5'(order_q[l][0])] = 1'b1;
-      cand_word[2*l]    = (kind_q == NODE_REP) ? '0 : word_q[l];
-      cand_word[2*l+1]  = (kind_q == NODE_REP) ? '1 : word_q[l] ^ flip;
-      cand_flip0[2*l]   = flip0_q[l];
-      cand_flip0[2*l+1] = flip0_q[l] ^ (kind_q == NODE_SPC);
-      for (int b = 0; b < 2; b++) begin
-        cand_pen1[2*l+b] = ((kind_q == NODE_SPC) && cand_flip0[2*l+b]) ? next_minus[l] : next_plus[l];
-      end
     end
   end
 
@@ -351,31 +307,22 @@ module ksc_path_mgr
       end
     end else if (commit) begin
       for (int t = 0; t < LIST_SIZE; t++) begin
-        logic     [NODE_WORD-1:0]      word;
-        logic                          flip0;
-        metric_t                       pen1;
-        logic     [NODE_BITS-1:0][2:0] order;
-        llr_abs_t [NODE_BITS-1:0]      order_abs;
-        word      = '0;
-        flip0     = 1'b0;
-        pen1      = '0;
-        order     = '0;
-        order_abs = '0;
-        for (int c = 0; c < CANDS; c++) begin
-          if (new_take[t][c]) begin
-            word      = word | cand_word[c];
-            flip0     = flip0 | cand_flip0[c];
-            pen1      = pen1 | cand_pen1[c];
-            order     = order | order_q[c/2];
-            order_abs = order_abs | order_abs_q[c/2];
-          end
+        logic [   PATH_W-1:0] p;
+        logic [NODE_WORD-1:0] flip;
+        logic                 flip0;
+        p     = new_parent[t];
+        flip  = '0;
+        flip0 = flip0_q[p] ^ ((kind_q == NODE_SPC) && new_bit[t]);
+        if (new_bit[t]) begin
+          flip[5'(order_q[p][c2_split_q])] = 1'b1;
+          if (kind_q == NODE_SPC) flip[5'(order_q[p][0])] = 1'b1;
         end
-        order_q[t]     <= order;
-        order_abs_q[t] <= order_abs;
+        order_q[t]     <= order_q[p];
+        order_abs_q[t] <= order_abs_q[p];
         flip0_q[t]     <= flip0;
-        word_q[t]      <= word;
+        word_q[t]      <= (kind_q == NODE_REP) ? {NODE_WORD{new_bit[t]}} : word_q[p] ^ flip;
         pen0_q[t]      <= '0;
-        pen1_q[t]      <= pen1;
+        pen1_q[t]      <= ((kind_q == NODE_SPC) && flip0) ? next_minus[p] : next_plus[p];
       end
     end
   end
