@@ -9,7 +9,8 @@ The architecture was reviewed before design work against the customer requiremen
 concrete cases through it (requests that meet on one state, full queues, errors and resets in
 mid-operation) and by recomputing its budgets. A second reading of the plan and the requirements
 added the cases R2-1 to R2-4, and a review of the reliability gate's rule before its RTL added
-G-1 to G-6. Each finding below gives the failing case, its severity, the fix or
+G-1 to G-6. A later review of the interface specification against the requirements added IR-1 to
+IR-9, and the fixes of IR-1 to IR-3 changed the scheduler, the register block and rate recovery. Each finding below gives the failing case, its severity, the fix or
 the reason for none, and the test or run that covers it. Test names are those of dv/tests.txt,
 where a name without its seed suffix stands for every seed of that test.
 
@@ -194,3 +195,72 @@ The findings and their coverage are listed below.
      - The soft-bit interface asks the demapper for 4 units per amplitude, which leaves 29 against
        23 on the same frames
      - top_uc3, full_uc3_lo, full_uc3_mid, full_uc3_hi
+   * - IR-1
+     - ENABLE is cleared while ring c holds descriptors below the snapshot of an ABORT[c] write.
+       Nothing is fetched while ENABLE is 0, so the abort never completes and the host waits for
+       ABORT_DONE until it sets ENABLE again.
+     - Serious
+     - While an abort is pending the aborting ring is fetched up to its snapshot whatever ENABLE
+       is, and its descriptors retire as ABORTED without a decode. STATUS.IDLE reads 0 while an
+       abort is requested or pending
+     - sched_abort_disabled, top_abort_disabled, regs
+   * - IR-2
+     - ABORT[c] is written with RING_PROD 40 and RING_CONS 30, ENABLE is cleared and RING_SIZE of
+       ring c is written, which resets its indices. The old snapshot stays, so the next 40
+       descriptors posted on the reset ring retire as ABORTED.
+     - Serious
+     - A RING_SIZE write to a ring is ignored from its ABORT write until the abort completes
+     - regs
+   * - IR-3
+     - A deadline expires while a dispatched AL16 group is in rate recovery. Rate recovery is not
+       stopped by a cancel, so the record waits up to 654 cycles for the reads, and the stated
+       bound left out rate recovery's own latency.
+     - Serious
+     - A cancel stops the reads of the group's job and closes its buffer short within 96 cycles,
+       and a cancelled job that is offered is taken without a buffer. The bound becomes 300
+       cycles plus the rest of a decode that is not cancelled on the same core
+     - front_rate_recovery (cancels at E = 1,728), top_abort_race, top_deadline_race,
+       top_abort_repost, top_deadline_decode, top_random
+   * - IR-4
+     - The interconnect interleaves read beats of ring 2 into a burst of ring 5. The
+       specification did not say whether the block accepts this.
+     - Serious
+     - Read data of different rings may return in any order and interleaved, because each ring
+       keeps its own indices (Interface Specification, section 7.2)
+     - top_axi_interleave
+   * - IR-5
+     - An ABORT write and a deadline expiry reach one entry a few cycles apart. The specification
+       says that the first cancel wins and that the abort wins in the same cycle, but not the
+       cycle at which each port event reaches the table, so the outcome cannot be checked from
+       the ports.
+     - Serious
+     - None yet. The top-level scoreboard accepts either code for events closer than 24 cycles,
+       and the item is listed as a known issue
+     - top_abort_race, top_deadline_race (within the tolerance)
+   * - IR-6
+     - Member A (mask {0}) decoded alone ends as CRC_EARLY_STOP, while the same frame shared with
+       member B (mask {1}) gives A NO_DCI. The decoder document said that a member's result never
+       depends on its group.
+     - Minor
+     - Only the DCI_FOUND result is independent of the group. The code of a member without a
+       survivor can depend on it, as the Decoder Algorithm, section 7.5 now states
+     - top_dedup, top_random
+   * - IR-7
+     - RES_SIZE is written with 0. The specification said that only 1 to 12 are taken, while the
+       register field and the RTL take 0 as a disabled ring.
+     - Minor
+     - A write of 0 to 12 is taken, and 0 disables the ring (section 5.4)
+     - regs
+   * - IR-8
+     - A base register written while the block runs, RES_CONS written past RES_PROD, the context
+       timers while ENABLE is 0 and DEADLINE[c] of 0 had no stated outcome.
+     - Minor
+     - Each has a row in the Interface Specification, section 12
+     - No test checks these outcomes yet
+   * - IR-9
+     - A reported gate figure of 99.98% of noise ended counts the gate's CRC term, which is the
+       event early termination also uses. The threshold term alone ends 60%.
+     - Minor
+     - The figure is reported with the share of each term, and the reliance on the CRC term is
+       listed as a known issue
+     - full_uc2_noise_gate, make gate-eval
