@@ -137,8 +137,7 @@ module ksc_sched_fetch
       else snap_beats = BEATS_W'(DESC_BURST_MAX);
 
       beats_next[c] = smaller(smaller(avail_beats, end_beats), smaller(page_beats, room_beats));
-      abort_beats_next[c] = smaller(smaller(avail_beats, snap_beats),
-                                    smaller(end_beats, smaller(page_beats, room_beats)));
+      abort_beats_next[c] = smaller(beats_next[c], snap_beats);
       if (size_log_q[c] == '0) beats_next[c] = '0;
       if ((size_log_q[c] == '0) || !pend_q[c]) abort_beats_next[c] = '0;
 
