@@ -45,42 +45,42 @@ module tb_ring_size;
   logic                    psel;
   logic                    penable;
   logic                    pwrite;
-  logic [  APB_ADDR_W-1:0] paddr;
-  logic [  APB_DATA_W-1:0] pwdata;
+  logic   [APB_ADDR_W-1:0] paddr;
+  logic   [APB_DATA_W-1:0] pwdata;
   logic                    pready;
-  logic [  APB_DATA_W-1:0] prdata;
+  logic   [APB_DATA_W-1:0] prdata;
   logic                    pslverr;
 
   logic                    arvalid;
   logic                    arready;
-  logic [    AXI_ID_W-1:0] arid;
-  logic [  AXI_ADDR_W-1:0] araddr;
-  logic [   AXI_LEN_W-1:0] arlen;
-  logic [             2:0] arsize;
-  logic [             1:0] arburst;
+  logic   [  AXI_ID_W-1:0] arid;
+  logic   [AXI_ADDR_W-1:0] araddr;
+  logic   [ AXI_LEN_W-1:0] arlen;
+  logic   [           2:0] arsize;
+  logic   [           1:0] arburst;
   logic                    rvalid;
   logic                    rready;
-  logic [    AXI_ID_W-1:0] rid;
-  logic [  AXI_DATA_W-1:0] rdata;
-  logic [             1:0] rresp;
+  logic   [  AXI_ID_W-1:0] rid;
+  logic   [AXI_DATA_W-1:0] rdata;
+  logic   [           1:0] rresp;
   logic                    rlast;
 
   logic                    awvalid;
   logic                    awready;
-  logic [    AXI_ID_W-1:0] awid;
-  logic [  AXI_ADDR_W-1:0] awaddr;
-  logic [   AXI_LEN_W-1:0] awlen;
-  logic [             2:0] awsize;
-  logic [             1:0] awburst;
+  logic   [  AXI_ID_W-1:0] awid;
+  logic   [AXI_ADDR_W-1:0] awaddr;
+  logic   [ AXI_LEN_W-1:0] awlen;
+  logic   [           2:0] awsize;
+  logic   [           1:0] awburst;
   logic                    wvalid;
   logic                    wready;
-  logic [  AXI_DATA_W-1:0] wdata;
-  logic [  AXI_STRB_W-1:0] wstrb;
+  logic   [AXI_DATA_W-1:0] wdata;
+  logic   [AXI_STRB_W-1:0] wstrb;
   logic                    wlast;
   logic                    bvalid;
   logic                    bready;
-  logic [    AXI_ID_W-1:0] bid;
-  logic [             1:0] bresp;
+  logic   [  AXI_ID_W-1:0] bid;
+  logic   [           1:0] bresp;
 
   logic                    tready;
 
@@ -154,7 +154,7 @@ module tb_ring_size;
     int                  beats;
   } burst_t;
 
-  burst_t read_queue[$];
+  burst_t read_queue     [$];
   int     read_bursts;
   int     beats_returned;
   int     beat_index;
@@ -307,9 +307,8 @@ module tb_ring_size;
     rd(OFS_RING0 + OFS_RING_PROD, prod);
     rd(OFS_RING0 + OFS_RING_CONS, cons);
     $display("after the old burst: RING_PROD %0d, RING_CONS %0d", prod, cons);
-    report.check(16'(prod[15:0] - cons[15:0]) <= 16'(1 << RING_LOG),
-                 $sformatf("RING_CONS %0d passed RING_PROD %0d of the reset ring", cons, prod),
-                 cycle);
+    report.check(16'(prod[15:0] - cons[15:0]) <= 16'(1 << RING_LOG), $sformatf(
+                 "RING_CONS %0d passed RING_PROD %0d of the reset ring", cons, prod), cycle);
 
     // one new descriptor in the empty ring
     wr(OFS_PROD_OVF, 32'hFF);
@@ -321,8 +320,9 @@ module tb_ring_size;
     report.check_eq(value, 0, "PROD_OVF after a RING_PROD step of 1 into the empty ring", cycle);
     rd(OFS_RING0 + OFS_RING_PROD, value);
     report.check_eq(value, 32'(16'(prod + 1)), "RING_PROD after a step of 1", cycle);
-    for (int wait_count = 0; wait_count < FETCH_CYCLES && read_bursts == bursts_before;
-         wait_count++) begin
+    for (
+        int wait_count = 0; wait_count < FETCH_CYCLES && read_bursts == bursts_before; wait_count++
+    ) begin
       @(negedge clk);
     end
     report.check(read_bursts > bursts_before, "the new descriptor was never fetched", cycle);
