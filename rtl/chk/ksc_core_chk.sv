@@ -5,19 +5,19 @@
 module ksc_core_chk
   import ksc_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        start,
-    input logic                        busy,
-    input logic                        running,
-    input logic                        cancel_running,
-    input logic                        gate_reject,
-    input logic                        res_valid,
-    input logic                        res_ready,
-    input logic         [ GROUP_W-1:0] res_group,
-    input dec_status_e                 res_status,
-    input rnti_result_t [NUM_RNTI-1:0] res_rnti,
-    input logic         [        15:0] res_cycles
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           start,
+    input logic                           busy,
+    input logic                           running,
+    input logic                           cancel_running,
+    input logic                           gate_reject,
+    input logic                           res_valid,
+    input logic                           res_ready,
+    input logic         [    GROUP_W-1:0] res_group,
+    input dec_status_e                    res_status,
+    input rnti_result_t [   NUM_RNTI-1:0] res_rnti,
+    input logic         [DEC_CYCLE_W-1:0] res_cycles
 );
 
   localparam int CANCEL_BOUND = 32;

@@ -29,7 +29,6 @@ module ksc_core
   // Code tables
   // ==========================================================================
 
-  localparam int CODE_ADDR_W = 8;
   localparam int DTYPE_W = $bits(desc_type_e);
 
   typedef info_entry_t [INFO_ROWS-1:0][NODE_BITS-1:0] info_table_t;
@@ -122,8 +121,6 @@ module ksc_core
   // Decode control
   // ==========================================================================
 
-  localparam int CYCLE_W = 16;
-
   typedef enum logic [2:0] {
     CORE_IDLE   = 3'd0,
     CORE_INIT   = 3'd1,
@@ -132,16 +129,16 @@ module ksc_core
     CORE_RESULT = 3'd4
   } core_state_e;
 
-  core_state_e               state_q;
-  logic                      start;
-  logic                      chan_full;
-  logic                      walk_done;
-  logic        [GROUP_W-1:0] group_q;
-  logic                      cancelled_q;
-  logic                      cancel_now;
-  logic                      cancel_q;
-  logic                      gate_reject;
-  logic        [CYCLE_W-1:0] cycles_q;
+  core_state_e                   state_q;
+  logic                          start;
+  logic                          chan_full;
+  logic                          walk_done;
+  logic        [    GROUP_W-1:0] group_q;
+  logic                          cancelled_q;
+  logic                          cancel_now;
+  logic                          cancel_q;
+  logic                          gate_reject;
+  logic        [DEC_CYCLE_W-1:0] cycles_q;
 
   assign start      = (state_q == CORE_IDLE) && code_full_q && chan_full;
   assign cancel_now = dec.cancel[group_q];
@@ -186,12 +183,12 @@ module ksc_core
       cancelled_q <= 1'b0;
       cycles_q    <= '0;
     end else begin
-      if (cycles_q != '1) cycles_q <= cycles_q + CYCLE_W'(1);
+      if (cycles_q != '1) cycles_q <= cycles_q + DEC_CYCLE_W'(1);
       case (state_q)
         CORE_IDLE: begin
           if (start) begin
             group_q     <= group_next_q;
-            cycles_q    <= CYCLE_W'(1);
+            cycles_q    <= DEC_CYCLE_W'(1);
             cancelled_q <= dec.cancel[group_next_q];
             state_q     <= dec.cancel[group_next_q] ? CORE_RESULT : CORE_INIT;
           end
@@ -275,7 +272,7 @@ module ksc_core
     if (result_load) begin
       dec.res_group   <= group_q;
       dec.res_status  <= status;
-      dec.res_cycles  <= (cycles_q == '1) ? cycles_q : cycles_q + CYCLE_W'(1);
+      dec.res_cycles  <= (cycles_q == '1) ? cycles_q : cycles_q + DEC_CYCLE_W'(1);
       dec.res_payload <= final_res.payload;
       for (int r = 0; r < NUM_RNTI; r++) begin
         dec.res_rnti[r] <= final_res.rnti[r];

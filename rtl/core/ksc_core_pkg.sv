@@ -18,6 +18,7 @@ package ksc_core_pkg;
   localparam int CANDS = 2 * LIST_SIZE;
   localparam int INFO_ROWS = (K_MAX + NODE_BITS - 1) / NODE_BITS;
   localparam int ABS_W = LLR_W - 1;
+  localparam int STEP_BEAT_W = $clog2(N_MAX / 2 / PE_COUNT);
 
   typedef logic [ABS_W-1:0] llr_abs_t;
 

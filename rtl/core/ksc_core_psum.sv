@@ -9,19 +9,19 @@ module ksc_core_psum
   import ksc_pkg::*;
   import ksc_core_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                copy_valid,
-    input  logic [LIST_SIZE-1:0][   PATH_W-1:0] copy_parent,
-    input  logic                                node_end,
-    input  logic [  N_LOG_W-1:0]                node_stage,
-    input  logic [    POS_W-1:0]                node_leaf,
-    input  logic [LIST_SIZE-1:0][NODE_WORD-1:0] node_word,
-    input  logic                                clear,
-    input  logic [  N_LOG_W-1:0]                clear_stage,
-    input  logic                                read_valid,
-    input  logic [  N_LOG_W-1:0]                read_stage,
-    input  logic [          1:0]                read_beat,
-    output logic [LIST_SIZE-1:0][ PE_COUNT-1:0] beta
+    input  logic                                  clk,
+    input  logic                                  copy_valid,
+    input  logic [  LIST_SIZE-1:0][   PATH_W-1:0] copy_parent,
+    input  logic                                  node_end,
+    input  logic [    N_LOG_W-1:0]                node_stage,
+    input  logic [      POS_W-1:0]                node_leaf,
+    input  logic [  LIST_SIZE-1:0][NODE_WORD-1:0] node_word,
+    input  logic                                  clear,
+    input  logic [    N_LOG_W-1:0]                clear_stage,
+    input  logic                                  read_valid,
+    input  logic [    N_LOG_W-1:0]                read_stage,
+    input  logic [STEP_BEAT_W-1:0]                read_beat,
+    output logic [  LIST_SIZE-1:0][ PE_COUNT-1:0] beta
 );
 
   localparam int WORD_LOG = $clog2(NODE_WORD);
@@ -70,7 +70,7 @@ module ksc_core_psum
       stage_beta[s] = '0;
       for (int l = 0; l < LIST_SIZE; l++) begin
         for (int b = 0; b < BEATS; b++) begin
-          if (read_beat == 2'(b)) begin
+          if (read_beat == STEP_BEAT_W'(b)) begin
             for (int i = 0; i < PE_LANES; i++) stage_beta[s][l][i] = part_next[l][PE_COUNT*b+i];
           end
         end

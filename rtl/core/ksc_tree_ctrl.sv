@@ -132,46 +132,56 @@ module ksc_tree_ctrl
   } walk_act_e;
 
   localparam int WAIT_W = 4;
-  localparam int BEAT_W = 2;
 
-  walk_state_e               state_q;
-  walk_act_e                 act_q;
-  logic        [N_LOG_W-1:0] cur_stage_q;
-  node_e                     cur_type_q;
-  logic        [N_LOG_W-1:0] next_stage_q;
-  logic                      walk_end_q;
-  logic        [ WAIT_W-1:0] wait_q;
-  logic        [ BEAT_W-1:0] beat_q;
-  logic        [ BEAT_W-1:0] beat_last_q;
-  logic                      beat_gstep_q;
-  logic        [N_LOG_W-1:0] beat_stage_q;
-  logic                      beat_busy_q;
-  logic        [    K_W-1:0] k_q;
-  logic        [ WAIT_W-1:0] map_wait_q;
+  // Node latencies
+  localparam int SPLIT_CYCLES = 1;
+  localparam int RATE0_CYCLES = 1;
+  localparam int REP_CYCLES = 3;
+  localparam int RATE1_1_CYCLES = 2;
+  localparam int RATE1_2_CYCLES = 4;
+  localparam int RATE1_4_CYCLES = 9;
+  localparam int RATE1_8_CYCLES = 15;
+  localparam int SPC_4_CYCLES = 7;
+  localparam int SPC_8_CYCLES = 15;
+
+  walk_state_e                   state_q;
+  walk_act_e                     act_q;
+  logic        [    N_LOG_W-1:0] cur_stage_q;
+  node_e                         cur_type_q;
+  logic        [    N_LOG_W-1:0] next_stage_q;
+  logic                          walk_end_q;
+  logic        [     WAIT_W-1:0] wait_q;
+  logic        [STEP_BEAT_W-1:0] beat_q;
+  logic        [STEP_BEAT_W-1:0] beat_last_q;
+  logic                          beat_gstep_q;
+  logic        [    N_LOG_W-1:0] beat_stage_q;
+  logic                          beat_busy_q;
+  logic        [        K_W-1:0] k_q;
+  logic        [     WAIT_W-1:0] map_wait_q;
 
   // Last beat of a step
-  function automatic logic [BEAT_W-1:0] step_last_beat(input logic [N_LOG_W-1:0] stage);
-    if (stage == N_LOG_W'(8)) return BEAT_W'(3);
-    if (stage == N_LOG_W'(7)) return BEAT_W'(1);
-    return BEAT_W'(0);
+  function automatic logic [STEP_BEAT_W-1:0] step_last_beat(input logic [N_LOG_W-1:0] stage);
+    if (stage == N_LOG_W'(8)) return STEP_BEAT_W'(3);
+    if (stage == N_LOG_W'(7)) return STEP_BEAT_W'(1);
+    return STEP_BEAT_W'(0);
   endfunction
 
   // Node latency in cycles
   function automatic logic [WAIT_W-1:0] node_latency(input node_e kind,
                                                      input logic [N_LOG_W-1:0] stage);
     case (kind)
-      NODE_RATE0: return WAIT_W'(1);
-      NODE_REP:   return WAIT_W'(3);
+      NODE_RATE0: return WAIT_W'(RATE0_CYCLES);
+      NODE_REP:   return WAIT_W'(REP_CYCLES);
       NODE_RATE1: begin
         case (stage)
-          N_LOG_W'(0): return WAIT_W'(2);
-          N_LOG_W'(1): return WAIT_W'(4);
-          N_LOG_W'(2): return WAIT_W'(9);
-          default:     return WAIT_W'(15);
+          N_LOG_W'(0): return WAIT_W'(RATE1_1_CYCLES);
+          N_LOG_W'(1): return WAIT_W'(RATE1_2_CYCLES);
+          N_LOG_W'(2): return WAIT_W'(RATE1_4_CYCLES);
+          default:     return WAIT_W'(RATE1_8_CYCLES);
         endcase
       end
-      NODE_SPC:   return (stage == N_LOG_W'(2)) ? WAIT_W'(7) : WAIT_W'(15);
-      default:    return WAIT_W'(1);
+      NODE_SPC:   return (stage == N_LOG_W'(2)) ? WAIT_W'(SPC_4_CYCLES) : WAIT_W'(SPC_8_CYCLES);
+      default:    return WAIT_W'(SPLIT_CYCLES);
     endcase
   endfunction
 
@@ -236,8 +246,8 @@ module ksc_tree_ctrl
     end else begin
       if (wait_q != '0) wait_q <= wait_q - WAIT_W'(1);
       if (beat_busy_q) begin
-        beat_q <= beat_q + BEAT_W'(1);
-        if (beat_q + BEAT_W'(1) == beat_last_q) beat_busy_q <= 1'b0;
+        beat_q <= beat_q + STEP_BEAT_W'(1);
+        if (beat_q + STEP_BEAT_W'(1) == beat_last_q) beat_busy_q <= 1'b0;
       end
 
       case (state_q)
@@ -303,7 +313,7 @@ module ksc_tree_ctrl
   assign step.valid = issue_f || issue_g || beat_busy_q;
   assign step.gstep = beat_busy_q ? beat_gstep_q : (act_q == ACT_ADVANCE);
   assign step.stage = beat_busy_q ? beat_stage_q : look_stage;
-  assign step.beat  = beat_busy_q ? beat_q + BEAT_W'(1) : '0;
+  assign step.beat  = beat_busy_q ? beat_q + STEP_BEAT_W'(1) : '0;
   assign step.first = !beat_busy_q;
 
   assign node.valid = issue_node;

@@ -18,7 +18,6 @@ module ksc_code_build
 
   localparam int FROZEN_WORD_W = $clog2(CODE_FROZEN_WORDS);
   localparam int WORD_LOG = $clog2(CODE_DATA_W);
-  localparam int CODE_ADDR_W = 8;
   localparam logic [NUM_RNTI-1:0] PBCH_RNTI_MASK = NUM_RNTI'(1);
 
   // DCI seeds, the CRC of 24 ones followed by A zeros. Entries above A_MAX are zero so that

@@ -5,15 +5,13 @@
 module ksc_code_build_info
   import ksc_pkg::*;
   import ksc_tables_pkg::*;
-#(
-    localparam int ADDR_W = 8
-) (
+(
     input  logic                   clk,
     input  logic                   rst_n,
     input  logic                   start,
     input  logic [        A_W-1:0] a,
     output logic                   word_valid,
-    output logic [     ADDR_W-1:0] word_addr,
+    output logic [CODE_ADDR_W-1:0] word_addr,
     output logic [CODE_DATA_W-1:0] word_data,
     output logic                   done
 );
@@ -30,8 +28,8 @@ module ksc_code_build_info
   localparam int PACK_SLOT_W = $clog2(PACK_SLOTS + 1);
   localparam int PAYLOAD_LIMIT = K_MAX - CRC_W;
 
-  // Tables padded to a power of two, so a beat past the pattern reads a defined entry that is
-  // never kept. Line coverage leaves out the elaboration-time functions.
+  // The tables are padded to a power of two, so a beat past the pattern reads a defined entry
+  // that is never kept. The functions run at elaboration only and are left out of line coverage.
   localparam int TABLE_LEN = PACK_LANES << BEAT_W;
 
   // verilator coverage_off
@@ -106,7 +104,7 @@ module ksc_code_build_info
   end
 
   // ==========================================================================
-  // Stage 1: read one word's worth of pattern entries
+  // Pattern read
   // ==========================================================================
 
   logic                                    read_valid_q;
@@ -129,16 +127,16 @@ module ksc_code_build_info
     for (int lane = 0; lane < PACK_LANES; lane++) begin
       int          t;
       info_entry_t role;
-      t                 = PACK_LANES * int'(beat) + lane;
-      role              = PATTERN_ROLES[t];
-      role.index        = PATTERN_VALUES[t] - lower_q;
+      t          = PACK_LANES * int'(beat) + lane;
+      role       = PATTERN_ROLES[t];
+      role.index = PATTERN_VALUES[t] - lower_q;
       read_keep_q[lane] <= PATTERN_PRESENT[t] && (PATTERN_VALUES[t] >= lower_q);
       read_role_q[lane] <= role;
     end
   end
 
   // ==========================================================================
-  // Stage 2: pack kept entries into four-entry words
+  // Word packing
   // ==========================================================================
 
   logic [       HOLD-1:0][INFO_ENTRY_W-1:0] hold_q;
@@ -149,6 +147,7 @@ module ksc_code_build_info
   logic                                     full;
   logic [PACK_SLOT_W-1:0]                   leftover;
 
+  // Held entries first, then kept lanes
   always_comb begin
     for (int s = 0; s < PACK_SLOTS; s++) begin
       slot[s] = (s < HOLD && PACK_SLOT_W'(s) < hold_count_q) ? hold_q[s] : '0;
@@ -164,6 +163,7 @@ module ksc_code_build_info
     leftover = full ? fill - PACK_SLOT_W'(PACK_LANES) : fill;
   end
 
+  // Word valid and address
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       hold_count_q <= '0;

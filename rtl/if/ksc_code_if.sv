@@ -6,12 +6,12 @@
 interface ksc_code_if;
   import ksc_pkg::*;
 
-  logic                   valid;
-  logic [CORE_W-1:0]      core;
-  code_kind_e             kind;
-  logic [7:0]             addr;
-  logic [CODE_DATA_W-1:0] data;
-  logic                   last;
+  logic                         valid;
+  logic       [     CORE_W-1:0] core;
+  code_kind_e                   kind;
+  logic       [CODE_ADDR_W-1:0] addr;
+  logic       [CODE_DATA_W-1:0] data;
+  logic                         last;
 
   modport cb(output valid, core, kind, addr, data, last);
   modport core_in(input valid, core, kind, addr, data, last);

@@ -7,20 +7,26 @@
 interface ksc_dec_if;
   import ksc_pkg::*;
 
-  logic                                    start;
-  logic [GROUP_W-1:0]                      start_group;
-  logic                                    busy;
-  logic [TABLE_DEPTH-1:0]                  cancel;
-  logic                                    res_valid;
-  logic                                    res_ready;
-  logic [GROUP_W-1:0]                      res_group;
-  dec_status_e                             res_status;
-  rnti_result_t [NUM_RNTI-1:0]             res_rnti;
-  logic [LIST_SIZE-1:0][A_MAX-1:0]         res_payload;
-  logic [15:0]                             res_cycles;
+  logic                                      start;
+  logic         [    GROUP_W-1:0]            start_group;
+  logic                                      busy;
+  logic         [TABLE_DEPTH-1:0]            cancel;
+  logic                                      res_valid;
+  logic                                      res_ready;
+  logic         [    GROUP_W-1:0]            res_group;
+  dec_status_e                               res_status;
+  rnti_result_t [   NUM_RNTI-1:0]            res_rnti;
+  logic         [  LIST_SIZE-1:0][A_MAX-1:0] res_payload;
+  logic         [DEC_CYCLE_W-1:0]            res_cycles;
 
-  modport core(output start, start_group, busy, res_valid, res_group, res_status, res_rnti, res_payload,
-               res_cycles, input cancel, res_ready);
-  modport sched(input start, start_group, busy, res_valid, res_group, res_status, res_rnti, res_payload,
-                res_cycles, output cancel, res_ready);
+  modport core(
+      output start, start_group, busy, res_valid, res_group, res_status, res_rnti, res_payload,
+               res_cycles,
+      input cancel, res_ready
+  );
+  modport sched(
+      input start, start_group, busy, res_valid, res_group, res_status, res_rnti, res_payload,
+                res_cycles,
+      output cancel, res_ready
+  );
 endinterface

@@ -156,16 +156,16 @@ package ksc_pkg;
   localparam int LMAX_W = 2;
 
   typedef struct packed {
-    logic [CAND_ID_W-1:0]  cand_id;
-    logic [SLOT_W-1:0]     slot;
-    logic [CARRIER_W-1:0]  carrier;
-    logic [1:0]            dtype;
-    logic [A_W-1:0]        a;
-    logic [AL_LOG_W-1:0]   al_log;
-    logic [CCE_W-1:0]      cce;
-    logic [NUM_RNTI-1:0]   rnti_mask;
-    logic [CELL_ID_W-1:0]  cell_id;
-    logic [LMAX_W-1:0]     lmax;
+    logic [CAND_ID_W-1:0] cand_id;
+    logic [SLOT_W-1:0]    slot;
+    logic [CARRIER_W-1:0] carrier;
+    logic [1:0]           dtype;
+    logic [A_W-1:0]       a;
+    logic [AL_LOG_W-1:0]  al_log;
+    logic [CCE_W-1:0]     cce;
+    logic [NUM_RNTI-1:0]  rnti_mask;
+    logic [CELL_ID_W-1:0] cell_id;
+    logic [LMAX_W-1:0]    lmax;
   } desc_t;
 
   function automatic desc_t desc_unpack(input logic [AXI_DATA_W-1:0] beat);
@@ -241,19 +241,19 @@ package ksc_pkg;
   function automatic logic [2*AXI_DATA_W-1:0] rec_pack(input rec_t r, input logic [SEQ_W-1:0] seq,
                                                        input logic phase);
     logic [2*AXI_DATA_W-1:0] bits;
-    bits                                                 = '0;
-    bits[REC_CAND_ID_LSB+:CAND_ID_W]                     = r.cand_id;
-    bits[REC_SEQ_LSB+:SEQ_W]                             = seq;
-    bits[REC_CODE_LSB+:5]                                = r.code;
-    bits[REC_CARRIER_LSB+:CARRIER_W]                     = r.carrier;
-    bits[REC_RNTI_IDX_LSB+:RNTI_IDX_W]                   = r.rnti_idx;
-    bits[REC_PHASE_BIT]                                  = phase;
-    bits[REC_RING_IDX_LSB+:RING_IDX_W]                   = r.ring_idx;
-    bits[REC_SLOT_LSB+:SLOT_W]                           = r.slot;
-    bits[REC_A_LSB+:A_W]                                 = r.a;
-    bits[REC_METRIC_LSB+:METRIC_ABS_W]                   = r.metric;
-    bits[REC_PAYLOAD_HI_LSB+:REC_PAYLOAD_HI_W]           = r.payload[REC_PAYLOAD_LO_W+:REC_PAYLOAD_HI_W];
-    bits[REC_PAYLOAD_LO_LSB+:REC_PAYLOAD_LO_W]           = r.payload[REC_PAYLOAD_LO_W-1:0];
+    bits                                       = '0;
+    bits[REC_CAND_ID_LSB+:CAND_ID_W]           = r.cand_id;
+    bits[REC_SEQ_LSB+:SEQ_W]                   = seq;
+    bits[REC_CODE_LSB+:5]                      = r.code;
+    bits[REC_CARRIER_LSB+:CARRIER_W]           = r.carrier;
+    bits[REC_RNTI_IDX_LSB+:RNTI_IDX_W]         = r.rnti_idx;
+    bits[REC_PHASE_BIT]                        = phase;
+    bits[REC_RING_IDX_LSB+:RING_IDX_W]         = r.ring_idx;
+    bits[REC_SLOT_LSB+:SLOT_W]                 = r.slot;
+    bits[REC_A_LSB+:A_W]                       = r.a;
+    bits[REC_METRIC_LSB+:METRIC_ABS_W]         = r.metric;
+    bits[REC_PAYLOAD_HI_LSB+:REC_PAYLOAD_HI_W] = r.payload[REC_PAYLOAD_LO_W+:REC_PAYLOAD_HI_W];
+    bits[REC_PAYLOAD_LO_LSB+:REC_PAYLOAD_LO_W] = r.payload[REC_PAYLOAD_LO_W-1:0];
     return bits;
   endfunction
 
@@ -341,14 +341,14 @@ package ksc_pkg;
 
   // Counters in address order
   typedef enum int {
-    CNT_DESC     = 0,
-    CNT_DECODE   = 1,
-    CNT_RECORD   = 2,
-    CNT_DCI      = 3,
-    CNT_EARLY    = 4,
-    CNT_GATE     = 5,
-    CNT_ERRCODE  = 6,
-    CNT_DROPPED  = 7
+    CNT_DESC    = 0,
+    CNT_DECODE  = 1,
+    CNT_RECORD  = 2,
+    CNT_DCI     = 3,
+    CNT_EARLY   = 4,
+    CNT_GATE    = 5,
+    CNT_ERRCODE = 6,
+    CNT_DROPPED = 7
   } cnt_e;
   localparam int NUM_CNT = 8;
 
@@ -383,14 +383,14 @@ package ksc_pkg;
   // ==========================================================================
 
   typedef struct packed {
-    logic [SLOT_W-1:0]                                slot;
-    logic                                             et_en;
-    logic                                             gate_en;
-    gate_al_cfg_t [GATE_AL_NUM-1:0]                   gate_al;
-    logic [NUM_CARRIERS-1:0][REGION_BASE_W-1:0]       region_base;
-    logic [NUM_CARRIERS-1:0][CCE_CNT_W-1:0]           region_size;
-    logic [NUM_CARRIERS-1:0][DEADLINE_W-1:0]          deadline;
-    logic [NUM_RNTI-1:0][RNTI_W-1:0]                  rnti;
+    logic [SLOT_W-1:0]                          slot;
+    logic                                       et_en;
+    logic                                       gate_en;
+    gate_al_cfg_t [GATE_AL_NUM-1:0]             gate_al;
+    logic [NUM_CARRIERS-1:0][REGION_BASE_W-1:0] region_base;
+    logic [NUM_CARRIERS-1:0][CCE_CNT_W-1:0]     region_size;
+    logic [NUM_CARRIERS-1:0][DEADLINE_W-1:0]    deadline;
+    logic [NUM_RNTI-1:0][RNTI_W-1:0]            rnti;
   } ctx_cfg_t;
 
   // ==========================================================================
@@ -417,6 +417,7 @@ package ksc_pkg;
   } code_kind_e;
 
   localparam int CODE_DATA_W = 128;
+  localparam int CODE_ADDR_W = 8;
   localparam int CODE_FROZEN_WORDS = N_MAX / CODE_DATA_W;
   localparam int INFO_PER_WORD = 3;
   localparam int INFO_WORDS = (K_MAX + INFO_PER_WORD - 1) / INFO_PER_WORD;
@@ -424,24 +425,24 @@ package ksc_pkg;
   // One decoded bit's role. index is the bit's position in c_0 .. c_(K-1), which for a payload
   // bit is its payload index. value is a payload bit's CRC column or a CRC bit's index j.
   typedef struct packed {
-    logic              is_crc;
-    logic [K_W-1:0]    index;
-    logic [CRC_W-1:0]  value;
+    logic             is_crc;
+    logic [K_W-1:0]   index;
+    logic [CRC_W-1:0] value;
   } info_entry_t;
 
   localparam int INFO_ENTRY_W = $bits(info_entry_t);
 
   // Decode parameters (CODE_PARAM word)
   typedef struct packed {
-    logic [AL_LOG_W-1:0]   al_log;
-    logic [GROUP_W-1:0]    group;
-    logic [1:0]            dtype;
-    logic [CTX_W-1:0]      ctx;
-    logic [N_LOG_W-1:0]    n_log;
-    logic [K_W-1:0]        k;
-    logic [A_W-1:0]        a;
-    logic [NUM_RNTI-1:0]   rnti_mask;
-    logic [CRC_W-1:0]      crc_seed;
+    logic [AL_LOG_W-1:0] al_log;
+    logic [GROUP_W-1:0]  group;
+    logic [1:0]          dtype;
+    logic [CTX_W-1:0]    ctx;
+    logic [N_LOG_W-1:0]  n_log;
+    logic [K_W-1:0]      k;
+    logic [A_W-1:0]      a;
+    logic [NUM_RNTI-1:0] rnti_mask;
+    logic [CRC_W-1:0]    crc_seed;
   } code_param_t;
 
   // Core outcome of one decode
@@ -452,10 +453,12 @@ package ksc_pkg;
     DEC_CANCELLED = 3'd3
   } dec_status_e;
 
+  localparam int DEC_CYCLE_W = 16;
+
   typedef struct packed {
-    logic                     found;
-    logic [PATH_W-1:0]        path;
-    logic [METRIC_ABS_W-1:0]  metric;
+    logic                    found;
+    logic [PATH_W-1:0]       path;
+    logic [METRIC_ABS_W-1:0] metric;
   } rnti_result_t;
 
   localparam int CHAN_ROW_LLRS = 8;
@@ -477,11 +480,12 @@ package ksc_pkg;
     return result;
   endfunction
 
-  function automatic logic [N_LOG_W-1:0] code_n_log(input logic [K_W-1:0] k, input logic [E_W-1:0] e);
+  function automatic logic [N_LOG_W-1:0] code_n_log(input logic [K_W-1:0] k,
+                                                    input logic [E_W-1:0] e);
     logic [N_LOG_W-1:0] n1;
     logic [N_LOG_W-1:0] n2;
     logic [N_LOG_W-1:0] n;
-    logic [E_W+3:0]     half_pow;
+    logic [    E_W+3:0] half_pow;
     n1       = ceil_log2_e(e);
     half_pow = (E_W + 4)'(1) << (n1 - 1);
     if ((8 * (E_W + 4)'(e) <= 9 * half_pow) && (16 * (E_W + 4)'(k) < 9 * (E_W + 4)'(e))) begin
