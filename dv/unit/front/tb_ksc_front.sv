@@ -257,18 +257,9 @@ module tb_ksc_front;
     ctx.valid      = '0;
     ctx.cfg        = '0;
     ctx.close      = '0;
-    job.valid      = 1'b0;
     job.cb_ready   = 1'b1;
-    job.dtype      = '0;
-    job.ctx        = '0;
-    job.carrier    = '0;
-    job.cce        = '0;
-    job.al_log     = '0;
-    job.a          = '0;
-    job.core       = '0;
-    job.group      = '0;
-    job.rnti_mask  = '0;
     job.cancel     = '0;
+    job_idle(job);
 
     // Two contexts, eight regions each, sizes not multiples of 4 CCEs. Region 6 starts between
     // rows 128 and 200 of a 256-row segment, so the last 128 rows of region 5 and the first 56
