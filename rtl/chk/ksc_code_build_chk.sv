@@ -152,7 +152,7 @@ module ksc_code_build_chk
   // Reset and handshake
   // ==========================================================================
 
-  // Ready and write valid stay low through reset and the first cycle after it
+  // Quiet through reset
   a_ready_in_reset :
   assert property (@(posedge clk) !rst_n |=> !job_cb_ready && !code_valid);
 
@@ -187,8 +187,7 @@ module ksc_code_build_chk
   // Info entries
   // ==========================================================================
 
-  // Every entry below K names a distinct position of c, with the role that position has, and
-  // the entries past K are zero
+  // Roles below K, zeros above
   logic entries_ok;
 
   always_comb begin

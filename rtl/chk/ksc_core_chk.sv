@@ -61,7 +61,7 @@ module ksc_core_chk
   a_res_busy :
   assert property (res_valid |-> busy);
 
-  // A result other than DONE never reports a passing RNTI
+  // No pass unless DONE
   a_res_found :
   assert property (res_valid && (res_status != DEC_DONE) |->
                                 (res_rnti[0].found == 1'b0) && (res_rnti[NUM_RNTI-1].found == 1'b0));

@@ -23,7 +23,7 @@ module ksc_core_crc_chk
 
   default disable iff (!rst_n);
 
-  // A copy inherits its parent's failure, and the RNTI mask only loses entries
+  // Copies and mask shrinking
   logic inherit;
 
   always_comb begin
@@ -37,7 +37,7 @@ module ksc_core_crc_chk
   a_inherit :
   assert property (valid |-> inherit);
 
-  // Once every live path has failed, none recovers within the decode
+  // Failure is final
   a_failed_stays :
   assert property (all_failed && !init |=> all_failed || $past(init));
 

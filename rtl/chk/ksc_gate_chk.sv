@@ -8,19 +8,19 @@ module ksc_gate_chk
     parameter int PARAM_LEAD = 6,
     parameter int FIRST_BOUNDARY = 2
 ) (
-    input logic                                                clk,
-    input logic                                                rst_n,
-    input logic                                                chan_valid,
-    input logic        [         CHAN_ROW_LLRS-1:0][LLR_W-1:0] chan_data,
-    input logic                                                param_valid,
-    input code_param_t                                         param,
-    input gate_al_cfg_t[           GATE_AL_NUM-1:0]            settings,
-    input logic                                                start,
-    input logic                                                enable,
-    input logic                                                node_done,
-    input metric_abs_t                                         best_metric,
-    input logic                                                crc_failed,
-    input logic                                                reject
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        chan_valid,
+    input logic         [CHAN_ROW_LLRS-1:0][LLR_W-1:0] chan_data,
+    input logic                                        param_valid,
+    input code_param_t                                 param,
+    input gate_al_cfg_t [  GATE_AL_NUM-1:0]            settings,
+    input logic                                        start,
+    input logic                                        enable,
+    input logic                                        node_done,
+    input metric_abs_t                                 best_metric,
+    input logic                                        crc_failed,
+    input logic                                        reject
 );
 
   localparam int ROWS_MAX = N_MAX / CHAN_ROW_LLRS;
@@ -111,7 +111,7 @@ module ksc_gate_chk
       {chan_valid, param_valid, start, node_done, crc_failed}
   ));
 
-  // The CRC state of the previous decode is cleared before the walk
+  // CRC state cleared first
   a_crc_failed_after_start :
   assert property (@(posedge clk) disable iff (!rst_n) start |=> !crc_failed);
 
@@ -126,11 +126,11 @@ module ksc_gate_chk
   a_boundary_after_start :
   assert property (@(posedge clk) disable iff (!rst_n) node_done |-> !start && since_start >= FIRST_BOUNDARY - 1);
 
-  // The slot context of the next decode stays fixed from its parameter word to its start
+  // Settings fixed until start
   a_settings_stable :
   assert property (@(posedge clk) disable iff (!rst_n) start && enable |-> settings[code_q.al_log] == setting_q);
 
-  // The verdict of a boundary appears two cycles later, so the next decode may not start before
+  // A boundary's verdict appears two cycles later, so the next decode must not start sooner.
   a_start_after_boundary :
   assert property (@(posedge clk) disable iff (!rst_n) node_done |-> !start ##1 !start);
 

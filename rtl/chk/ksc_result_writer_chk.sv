@@ -133,7 +133,7 @@ module ksc_result_writer_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       aw_out_q <= OUT_W'(REC_WRITES_OUT) && w_out_q <= OUT_W'(REC_WRITES_OUT));
 
-  // the slave answers only a write whose address and data have both arrived
+  // Response after address and data
   a_b_after_write :
   assert property (@(posedge clk) disable iff (!rst_n) b_done |-> aw_out_q != '0 && w_out_q != '0);
 

@@ -37,7 +37,7 @@ module ksc_softbuf_chk
   localparam int SEG_ADDR_W = 8;
   localparam int MAX_READ_WAIT = 4;
 
-  // Both helpers read the region fields of the context only.
+  // Region fields only
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [SUM_W-1:0] base_row(input ctx_cfg_t c,
                                                 input logic [CARRIER_W-1:0] index);
@@ -66,7 +66,7 @@ module ksc_softbuf_chk
   logic [  NUM_CTX-1:0][NUM_CARRIERS-1:0]                 rows_in_region;
   logic [  NUM_CTX-1:0][NUM_CARRIERS-1:0]                 rows_full;
 
-  assign rd_fire      = req_valid && req_ready;
+  assign rd_fire = req_valid && req_ready;
   assign same_segment = s3_we && (req_bank == s3_bank) &&
       (req_row[ROW_ADDR_W-1:SEG_ADDR_W] == s3_row[ROW_ADDR_W-1:SEG_ADDR_W]);
   assign wr_carrier = s2_first ? s2_carrier : pkt_carrier;

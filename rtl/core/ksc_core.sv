@@ -357,7 +357,7 @@ module ksc_core
         .reject     (gate_reject)
     );
 
-    // No frozen count in the gate
+    // Frozen count unused
     logic unused_frozen;
     assign unused_frozen = ^node.frozen;
   end else begin : g_no_gate

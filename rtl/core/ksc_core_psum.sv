@@ -2,9 +2,6 @@
 // ksc_core_psum.sv : partial-sum registers of the eight paths
 // ----------------------------------------------------------------------------
 
-// A finished node XORs its word into every stage at and above its own, so the left child's word
-// is complete when its sibling's g step reads it. beta is taken from the next-state values, so a
-// node that finishes in the read cycle is already included.
 module ksc_core_psum
   import ksc_pkg::*;
   import ksc_core_pkg::*;
@@ -53,6 +50,8 @@ module ksc_core_psum
       end
     end
 
+    // A finished node XORs its word into every stage at and above its own, so the left child's
+    // word is complete when its sibling's g step reads it.
     always_comb begin
       for (int l = 0; l < LIST_SIZE; l++) begin
         part_next[l] = copy_valid ? part_q[copy_parent[l]] : part_q[l];
@@ -66,6 +65,8 @@ module ksc_core_psum
       part_q <= part_next;
     end
 
+    // beta is taken from the next-state values, so a node that finishes in the read cycle is
+    // already included.
     always_comb begin
       stage_beta[s] = '0;
       for (int l = 0; l < LIST_SIZE; l++) begin

@@ -5,21 +5,21 @@
 module ksc_gate
   import ksc_pkg::*;
 (
-    input  logic                                                clk,
-    input  logic                                                rst_n,
-    input  logic                                                chan_valid,
-    input  logic        [         CHAN_ROW_LLRS-1:0][LLR_W-1:0] chan_data,
-    input  logic                                                param_valid,
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic                                        chan_valid,
+    input  logic         [CHAN_ROW_LLRS-1:0][LLR_W-1:0] chan_data,
+    input  logic                                        param_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  code_param_t                                         param,
+    input  code_param_t                                 param,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  gate_al_cfg_t[           GATE_AL_NUM-1:0]            settings,
-    input  logic                                                start,
-    input  logic                                                enable,
-    input  logic                                                node_done,
-    input  metric_abs_t                                         best_metric,
-    input  logic                                                crc_failed,
-    output logic                                                reject
+    input  gate_al_cfg_t [  GATE_AL_NUM-1:0]            settings,
+    input  logic                                        start,
+    input  logic                                        enable,
+    input  logic                                        node_done,
+    input  metric_abs_t                                 best_metric,
+    input  logic                                        crc_failed,
+    output logic                                        reject
 );
 
   localparam int MAG_W = LLR_W - 1;
@@ -106,7 +106,7 @@ module ksc_gate
   // Q depends only on the code and the slot context, so it is built in four register stages
   // from the parameter word, which precedes the start by at least the frozen and info words.
 
-  // code of the next decode
+  // Code of the next decode
   logic [ N_LOG_W-1:0] n_log_q;
   logic [     K_W-1:0] k_q;
   logic [AL_LOG_W-1:0] al_log_q;
@@ -120,27 +120,27 @@ module ksc_gate
   end
 
   // D = max(min(N, E) - K - ORIGIN, 0)
-  gate_al_cfg_t              setting;
-  logic         [SPAN_W-1:0] code_n;
-  logic         [SPAN_W-1:0] code_e;
-  logic         [SPAN_W-1:0] span;
-  logic         [SPAN_W+1:0] excess;
+  gate_al_cfg_t                setting;
+  logic         [  SPAN_W-1:0] code_n;
+  logic         [  SPAN_W-1:0] code_e;
+  logic         [  SPAN_W-1:0] span;
+  logic         [  SPAN_W+1:0] excess;
 
   // An AL code above 16 never reaches a gated decode, but the index is clamped so that the read
   // stays inside the five sets and the netlist matches the RTL in every state.
-  logic [AL_LOG_W-1:0] set_index;
+  logic         [AL_LOG_W-1:0] set_index;
 
   assign set_index = (al_log_q > AL_LOG_W'(AL_LOG_MAX)) ? AL_LOG_W'(AL_LOG_MAX) : al_log_q;
-  assign setting   = settings[set_index];
-  assign code_n  = SPAN_W'(1) << n_log_q;
+  assign setting = settings[set_index];
+  assign code_n = SPAN_W'(1) << n_log_q;
   assign code_e  = (al_log_q > AL_LOG_W'(AL_LOG_MAX)) ? SPAN_W'(N_MAX) : SPAN_W'(CCE_LLRS) << al_log_q;
-  assign span    = ((code_n < code_e) ? code_n : code_e) - SPAN_W'(k_q);
-  assign excess  = (SPAN_W + 2)'(span) - (SPAN_W + 2)'(setting.origin);
+  assign span = ((code_n < code_e) ? code_n : code_e) - SPAN_W'(k_q);
+  assign excess = (SPAN_W + 2)'(span) - (SPAN_W + 2)'(setting.origin);
 
-  logic [          DIST_W-1:0] distance_q;
-  logic [     GATE_BASE_W-1:0] base_q;
-  logic [ GATE_AL_SLOPE_W-1:0] slope_q;
-  logic [    GATE_CURVE_W-1:0] curve_q;
+  logic [         DIST_W-1:0] distance_q;
+  logic [    GATE_BASE_W-1:0] base_q;
+  logic [GATE_AL_SLOPE_W-1:0] slope_q;
+  logic [   GATE_CURVE_W-1:0] curve_q;
 
   always_ff @(posedge clk) begin
     distance_q <= excess[SPAN_W+1] ? '0 : DIST_W'(excess);
@@ -149,7 +149,7 @@ module ksc_gate
     curve_q    <= setting.curve;
   end
 
-  // D^2 and SLOPE x D, the latter as two 8 x 9 partial products
+  // D^2 and SLOPE x D
   logic [    SQUARE_W-1:0] square_q;
   logic [SLOPE_PART_W-1:0] slope_low_q;
   logic [SLOPE_PART_W-1:0] slope_high_q;
@@ -164,11 +164,12 @@ module ksc_gate
     curve_d_q    <= curve_q;
   end
 
-  // CURVE x D^2 as two 16 x 9 partial products, which a 16 x 18 product in one cycle misses
+  // CURVE x D^2 is taken as two 16 x 9 partial products, because a 16 x 18 product misses
+  // timing in one cycle.
   logic [GATE_CURVE_W+DIST_W-1:0] curve_low_q;
   logic [GATE_CURVE_W+DIST_W-1:0] curve_high_q;
-  logic [        SLOPE_TERM_W-1:0] slope_term_d_q;
-  logic [         GATE_BASE_W-1:0] base_dd_q;
+  logic [       SLOPE_TERM_W-1:0] slope_term_d_q;
+  logic [        GATE_BASE_W-1:0] base_dd_q;
 
   always_ff @(posedge clk) begin
     curve_low_q    <= curve_d_q * square_q[DIST_W-1:0];
@@ -207,9 +208,9 @@ module ksc_gate
   // T = floor(Q x M / 2^30), as four 9 x 16 partial products in the first cycle after start
   // and their sum in the second. Both settle before the first boundary, which the walk reaches
   // no earlier than two cycles after start.
-  logic [SLICES-1:0][ PART_W-1:0] part_q;
-  logic             [PRODUCT_W-1:0] product;
-  logic             [  LIMIT_W-1:0] limit_q;
+  logic [   SLICES-1:0][PART_W-1:0] part_q;
+  logic [PRODUCT_W-1:0]             product;
+  logic [  LIMIT_W-1:0]             limit_q;
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < SLICES; s++) begin

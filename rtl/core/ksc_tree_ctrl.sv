@@ -20,7 +20,7 @@ module ksc_tree_ctrl
   // Node-type map
   // ==========================================================================
 
-  // Pattern flags per stage, settled STAGES cycles after init
+  // Pattern flags per stage
   logic [N_MAX-1:0] leaf_frozen;
   assign leaf_frozen = ctl.frozen;
 
@@ -261,7 +261,7 @@ module ksc_tree_ctrl
           end
         end
 
-        // The root's flags are final once every stage up to n has registered
+        // Wait for the root's flags
         WALK_MAP: begin
           map_wait_q <= map_wait_q - WAIT_W'(1);
           if (map_wait_q == '0) begin

@@ -20,8 +20,8 @@ module ksc_code_build
   localparam int WORD_LOG = $clog2(CODE_DATA_W);
   localparam logic [NUM_RNTI-1:0] PBCH_RNTI_MASK = NUM_RNTI'(1);
 
-  // DCI seeds, the CRC of 24 ones followed by A zeros. Entries above A_MAX are zero so that
-  // every a_q is defined. Line coverage leaves out the elaboration-time function.
+  // DCI seeds, the CRC of 24 ones followed by A zeros. Entries above A_MAX are zero, so every
+  // a_q reads a defined value.
   localparam int SEED_LEN = 1 << A_W;
 
   // verilator coverage_off

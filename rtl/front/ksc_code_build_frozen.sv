@@ -117,7 +117,7 @@ module ksc_code_build_frozen
   );
 
   // ==========================================================================
-  // Stage 1: read eight positions, most reliable first
+  // Reliability read
   // ==========================================================================
 
   logic                               read_valid_q;
@@ -141,7 +141,7 @@ module ksc_code_build_frozen
   end
 
   // ==========================================================================
-  // Stage 2: drop positions at or above N and forced-frozen positions
+  // Position filter
   // ==========================================================================
 
   logic [STREAM_LANES-1:0][POS_W-1:0] y_index;
@@ -187,7 +187,7 @@ module ksc_code_build_frozen
   end
 
   // ==========================================================================
-  // Stage 3: take candidates in lane order until K are marked
+  // Information marking
   // ==========================================================================
 
   logic [          K_W-1:0] remaining_q;

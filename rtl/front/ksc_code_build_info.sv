@@ -96,7 +96,7 @@ module ksc_code_build_info
       .last (beat_last)
   );
 
-  // Entries below 164 - K belong to longer codes
+  // Lower bound, 164 - K
   always_ff @(posedge clk) begin
     if (start) begin
       lower_q <= K_W'(PAYLOAD_LIMIT) - K_W'(a);
@@ -147,7 +147,7 @@ module ksc_code_build_info
   logic                                     full;
   logic [PACK_SLOT_W-1:0]                   leftover;
 
-  // Held entries first, then kept lanes
+  // Held entries, then kept lanes
   always_comb begin
     for (int s = 0; s < PACK_SLOTS; s++) begin
       slot[s] = (s < HOLD && PACK_SLOT_W'(s) < hold_count_q) ? hold_q[s] : '0;
@@ -197,7 +197,7 @@ module ksc_code_build_info
     end
   end
 
-  // Zero fill of the final word
+  // Final word zero fill
   always_ff @(posedge clk) begin
     if (read_valid_q) begin
       word_data <= CODE_DATA_W'(slot[PACK_LANES-1:0]);

@@ -45,9 +45,8 @@ module ksc_rate_recovery
   logic                   take;
   logic                   take_skip;
 
-  // One job is set up and requested at a time, into the buffer that drained longest ago. An
-  // offered job whose group is cancelled is taken without a buffer, so it does not wait for the
-  // reads of the job ahead.
+  // An offered job whose group is cancelled is taken without a buffer, so it does not wait for
+  // the reads of the job ahead.
   assign buf_ready    = !j0_valid && !j1_valid && !j2_valid && !req_active && !flush_pend &&
                         !buf_busy[alloc_buf];
   assign job.rr_ready = rst_n && (buf_ready || (offer_drop && !skip_pend));
@@ -75,9 +74,8 @@ module ksc_rate_recovery
   // Cancelled groups
   // ==========================================================================
 
-  // The cancel flag of a buffer's group is registered, so the 64-to-1 select stays off the
-  // request and drain paths. A flag stays set until the group retires, which is after its
-  // buffer has drained.
+  // The cancel flag of each buffer's group is registered to keep the 64-to-1 select off the
+  // request and drain paths. A flag stays set until its buffer has drained.
   logic [NUM_BUFS-1:0][GROUP_W-1:0] buf_group;
   logic [NUM_BUFS-1:0]              drop;
 
@@ -157,7 +155,7 @@ module ksc_rate_recovery
     end
   end
 
-  // K, E and the absolute CCE index
+  // K, E and CCE index
   logic [      K_W-1:0] j1_k;
   logic [      E_W-1:0] j1_e;
   logic [CCE_ABS_W-1:0] j1_cce_abs;
@@ -183,7 +181,7 @@ module ksc_rate_recovery
     end
   end
 
-  // Code length, mode and the row position of the first LLR
+  // N, mode and first row
   logic [   N_LOG_W-1:0] j2_n_log;
   logic                  j2_puncture;
   logic [CCE_ROWS_W-1:0] j2_cce_rows;
@@ -207,7 +205,7 @@ module ksc_rate_recovery
     end
   end
 
-  // j2_cce_rows is four times the first row plus the start quad.
+  // Staging parameters
   rr_job_t                j3;
   logic    [  E_QUAD_W:0] span_quads;
   logic    [QUAD_IDX_W:0] n_quads;
@@ -241,7 +239,7 @@ module ksc_rate_recovery
   // Row requests
   // ==========================================================================
 
-  // At most one request every second cycle, and no more outstanding than the intake FIFO holds.
+  // Paced row requests
   logic [ROW_FIFO_CNT_W-1:0] outstanding;
   logic [         CTX_W-1:0] req_bank;
   logic [    ROW_ADDR_W-1:0] req_row;

@@ -37,7 +37,7 @@ module ksc_rate_recovery_drain
   logic                     drain_buf;
   logic                     active;
   logic    [CHAN_ROW_W-1:0] row;
-  // The drain reads the code length and fill fields of the job only.
+  // N and fill fields only
   /* verilator lint_off UNUSEDSIGNAL */
   rr_job_t                  job;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -52,7 +52,7 @@ module ksc_rate_recovery_drain
   assign start     = !active && full[drain_buf];
   assign start_buf = drain_buf;
 
-  // A job taken without a buffer gets its single row while no buffer drains
+  // Row of a skipped job
   assign skip_sent = skip && !active && !start;
 
   always_ff @(posedge clk) begin

@@ -27,7 +27,7 @@ module ksc_rate_recovery_intake
   localparam int FIFO_PTR_W = $clog2(ROW_FIFO_DEPTH);
   localparam int CH_QUAD_W = QUAD_LLRS * LLR_CH_W;
 
-  // 6-bit LLR clamped to +-31 and widened
+  // Clamp and widen
   function automatic llr_t widen_llr(input llr_ch_t value);
     if (value == llr_ch_t'(-LLR_CH_MAX - 1)) return LLR_W'(-LLR_CH_MAX);
     return LLR_W'(value);
@@ -100,12 +100,12 @@ module ksc_rate_recovery_intake
   // Quad placement, two quads per cycle
   // ==========================================================================
 
-  // Phase 0 takes quads 0 and 1 of the head row, phase 1 quads 2 and 3.
+  // Two phases per row
   logic                       proc_buf;
   logic      [JOB_ROWS_W-1:0] row_index;
   quad_idx_t                  quad_next;
   logic                       first_pass;
-  // The intake reads the placement fields of the job only.
+  // Placement fields only
   /* verilator lint_off UNUSEDSIGNAL */
   rr_job_t                    job;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -205,7 +205,7 @@ module ksc_rate_recovery_intake
     end
   end
 
-  // A flush closes the buffer in process, which no row has to name
+  // Buffer in process
   always_ff @(posedge clk) begin
     if (head_valid || flush) begin
       p_buf <= proc_buf;

@@ -2,10 +2,10 @@
 // ksc_code_if.sv : code-table writes from code construction
 // ----------------------------------------------------------------------------
 
-// Writes into the selected core's next code tables. last marks the final write of one code.
 interface ksc_code_if;
   import ksc_pkg::*;
 
+  // Next code tables
   logic                         valid;
   logic       [     CORE_W-1:0] core;
   code_kind_e                   kind;

@@ -2,8 +2,6 @@
 // ksc_dec_if.sv : decoder core start, cancel and result
 // ----------------------------------------------------------------------------
 
-// start pulses when the core takes its next buffer. The result holds until res_ready, which the
-// scheduler raises once every member of the group has been handed to the result writer.
 interface ksc_dec_if;
   import ksc_pkg::*;
 
@@ -11,6 +9,8 @@ interface ksc_dec_if;
   logic         [    GROUP_W-1:0]            start_group;
   logic                                      busy;
   logic         [TABLE_DEPTH-1:0]            cancel;
+  // The result holds until res_ready, which the scheduler raises once every member of the group
+  // has been handed to the result writer.
   logic                                      res_valid;
   logic                                      res_ready;
   logic         [    GROUP_W-1:0]            res_group;

@@ -2,11 +2,11 @@
 // ksc_evt_if.sv : error and counter events into the registers
 // ----------------------------------------------------------------------------
 
-// Each bit is a one-cycle pulse. err sets the matching ERR_STATUS bit, cnt increments a counter.
 interface ksc_evt_if;
   import ksc_pkg::*;
 
-  logic [ERR_W-1:0]   err;
+  // One-cycle pulses
+  logic [  ERR_W-1:0] err;
   logic [NUM_CNT-1:0] cnt;
 
   modport source(output err, cnt);

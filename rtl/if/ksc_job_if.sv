@@ -2,31 +2,41 @@
 // ksc_job_if.sv : dispatch of one decode group to the front end
 // ----------------------------------------------------------------------------
 
-// A job moves when valid, rr_ready and cb_ready are all high. cancel holds one flag per
-// candidate-table entry and stays set until that entry retires.
 interface ksc_job_if;
   import ksc_pkg::*;
 
+  // A job moves when valid, rr_ready and cb_ready are all high.
   logic                   valid;
   logic                   rr_ready;
   logic                   cb_ready;
-  logic [GROUP_W-1:0]     group;
-  logic [CORE_W-1:0]      core;
-  logic [1:0]             dtype;
-  logic [CTX_W-1:0]       ctx;
-  logic [CARRIER_W-1:0]   carrier;
-  logic [CCE_W-1:0]       cce;
-  logic [AL_LOG_W-1:0]    al_log;
-  logic [A_W-1:0]         a;
-  logic [NUM_RNTI-1:0]    rnti_mask;
+  logic [    GROUP_W-1:0] group;
+  logic [     CORE_W-1:0] core;
+  logic [            1:0] dtype;
+  logic [      CTX_W-1:0] ctx;
+  logic [  CARRIER_W-1:0] carrier;
+  logic [      CCE_W-1:0] cce;
+  logic [   AL_LOG_W-1:0] al_log;
+  logic [        A_W-1:0] a;
+  logic [   NUM_RNTI-1:0] rnti_mask;
+  // Set until the entry retires
   logic [TABLE_DEPTH-1:0] cancel;
 
-  modport sched(output valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, cancel,
-                input rr_ready, cb_ready);
-  modport rr(input valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, cancel,
-             input cb_ready, output rr_ready);
-  modport cb(input valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, cancel,
-             input rr_ready, output cb_ready);
-  modport observer(input valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, cancel,
-                   rr_ready, cb_ready);
+  modport sched(
+      output valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, cancel,
+      input rr_ready, cb_ready
+  );
+  modport rr(
+      input valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, cancel,
+      input cb_ready,
+      output rr_ready
+  );
+  modport cb(
+      input valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, cancel,
+      input rr_ready,
+      output cb_ready
+  );
+  modport observer(
+      input valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, cancel,
+                   rr_ready, cb_ready
+  );
 endinterface

@@ -2,10 +2,10 @@
 // ksc_rec_if.sv : record hand-off to the result writer
 // ----------------------------------------------------------------------------
 
-// The hand-off (valid and ready) is the retire point of one candidate-table entry.
 interface ksc_rec_if;
   import ksc_pkg::*;
 
+  // The hand-off is the retire point of one candidate-table entry.
   logic valid;
   logic ready;
   rec_t rec;

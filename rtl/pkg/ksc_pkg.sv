@@ -110,7 +110,7 @@ package ksc_pkg;
   localparam int DESC_BURSTS_OUT = 4;
   localparam int REC_WRITES_OUT = 4;
 
-  // stream TUSER fields
+  // Stream TUSER fields
   localparam int TUSER_CARRIER_LSB = 0;
   localparam int TUSER_SLOT_LSB = 3;
   localparam int TUSER_FIRST_BIT = 11;
@@ -352,7 +352,7 @@ package ksc_pkg;
   } cnt_e;
   localparam int NUM_CNT = 8;
 
-  // reset values
+  // Reset values
   localparam logic [CAP_W-1:0] CARRIER_CAP_RESET = 4'd8;
 
   // Gate settings per aggregation level
@@ -468,7 +468,7 @@ package ksc_pkg;
   // Code length and rate-matching mode (TS 38.212 section 5.3.1, 5.4.1)
   // ==========================================================================
 
-  // Bits needed to hold e, i.e. ceil(log2(e)) for e >= 2
+  // ceil(log2(e)) for e >= 2
   function automatic logic [N_LOG_W-1:0] ceil_log2_e(input logic [E_W-1:0] e);
     logic [N_LOG_W-1:0] result;
     result = '0;
