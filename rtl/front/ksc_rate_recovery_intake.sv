@@ -205,7 +205,7 @@ module ksc_rate_recovery_intake
     end
   end
 
-  // Buffer in process
+  // Buffer of a row or flush
   always_ff @(posedge clk) begin
     if (head_valid || flush) begin
       p_buf <= proc_buf;
