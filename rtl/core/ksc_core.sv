@@ -29,7 +29,6 @@ module ksc_core
   // Code tables
   // ==========================================================================
 
-  localparam int DTYPE_W = $bits(desc_type_e);
 
   typedef info_entry_t [INFO_ROWS-1:0][NODE_BITS-1:0] info_table_t;
 
@@ -350,7 +349,7 @@ module ksc_core
         .param      (code_param),
         .settings   (ctx.cfg[ctx_next_q].gate_al),
         .start      (start),
-        .enable     (ctx.cfg[ctx_next_q].gate_en && (dtype_next_q == 2'(DESC_DCI))),
+        .enable     (ctx.cfg[ctx_next_q].gate_en && (dtype_next_q == DTYPE_W'(DESC_DCI))),
         .node_done  (node.done),
         .best_metric(node.best),
         .crc_failed (bits.all_failed && ((state_q == CORE_RUN) || (state_q == CORE_FINAL))),

@@ -61,7 +61,7 @@ module ksc_code_build
 
   logic   [  CORE_W-1:0] core_q;
   logic   [ GROUP_W-1:0] group_q;
-  logic   [         1:0] dtype_q;
+  logic   [ DTYPE_W-1:0] dtype_q;
   logic   [   CTX_W-1:0] ctx_q;
   logic   [NUM_RNTI-1:0] rnti_mask_q;
   logic   [     A_W-1:0] a_q;

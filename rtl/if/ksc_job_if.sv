@@ -11,7 +11,7 @@ interface ksc_job_if;
   logic                   cb_ready;
   logic [    GROUP_W-1:0] group;
   logic [     CORE_W-1:0] core;
-  logic [            1:0] dtype;
+  logic [    DTYPE_W-1:0] dtype;
   logic [      CTX_W-1:0] ctx;
   logic [  CARRIER_W-1:0] carrier;
   logic [      CCE_W-1:0] cce;

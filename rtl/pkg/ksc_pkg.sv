@@ -137,7 +137,9 @@ package ksc_pkg;
   // Descriptor (16 bytes, one AXI beat, byte 0 in bits 7:0)
   // ==========================================================================
 
-  typedef enum logic [1:0] {
+  localparam int DTYPE_W = 2;
+
+  typedef enum logic [DTYPE_W-1:0] {
     DESC_DCI  = 2'd0,
     DESC_PBCH = 2'd1
   } desc_type_e;
@@ -159,7 +161,7 @@ package ksc_pkg;
     logic [CAND_ID_W-1:0] cand_id;
     logic [SLOT_W-1:0]    slot;
     logic [CARRIER_W-1:0] carrier;
-    logic [1:0]           dtype;
+    logic [DTYPE_W-1:0]   dtype;
     logic [A_W-1:0]       a;
     logic [AL_LOG_W-1:0]  al_log;
     logic [CCE_W-1:0]     cce;
@@ -173,7 +175,7 @@ package ksc_pkg;
     d.cand_id   = beat[DESC_CAND_ID_LSB+:CAND_ID_W];
     d.slot      = beat[DESC_SLOT_LSB+:SLOT_W];
     d.carrier   = beat[DESC_CARRIER_LSB+:CARRIER_W];
-    d.dtype     = beat[DESC_TYPE_LSB+:2];
+    d.dtype     = beat[DESC_TYPE_LSB+:DTYPE_W];
     d.a         = beat[DESC_A_LSB+:A_W];
     d.al_log    = beat[DESC_AL_LSB+:AL_LOG_W];
     d.cce       = beat[DESC_CCE_LSB+:CCE_W];
@@ -187,7 +189,9 @@ package ksc_pkg;
   // Result codes
   // ==========================================================================
 
-  typedef enum logic [4:0] {
+  localparam int RES_CODE_W = 5;
+
+  typedef enum logic [RES_CODE_W-1:0] {
     RES_NONE           = 5'h00,
     RES_DCI_FOUND      = 5'h01,
     RES_NO_DCI         = 5'h02,
@@ -231,7 +235,7 @@ package ksc_pkg;
     logic [RING_IDX_W-1:0]   ring_idx;
     logic [CARRIER_W-1:0]    carrier;
     logic [SLOT_W-1:0]       slot;
-    logic [4:0]              code;
+    logic [RES_CODE_W-1:0]   code;
     logic [RNTI_IDX_W-1:0]   rnti_idx;
     logic [METRIC_ABS_W-1:0] metric;
     logic [A_W-1:0]          a;
@@ -244,7 +248,7 @@ package ksc_pkg;
     bits                                       = '0;
     bits[REC_CAND_ID_LSB+:CAND_ID_W]           = r.cand_id;
     bits[REC_SEQ_LSB+:SEQ_W]                   = seq;
-    bits[REC_CODE_LSB+:5]                      = r.code;
+    bits[REC_CODE_LSB+:RES_CODE_W]             = r.code;
     bits[REC_CARRIER_LSB+:CARRIER_W]           = r.carrier;
     bits[REC_RNTI_IDX_LSB+:RNTI_IDX_W]         = r.rnti_idx;
     bits[REC_PHASE_BIT]                        = phase;
@@ -436,7 +440,7 @@ package ksc_pkg;
   typedef struct packed {
     logic [AL_LOG_W-1:0] al_log;
     logic [GROUP_W-1:0]  group;
-    logic [1:0]          dtype;
+    logic [DTYPE_W-1:0]  dtype;
     logic [CTX_W-1:0]    ctx;
     logic [N_LOG_W-1:0]  n_log;
     logic [K_W-1:0]      k;
