@@ -18,11 +18,10 @@ module ksc_code_build
 
   localparam int FROZEN_WORD_W = $clog2(CODE_FROZEN_WORDS);
   localparam int WORD_LOG = $clog2(CODE_DATA_W);
-  localparam int CODE_ADDR_W = 8;
   localparam logic [NUM_RNTI-1:0] PBCH_RNTI_MASK = NUM_RNTI'(1);
 
-  // DCI seeds, the CRC of 24 ones followed by A zeros. Entries above A_MAX are zero so that
-  // every a_q is defined. Line coverage leaves out the elaboration-time function.
+  // DCI seeds, the CRC of 24 ones followed by A zeros. Entries above A_MAX are zero, so every
+  // a_q reads a defined value.
   localparam int SEED_LEN = 1 << A_W;
 
   // verilator coverage_off
@@ -62,7 +61,7 @@ module ksc_code_build
 
   logic   [  CORE_W-1:0] core_q;
   logic   [ GROUP_W-1:0] group_q;
-  logic   [         1:0] dtype_q;
+  logic   [ DTYPE_W-1:0] dtype_q;
   logic   [   CTX_W-1:0] ctx_q;
   logic   [NUM_RNTI-1:0] rnti_mask_q;
   logic   [     A_W-1:0] a_q;
