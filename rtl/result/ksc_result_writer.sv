@@ -211,9 +211,11 @@ module ksc_result_writer
   logic                    fire_timer;
   logic                    fire;
 
+  // The count is compared in every cycle, not only on a completion, so a COAL_COUNT lowered
+  // to or below the records already completed fires at once.
   always_comb begin
     coal_threshold = (res.coal_count == '0) ? COAL_SUM_W'(1) : COAL_SUM_W'(res.coal_count);
-    fire_count     = completed && (COAL_SUM_W'(coal_done_q) + 1'b1 >= coal_threshold);
+    fire_count     = COAL_SUM_W'(coal_done_q) + COAL_SUM_W'(completed) >= coal_threshold;
     fire_timer     = coal_armed_q && (res.coal_timer != '0) && (coal_elapsed_q >= res.coal_timer);
     fire           = fire_count || fire_timer;
   end
