@@ -242,32 +242,72 @@ it reaches floor((108 x (CCE + AL) - 1) / 16) + 1 rows.
 4.3 Stream errors
 -----------------
 
-The cases below are detected per packet. A dropped beat is counted in CNT_DROPPED.
+A packet starts with a first beat (TUSER[11] = 1) and ends with its TLAST beat or, without TLAST,
+at the next first beat. Between packets the stream is idle. A packet that is dropped stays dropped
+up to its end, so its remaining beats are discarded without a further error. After reset the
+stream is inside a dropped packet. A stored packet whose context closes is dropped from the first
+beat that finds the context closed. A dropped beat is counted in CNT_DROPPED. The cases below are
+detected per packet.
 
 .. list-table:: Stream cases
    :header-rows: 1
 
    * - Case
      - Action
-   * - Beat before the first first-beat after reset, or after a dropped packet
-     - Dropped until a beat with TUSER[11] = 1 arrives
-   * - Beat without an open packet after a packet that ended with TLAST
-     - Dropped, ERR_STATUS.STREAM_DROP once
-   * - First beat with a slot number of no open context, or for a region of size 0 or past the
-       end of the bank
+   * - Beat without TUSER[11] inside a dropped packet (after reset, or after the beat that
+       dropped the packet), up to and including the packet's TLAST
+     - Dropped without an error
+   * - Beat without TUSER[11] while the stream is idle, that is after the TLAST of a packet,
+       stored or dropped
+     - Dropped, ERR_STATUS.STREAM_DROP. The beat starts a dropped packet that ends at its own
+       TLAST
+   * - First beat with a slot number of no open context (see the context timing below), or for
+       a region of size 0 or past the end of the bank
      - Packet dropped, ERR_STATUS.STREAM_DROP
    * - First beat for a region that already holds data, is complete or is truncated
      - Packet dropped, ERR_STATUS.STREAM_OVERRUN
    * - Region's last row written
      - Region complete from the cycle its last row is written (section 4.4), with or without TLAST
        on that beat
-   * - Beat past the region's last row
+   * - Beat without TUSER[11] after the region's last row
      - Rest of the packet dropped, ERR_STATUS.STREAM_OVERRUN
-   * - The context of an open packet closes
+   * - Beat of a stored packet whose context has closed (see the context timing below)
      - Rest of the packet dropped without an error
-   * - TLAST before the region's last row, or a first beat while a packet is open
-     - Region truncated, fill level frozen, ERR_STATUS.STREAM_TRUNC. The new first beat starts
-       its own packet
+   * - TLAST before the region's last row
+     - Region truncated, fill level frozen, ERR_STATUS.STREAM_TRUNC
+   * - First beat while a packet is being stored and its region is not complete
+     - Region of the old packet truncated, fill level frozen, ERR_STATUS.STREAM_TRUNC. The new
+       first beat starts its own packet, which the rows above check
+   * - First beat after the region's last row was written without TLAST
+     - No error, the region stays complete. The new first beat starts its own packet, which the
+       rows above check
+
+A beat accepted in cycle t (TVALID and TREADY high) is matched against the slot contexts with the
+cycles below. Let C be the APB access-phase cycle of the COMMIT write that opens context x, and k
+the cycle in which x closes, so that SLOT_DONE[x] reads 1 from cycle k + 1. Context x takes the
+beats accepted in cycles C + 1 to k - 2. The outcome for each beat is given in the table below.
+
+.. list-table:: Context timing of a beat accepted in cycle t
+   :header-rows: 1
+
+   * - Beat
+     - Cycle t
+     - Outcome
+   * - First beat with the slot number of context x
+     - t <= C
+     - No open context: packet dropped, ERR_STATUS.STREAM_DROP
+   * - First beat with the slot number of context x
+     - C + 1 <= t <= k - 2
+     - Checked against the region of x by the rows above
+   * - First beat with the slot number of context x
+     - t >= k - 1
+     - No open context: packet dropped, ERR_STATUS.STREAM_DROP
+   * - Later beat of a packet stored in context x
+     - t <= k - 2
+     - Handled by the rows above
+   * - Later beat of a packet stored in context x
+     - t >= k - 1
+     - Rest of the packet dropped without an error
 
 4.4 Buffer sharing
 ------------------
@@ -988,8 +1028,17 @@ The result ring has 2^RES_SIZE entries of 32 bytes. The record with producer ind
 base + 32 x (p mod 2^RES_SIZE) with SEQ = p and PHASE = 1 - ((p >> RES_SIZE) mod 2). The block
 writes only while (p - RES_CONS) mod 2^16 < 2^RES_SIZE, so a full ring stalls the writer, which
 stalls retirement and, through the table, dispatch. Up to 4 record writes are outstanding.
-RES_PROD advances in order when each write response returns, whether OKAY or not. A failed write
-sets ERR_STATUS.REC_WRITE and ERR_ADDR and the record is lost.
+RES_PROD advances in order when each write response returns, whether OKAY or not. A write whose B
+handshake (BVALID and BREADY high) is in cycle b is counted in RES_PROD from cycle b + 1. A failed
+write sets ERR_STATUS.REC_WRITE and ERR_ADDR and the record is lost.
+
+A RES_SIZE write that is taken in access-phase cycle W starts a new ring. No record is handed to
+the writer in cycle W + 1, and the records handed to it from cycle W + 2 on are numbered from 0 in
+the new ring. RES_PROD reads 0 from cycle W + 2. A record handed to the writer in cycle W or earlier
+whose write completes in cycle W + 1 or later is written at its old address. Its completion does not
+advance RES_PROD and does not count towards a RESULT interrupt (section 11.1). It is still counted
+in CNT_RECORD when its response is OKAY, and it sets ERR_STATUS.REC_WRITE and ERR_ADDR when not.
+Software avoids such writes by changing RES_SIZE only while STATUS.IDLE is 1 (section 5.4).
 
 The host reads entries from its consumer index up to RES_PROD. It must accept the entry at index p
 only if the entry's SEQ equals p mod 2^16, and should also check PHASE. A failed write leaves
@@ -1066,7 +1115,7 @@ IRQ_STATUS bits are listed below.
    * - 0
      - RESULT
      - COAL_COUNT record writes have completed (with any response) since the last RESULT event,
-       or COAL_TIMER cycles have passed since the first completion after it
+       or COAL_TIMER cycles have passed since the first completion after it (section 11.1)
    * - 1
      - SLOT_DONE
      - A slot context closes
@@ -1076,6 +1125,48 @@ IRQ_STATUS bits are listed below.
    * - 3
      - ERROR
      - An ERR_STATUS bit becomes set
+
+11.1 Result coalescing
+----------------------
+
+A record write completes in the cycle of its B handshake, whatever its response. The writer counts
+the completions since the last RESULT event. A RESULT event in cycle f sets IRQ_STATUS.RESULT, which
+reads 1 from cycle f + 2, and ``irq`` is high from cycle f + 2 when IRQ_ENABLE.RESULT is 1. With
+COAL_COUNT 1, a write that completes in cycle b therefore shows in IRQ_STATUS and on ``irq`` from
+cycle b + 2, one cycle after RES_PROD counts it (section 9.2).
+
+The event occurs in the first cycle f in which one of the conditions below holds. Each uses the
+COAL_COUNT and COAL_TIMER values of cycle f, and a write of either takes effect at the end of its
+access phase.
+
+* Count: the completions in cycles up to and including f since the last event number at least
+  COAL_COUNT, or at least 1 when COAL_COUNT is 0.
+* Timer: COAL_TIMER is not 0, and f - b >= COAL_TIMER, where b is the cycle of the first completion
+  since the last event. The difference f - b stops at 2^24 - 1.
+
+An event covers every completion up to and including its own cycle. A completion in the cycle of a
+timer event therefore does not count towards the next event, and count and timer start again with
+the first completion after f. The rules below follow for writes of the two registers.
+
+.. list-table:: Coalescing register writes (access phase in cycle W)
+   :header-rows: 1
+
+   * - Write
+     - Effect
+   * - COAL_COUNT written with a value at or below the completions counted up to cycle W + 1
+     - Event in cycle W + 1
+   * - COAL_COUNT raised
+     - The completions already counted stay counted, and the event waits for the new count
+   * - COAL_TIMER written with a nonzero value of at most W + 1 - b
+     - Event in cycle W + 1
+   * - COAL_TIMER written 0
+     - The timer stops, and the waiting completions are signalled by the count. A later nonzero
+       value applies the timer rule to the same b
+   * - RES_SIZE, taken (section 5.4)
+     - An event in cycle W or earlier is raised as usual. The completions up to cycle W + 1 that
+       it does not cover are discarded, and no event occurs in cycle W + 1. From cycle W + 2 the
+       count and the timer take only completions of records handed to the writer after the write
+       (section 9.2)
 
 12 Concurrent Requests
 ======================
@@ -1101,6 +1192,12 @@ The outcome wherever two requests meet on one address or resource is given below
    * - Stream write and rate-recovery read of one segment of a bank
      - The stream writes, and the read waits for at most four cycles with TREADY low for one
        cycle (section 4.4). A read of another segment or bank is accepted
+   * - COMMIT write and a first beat of the committed slot number in its access-phase cycle
+     - The beat finds no open context, and its packet is dropped with ERR_STATUS.STREAM_DROP. A
+       first beat accepted in the next cycle is checked against the new context (section 4.3)
+   * - Context close in cycle k and beats of its slot number accepted in cycle k - 1 or k
+     - Treated as after the close: a first beat is dropped with ERR_STATUS.STREAM_DROP, and a
+       later beat of a stored packet is dropped without an error (section 4.3)
    * - Two cores finish in the same cycle
      - Core 0's result is retired first
    * - COMMIT and context close in the same cycle
@@ -1116,7 +1213,15 @@ The outcome wherever two requests meet on one address or resource is given below
      - Taken as written. The writer counts (p - RES_CONS) mod 2^16 as the ring's fill, so it sees
        less room, and a value past RES_PROD stalls it until a value in range is written
    * - RES_SIZE write while a record is outstanding
-     - Not allowed (section 5.4)
+     - The record is written at its old address, and its completion neither advances RES_PROD
+       nor counts towards RESULT (section 9.2). Software avoids the case (section 5.4)
+   * - Record write completion and a RESULT timer event in the same cycle
+     - The event covers the completion, which does not count towards the next event (section
+       11.1)
+   * - COAL_COUNT or COAL_TIMER write while completions wait for RESULT
+     - The new value applies from the next cycle and can raise RESULT in that cycle (section 11.1)
+   * - RES_SIZE write and a RESULT event due in the next cycle
+     - The event is discarded with the completions it would cover (section 11.1)
    * - Context timers while CTRL.ENABLE is 0
      - The timers run and carriers expire whatever ENABLE is. A timer stops at 2^24 - 1, which
        every DEADLINE value reaches
