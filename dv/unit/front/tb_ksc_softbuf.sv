@@ -440,6 +440,23 @@ module tb_ksc_softbuf;
     foreach (tready_low_window[i]) tready_low_window[i] = 0;
   endfunction
 
+  // Cycles of accepted beats, context opens and closes, for the timing tests. A context closes
+  // in cycle k when its valid flag is low from k + 1, and opens with the COMMIT of cycle C when
+  // its open flag is high in C + 1.
+  longint accepted_at [      $];
+  longint open_seen_at[NUM_CTX];
+  longint valid_low_at[NUM_CTX];
+  bit     valid_past  [NUM_CTX];
+
+  function automatic void monitor_cycles();
+    if (axis.tvalid && axis.tready) accepted_at.push_back(cycle);
+    for (int x = 0; x < NUM_CTX; x++) begin
+      if (ctx.open[x]) open_seen_at[x] = cycle;
+      if (valid_past[x] && !ctx.valid[x]) valid_low_at[x] = cycle;
+      valid_past[x] = ctx.valid[x];
+    end
+  endfunction
+
   always @(negedge clk) begin
     if (!rst_n) begin
       monitor_reset();
@@ -447,6 +464,7 @@ module tb_ksc_softbuf;
       monitor_events();
       monitor_response();
       monitor_rule();
+      monitor_cycles();
       retire_writes();
       model_cycle();
     end
@@ -607,6 +625,53 @@ module tb_ksc_softbuf;
   endtask
 
   int d0, o0, t0, b0;
+  int seen_d0, seen_o0, seen_t0, seen_b0;
+
+  // Snapshot of the design's own events, for steps whose outcome the specification gives
+  task automatic mark_seen();
+    seen_d0 = seen_err_drop;
+    seen_o0 = seen_err_over;
+    seen_t0 = seen_err_trunc;
+    seen_b0 = seen_dropped;
+  endtask
+
+  task automatic expect_seen(input string label, input int drop, input int over, input int trunc,
+                             input int dropped);
+    check(
+        seen_err_drop - seen_d0 == drop && seen_err_over - seen_o0 == over &&
+              seen_err_trunc - seen_t0 == trunc && seen_dropped - seen_b0 == dropped,
+        $sformatf(
+        "%s: design gave drop %0d overrun %0d trunc %0d dropped %0d, specification %0d %0d %0d %0d",
+        label,
+        seen_err_drop - seen_d0,
+        seen_err_over - seen_o0,
+        seen_err_trunc - seen_t0,
+        seen_dropped - seen_b0,
+        drop,
+        over,
+        trunc,
+        dropped
+        ));
+  endtask
+
+  task automatic expect_region(input string label, input int x, input int c, input int rows,
+                               input bit complete, input bit truncated);
+    check(
+        int'(fill.rows[x][c]) == rows && fill.complete[x][c] == complete &&
+              fill.truncated[x][c] == truncated,
+        $sformatf(
+        "%s: context %0d carrier %0d rows %0d complete %0b truncated %0b, expected %0d %0b %0b",
+        label,
+        x,
+        c,
+        fill.rows[x][c],
+        fill.complete[x][c],
+        fill.truncated[x][c],
+        rows,
+        complete,
+        truncated
+        ));
+  endtask
 
   task automatic mark();
     d0 = exp_err_drop;
@@ -914,6 +979,127 @@ module tb_ksc_softbuf;
   endtask
 
   // ==========================================================================
+  // Directed tests: context timing and packet ends
+  // ==========================================================================
+
+  // A first beat accepted in the COMMIT's own cycle C finds no open context, one accepted in
+  // C + 1 is stored.
+  task automatic test_commit_edge(input int offset);
+    string  label;
+    longint commit_cycle;
+    label = $sformatf("first beat in C + %0d", offset);
+    close_context(0);
+    set_region(0, 3, 0, 2);
+    quiet();
+    mark();
+    mark_seen();
+    accepted_at.delete();
+    fork
+      begin
+        tick();
+        ctx.cfg[0].slot = SLOT_W'(90 + offset);
+        ctx.open[0]     = 1'b1;
+        tick();
+        ctx.open[0]  = 1'b0;
+        ctx.valid[0] = 1'b1;
+      end
+      begin
+        repeat (offset) tick();
+        send_packet(3, 90 + offset, 5, -1);
+      end
+    join
+    check_all(label);
+    commit_cycle = open_seen_at[0] - 1;
+    check(accepted_at.size() == 5 && accepted_at[0] == commit_cycle + offset, $sformatf(
+          "%s: first beat taken in C + %0d", label, accepted_at[0] - commit_cycle));
+    if (offset == 0) begin
+      expect_seen(label, 1, 0, 0, 5);
+      expect_region(label, 0, 3, 0, 0, 0);
+    end else begin
+      expect_seen(label, 0, 0, 0, 0);
+      expect_region(label, 0, 3, 5, 0, 0);
+    end
+  endtask
+
+  // A packet streams without a gap from cycle s, and the context closes in cycle
+  // k = s + close_after. Beats taken up to k - 2 are stored, later ones are dropped, with
+  // STREAM_DROP only when the first beat is among them.
+  task automatic test_close_edge(input int close_after);
+    string  label;
+    longint close_cycle;
+    int     stored;
+    int     beats;
+    beats = 8;
+    label = $sformatf("close %0d cycles after the first beat", close_after);
+    close_context(0);
+    set_region(0, 4, 4, 2);
+    open_context(0, 95 + close_after);
+    quiet();
+    mark();
+    mark_seen();
+    accepted_at.delete();
+    fork
+      begin
+        repeat (close_after + 1) tick();
+        ctx.valid[0] = 1'b0;
+      end
+      send_packet(4, 95 + close_after, beats, -1);
+    join
+    check_all(label);
+    close_cycle = valid_low_at[0] - 1;
+    check(accepted_at.size() == beats && accepted_at[0] == close_cycle - close_after, $sformatf(
+          "%s: first beat taken in k - %0d", label, close_cycle - accepted_at[0]));
+    stored = 0;
+    foreach (accepted_at[i]) if (accepted_at[i] <= close_cycle - 2) stored++;
+    check(stored == ((close_after >= 2) ? close_after - 1 : 0), $sformatf(
+          "%s: %0d beats before k - 1, the test missed its cycles", label, stored));
+    if (stored == 0) begin
+      expect_seen(label, 1, 0, 0, beats);
+    end else begin
+      expect_seen(label, 0, 0, 0, beats - stored);
+    end
+    expect_region(label, 0, 4, stored, 0, 0);
+  endtask
+
+  // A first beat after a region filled without TLAST is no truncation. After a dropped
+  // one-beat packet the stream is idle, so a beat without the first-beat flag raises
+  // STREAM_DROP and drops its own packet up to its TLAST, and so on after reset.
+  task automatic test_packet_ends();
+    close_context(0);
+    set_region(0, 5, 8, 1);
+    set_region(0, 6, 9, 1);
+    open_context(0, 98);
+    quiet();
+    mark();
+    mark_seen();
+    send_packet(5, 98, 7, -1);
+    send_packet(6, 98, 7, 6);
+    check_all("first beat after a complete region");
+    expect_seen("first beat after a complete region", 0, 0, 0, 0);
+    expect_region("first beat after a complete region", 0, 5, 7, 1, 0);
+    expect_region("packet after a complete region", 0, 6, 7, 1, 0);
+
+    mark_seen();
+    send_packet(7, 99, 1, 0);
+    send_packet(7, 98, 3, -1, 1);
+    send_packet(7, 98, 2, 1, 1);
+    check_all("headless beats after a dropped one-beat packet");
+    expect_seen("headless beats after a dropped one-beat packet", 2, 0, 0, 6);
+    mark_seen();
+    send_packet(7, 98, 2, 1, 1);
+    check_all("headless packet after a headless packet");
+    expect_seen("headless packet after a headless packet", 1, 0, 0, 2);
+
+    mark_seen();
+    do_reset(2);
+    send_packet(7, 98, 2, 1, 1);
+    send_packet(7, 98, 1, 0, 1);
+    check_all("headless beats after reset");
+    expect_seen("headless beats after reset", 1, 0, 0, 3);
+    open_context(0, 98);
+  endtask
+
+  // ==========================================================================
   // Directed tests: buffer sharing
   // ==========================================================================
 
@@ -1217,6 +1403,10 @@ module tb_ksc_softbuf;
     test_open_clears();
     test_one_beat_packets();
     test_commit_during_write();
+    test_commit_edge(0);
+    test_commit_edge(1);
+    for (int after = 0; after <= 6; after++) test_close_edge(after);
+    test_packet_ends();
     test_read_segments(0, 3000, 0);
     test_read_segments(1, 100, 0);
     test_read_segments(0, 54, 1);
