@@ -110,12 +110,15 @@ module tb_writer;
   int        host_pct;
   bit        host_hold;
 
+  // The ring reset falls in the next cycle, or in cycle reset_at when that is given.
   task automatic configure(input axi_addr_t base, input int size_log, input int coal_count,
-                           input int coal_timer);
+                           input int coal_timer, input longint reset_at = -1);
     bit hold;
     hold      = host_hold;
     host_hold = 1'b1;
     @(negedge clk);
+    while (cycle < reset_at) @(negedge clk);
+    if (reset_at >= 0) check(cycle == reset_at, "ring reset cycle already passed");
     host_cons      = 0;
     cfg_base       = base;
     cfg_size_log   = size_log;
@@ -173,6 +176,7 @@ module tb_writer;
   bit                         w_second;
   int                         write_no;
   logic      [           1:0] fail_resp[int];
+  bit                         b_hold;
 
   function automatic logic [AXI_DATA_W-1:0] mem_read(axi_addr_t addr);
     return memory.exists(addr) ? memory[addr] : '1;
@@ -188,7 +192,7 @@ module tb_writer;
     end else begin
       axi.awready <= $urandom_range(0, 99) < aw_ready_pct;
       axi.wready  <= $urandom_range(0, 99) < w_ready_pct;
-      if (b_q.size() != 0 && cycle >= b_q[0].due) begin
+      if (b_q.size() != 0 && cycle >= b_q[0].due && !b_hold) begin
         axi.bvalid <= 1'b1;
         axi.bresp  <= b_q[0].resp;
         axi.bid    <= '0;
@@ -234,6 +238,9 @@ module tb_writer;
   int        total_handoffs;
   int        w_ahead_of_aw;
   int        buffer_stalls;
+  int        record_pulses;
+  longint    irq_seen          [$];
+  longint    b_seen            [$];
 
   // the record source sees a hand-off from the value sampled at the edge
   always @(posedge clk) handoff_seen <= rec.valid && rec.ready;
@@ -266,6 +273,9 @@ module tb_writer;
       check(res.irq_result == expect_irq, $sformatf(
             "irq_result %0d, expected %0d", res.irq_result, expect_irq));
       error_pulses += int'(res.wr_error);
+      record_pulses += int'(evt.cnt[CNT_RECORD]);
+      if (res.irq_result) irq_seen.push_back(cycle);
+      if (axi.bvalid && axi.bready) b_seen.push_back(cycle);
 
       // hand-off readiness
       exp_ready = running && (res.size_log != 0) && (longint'(used_space()) < capacity)
@@ -706,6 +716,168 @@ module tb_writer;
     check(sent.size() == 1 && sent[0].p == 0, "first record after reset at index 0");
   endtask
 
+  // Lets the slave give one write response in each of the cycles at .. at + count - 1. The
+  // responses must be waiting, so each handshake falls in exactly its cycle.
+  task automatic release_b(input longint at, input int count = 1);
+    do begin
+      @(posedge clk);
+      #1;
+    end while (cycle < at);
+    check(cycle == at && b_q.size() >= count, "write responses not ready for their cycle");
+    b_hold = 1'b0;
+    repeat (count) begin
+      @(posedge clk);
+      #1;
+    end
+    b_hold = 1'b1;
+  endtask
+
+  task automatic wait_written(input int count);
+    int waited;
+    waited = 0;
+    while (b_q.size() < count && waited < DRAIN_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(b_q.size() == count, "records not written");
+    irq_seen.delete();
+    b_seen.delete();
+  endtask
+
+  // The coalescing rules of the Interface Specification, section 11.1, at their exact cycles.
+  // The writer sees a register write from the cycle after its access phase W, which here is
+  // the cycle in which the testbench changes the value, and a RES_SIZE write as a ring reset
+  // in cycle W + 1.
+  task automatic phase_coal_rules();
+    longint b1;
+    longint changed_at;
+    int     errors_before;
+    int     records_before;
+    $display("phase: coalescing rules at their cycles");
+    traffic(100, 100, 0, 0, 100);
+
+    // COAL_COUNT raised keeps the count, lowered to the count fires in the cycle it applies
+    configure({8'h08, 32'h0000_0000}, 4, 8, 0);
+    send(3);
+    drain();
+    repeat (10) @(negedge clk);
+    irq_seen.delete();
+    res.coal_count = 8'd5;
+    repeat (20) @(negedge clk);
+    check(irq_seen.size() == 0 && coal_pending == 3, "COAL_COUNT raised above 3 completions fired");
+    res.coal_count = 8'd3;
+    changed_at = cycle;
+    repeat (5) @(negedge clk);
+    check(irq_seen.size() == 1 && irq_seen[0] == changed_at + 1, $sformatf(
+          "COAL_COUNT lowered to 3 completions: %0d RESULT pulses, first %0d cycles after",
+          irq_seen.size(),
+          (irq_seen.size() > 0) ? irq_seen[0] - changed_at : -1
+          ));
+    res.coal_count = 8'd5;
+    send(4);
+    drain();
+    repeat (5) @(negedge clk);
+    check(irq_seen.size() == 1, "four completions fired at COAL_COUNT 5");
+    res.coal_count = 8'd5;
+    b_hold = 1'b1;
+    send(1);
+    wait_written(1);
+    release_b(cycle + 2);
+    repeat (5) @(negedge clk);
+    check(b_seen.size() == 1 && irq_seen.size() == 1 && irq_seen[0] == b_seen[0] + 1,
+          "fifth completion at COAL_COUNT 5 not signalled in its own cycle");
+    b_hold = 1'b0;
+    drain();
+
+    // a completion in the cycle of a timer event is covered by it
+    configure({8'h08, 32'h0000_2000}, 4, 255, 20);
+    b_hold = 1'b1;
+    send(2);
+    wait_written(2);
+    release_b(cycle + 2);
+    b1 = b_seen[0];
+    release_b(b1 + 20);
+    repeat (80) @(negedge clk);
+    check(b_seen.size() == 2 && irq_seen.size() == 1 && irq_seen[0] == b1 + 21, $sformatf(
+          "completion in the timer event cycle: %0d pulses, first %0d cycles after the first B",
+          irq_seen.size(),
+          (irq_seen.size() > 0) ? irq_seen[0] - b1 : -1
+          ));
+
+    // one cycle later, it starts the next timer
+    send(2);
+    wait_written(2);
+    release_b(cycle + 2);
+    b1 = b_seen[0];
+    release_b(b1 + 21);
+    repeat (80) @(negedge clk);
+    check(irq_seen.size() == 2 && irq_seen[0] == b1 + 21 && irq_seen[1] == b1 + 42,
+          "completion after the timer event did not start a new timer");
+
+    // COAL_TIMER lowered below the cycles already passed fires in the cycle it applies
+    res.coal_timer = 24'd1000;
+    send(1);
+    wait_written(1);
+    release_b(cycle + 2);
+    b1 = b_seen[0];
+    while (cycle < b1 + 10) @(negedge clk);
+    res.coal_timer = 24'd5;
+    changed_at = cycle;
+    repeat (5) @(negedge clk);
+    check(irq_seen.size() == 1 && irq_seen[0] == changed_at + 1,
+          "COAL_TIMER lowered below the elapsed cycles did not fire at once");
+    b_hold = 1'b0;
+    drain();
+
+    // a ring reset discards an event due in its own cycle and keeps one of the cycle before
+    for (int early = 0; early < 2; early++) begin
+      configure({8'h08, 32'h0000_4000}, 4, 255, 20);
+      b_hold = 1'b1;
+      send(1);
+      wait_written(1);
+      release_b(cycle + 2);
+      b1 = b_seen[0];
+      configure({8'h08, 32'h0000_4000}, 4, 255, 20, b1 + 20 + early);
+      repeat (60) @(negedge clk);
+      if (early == 0) begin
+        check(irq_seen.size() == 0, "event due in the ring reset cycle was raised");
+      end else begin
+        check(irq_seen.size() == 1 && irq_seen[0] == b1 + 21,
+              "event due in the cycle before the ring reset was lost");
+      end
+      b_hold = 1'b0;
+      drain();
+    end
+
+    // Writes outstanding across a ring reset: the one completing in the cycle before it counts,
+    // the one completing with it and a later one neither advance RES_PROD nor raise RESULT,
+    // but their responses still count and report errors.
+    configure({8'h08, 32'h0000_6000}, 4, 1, 0);
+    b_hold = 1'b1;
+    fail_index(1, AXI_RESP_SLVERR);
+    send(3);
+    wait_written(3);
+    errors_before  = error_pulses;
+    records_before = record_pulses;
+    b1             = cycle + 3;
+    fork
+      release_b(b1, 2);
+      configure({8'h08, 32'h0000_8000}, 4, 1, 0, b1 + 1);
+    join
+    release_b(cycle + 3);
+    repeat (10) @(negedge clk);
+    check(b_seen.size() == 3 && b_seen[0] == b1 && b_seen[1] == b1 + 1,
+          "responses around the ring reset not in their cycles");
+    check(irq_seen.size() == 1 && irq_seen[0] == b1 + 1, $sformatf(
+          "writes across a ring reset gave %0d RESULT pulses", irq_seen.size()));
+    check(res.prod == 16'd0, "a write outstanding across the ring reset advanced RES_PROD");
+    check(error_pulses - errors_before == 1 && record_pulses - records_before == 2,
+          "responses across the ring reset not counted");
+    lost_p.delete();
+    b_hold = 1'b0;
+    drain();
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -714,6 +886,7 @@ module tb_writer;
     epoch          = 0;
     rst_n          = 1'b0;
     host_hold      = 1'b0;
+    b_hold         = 1'b0;
     res.enable     = 1'b0;
     res.base       = '0;
     res.size_log   = '0;
@@ -730,6 +903,7 @@ module tb_writer;
     phase_errors();
     phase_coalescing();
     phase_timer_saturation();
+    phase_coal_rules();
     phase_ring_reset();
     phase_random();
     phase_reset();
