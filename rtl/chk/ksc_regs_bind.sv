@@ -54,5 +54,8 @@ bind ksc_result_writer ksc_result_writer_chk u_ksc_result_writer_chk (
     .cons      (res.cons),
     .prod      (res.prod),
     .issue_idx (issue_idx_q),
-    .ring_reset(res.ring_reset)
+    .ring_reset(res.ring_reset),
+    .completed (completed),
+    .coal_count(res.coal_count),
+    .irq_result(res.irq_result)
 );

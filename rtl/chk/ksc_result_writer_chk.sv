@@ -5,33 +5,37 @@
 module ksc_result_writer_chk
   import ksc_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
+    input logic                    clk,
+    input logic                    rst_n,
     // record hand-off
-    input logic                  rec_valid,
-    input logic                  rec_ready,
+    input logic                    rec_valid,
+    input logic                    rec_ready,
     // AXI write
-    input logic                  awvalid,
-    input logic                  awready,
-    input logic [  AXI_ID_W-1:0] awid,
-    input logic [AXI_ADDR_W-1:0] awaddr,
-    input logic [ AXI_LEN_W-1:0] awlen,
-    input logic [           2:0] awsize,
-    input logic [           1:0] awburst,
-    input logic                  wvalid,
-    input logic                  wready,
-    input logic [AXI_DATA_W-1:0] wdata,
-    input logic [AXI_STRB_W-1:0] wstrb,
-    input logic                  wlast,
-    input logic                  bvalid,
-    input logic                  bready,
+    input logic                    awvalid,
+    input logic                    awready,
+    input logic [    AXI_ID_W-1:0] awid,
+    input logic [  AXI_ADDR_W-1:0] awaddr,
+    input logic [   AXI_LEN_W-1:0] awlen,
+    input logic [             2:0] awsize,
+    input logic [             1:0] awburst,
+    input logic                    wvalid,
+    input logic                    wready,
+    input logic [  AXI_DATA_W-1:0] wdata,
+    input logic [  AXI_STRB_W-1:0] wstrb,
+    input logic                    wlast,
+    input logic                    bvalid,
+    input logic                    bready,
     // ring
-    input logic [AXI_ADDR_W-1:0] base,
-    input logic [RING_LOG_W-1:0] size_log,
-    input logic [RING_IDX_W-1:0] cons,
-    input logic [RING_IDX_W-1:0] prod,
-    input logic [RING_IDX_W-1:0] issue_idx,
-    input logic                  ring_reset
+    input logic [  AXI_ADDR_W-1:0] base,
+    input logic [  RING_LOG_W-1:0] size_log,
+    input logic [  RING_IDX_W-1:0] cons,
+    input logic [  RING_IDX_W-1:0] prod,
+    input logic [  RING_IDX_W-1:0] issue_idx,
+    input logic                    ring_reset,
+    // coalescing
+    input logic                    completed,
+    input logic [COAL_COUNT_W-1:0] coal_count,
+    input logic                    irq_result
 );
 
   localparam int SPACE_W = RING_IDX_W + 1;
@@ -157,5 +161,39 @@ module ksc_result_writer_chk
   a_addr_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       aw_done |-> order_aw_q != order_put_q && awaddr == order_addr_q[order_aw_q[ORDER_W-1:0]]);
+
+  // ==========================================================================
+  // Interrupt coalescing
+  // ==========================================================================
+
+  // Completions since the last RESULT pulse. A pulse covers everything counted up to the
+  // cycle before it, and a ring reset drops the count.
+  localparam int WAITING_W = COAL_COUNT_W + 1;
+
+  logic [WAITING_W-1:0] waiting_q;
+  logic [WAITING_W-1:0] waiting_now;
+  logic [WAITING_W-1:0] coal_need;
+
+  assign waiting_now = (irq_result ? '0 : waiting_q) + WAITING_W'(completed);
+  assign coal_need   = (coal_count == '0) ? WAITING_W'(1) : WAITING_W'(coal_count);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ring_reset) begin
+      waiting_q <= '0;
+    end else begin
+      waiting_q <= waiting_now;
+    end
+  end
+
+  a_result_by_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ring_reset && waiting_now >= coal_need |=> irq_result);
+
+  a_result_has_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && irq_result |-> $past(
+      waiting_now
+  ) != '0);
 
 endmodule
