@@ -1146,7 +1146,7 @@ access phase.
 
 An event covers every completion up to and including its own cycle. A completion in the cycle of a
 timer event therefore does not count towards the next event, and count and timer start again with
-the first completion after f. The rules below follow for writes of the two registers.
+the first completion after f. The effect of a register write on a waiting event is listed below.
 
 .. list-table:: Coalescing register writes (access phase in cycle W)
    :header-rows: 1
