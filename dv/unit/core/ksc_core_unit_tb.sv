@@ -81,10 +81,12 @@ module ksc_core_unit_tb;
 
   frame_t frames             [MAX_FRAMES];
   longint cancel_at          [MAX_FRAMES];
+  longint release_at         [MAX_FRAMES];
   bit     cancel_running     [MAX_FRAMES];
   longint cycle;
   int     cancel_pct;
   int     cancel_latency_max;
+  int     cancel_bound;
 
   always @(posedge clk) cycle <= cycle + 1;
   int frame_count;
@@ -257,6 +259,18 @@ module ksc_core_unit_tb;
     if (cancel_running[index] && (int'(cycle - cancel_at[index]) > cancel_latency_max) && (res_hold_pct == 0)) begin
       cancel_latency_max = int'(cycle - cancel_at[index]);
     end
+    // Bound of the cancel latency, counted from the later of the cancel and the release of the
+    // previous result
+    if (cancel_running[index] && (cancel_bound > 0)) begin
+      longint from;
+      from = cancel_at[index];
+      if ((index > 0) && (release_at[index-1] > from)) from = release_at[index-1];
+      if (int'(cycle - from) > cancel_bound) begin
+        $error("frame %0d: cancel to result took %0d cycles, bound %0d", index, cycle - from,
+               cancel_bound);
+        errors++;
+      end
+    end
     if ((dec.res_group != fr.group) || (dec.res_status != DEC_CANCELLED)) begin
       $error("frame %0d: cancelled, seen group %0d status %0d", index, dec.res_group,
              dec.res_status);
@@ -329,6 +343,7 @@ module ksc_core_unit_tb;
     if (!$value$plusargs("gap=%d", gap_pct)) gap_pct = 0;
     if (!$value$plusargs("hold=%d", res_hold_pct)) res_hold_pct = 0;
     if (!$value$plusargs("cancel=%d", cancel_pct)) cancel_pct = 0;
+    if (!$value$plusargs("cancel_bound=%d", cancel_bound)) cancel_bound = 0;
     cycle              = 0;
     cancel_latency_max = 0;
     read_frames(path);
@@ -410,6 +425,7 @@ module ksc_core_unit_tb;
       hold = ($urandom_range(99) < res_hold_pct) ? $urandom_range(1, 300) : 0;
       repeat (hold) @(posedge clk);
       dec.res_ready <= 1'b1;
+      release_at[f] = cycle + 1;
       dec.cancel[frames[f].group] <= 1'b0;
       @(posedge clk);
       dec.res_ready <= 1'b0;
