@@ -18,5 +18,6 @@ package ksc_tb_pkg;
   `include "ksc_tb_env.svh"
   `include "ksc_tb_tests.svh"
   `include "ksc_tb_random.svh"
+  `include "ksc_tb_rules.svh"
 
 endpackage

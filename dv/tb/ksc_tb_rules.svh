@@ -1,0 +1,284 @@
+// ----------------------------------------------------------------------------
+// ksc_tb_rules.svh : register and abort rules under traffic
+// ----------------------------------------------------------------------------
+
+class ksc_tb_rules extends ksc_tb_random;
+
+  function new(ksc_tb_env env);
+    super.new(env);
+  endfunction
+
+  task run(string name);
+    case (name)
+      "reg_rules": begin
+        env.test = name;
+        ksc_tb_log::info($sformatf("test %s, %0d cores, PBCH %0d, gate %0d", name, env.num_cores, env.pbch_en,
+                                   env.gate_en));
+        t_reg_rules();
+      end
+      "abort_pending": begin
+        env.test = name;
+        ksc_tb_log::info($sformatf("test %s, %0d cores, PBCH %0d, gate %0d", name, env.num_cores, env.pbch_en,
+                                   env.gate_en));
+        t_abort_pending();
+      end
+      default: super.run(name);
+    endcase
+  endtask
+
+  function int count_code(ksc_tb_cand cands[$], int code);
+    int count = 0;
+    foreach (cands[i]) if (cands[i].code == code) count++;
+    return count;
+  endfunction
+
+  task wait_stream_idle();
+    while (!env.demap.idle()) env.wait_cycles(16);
+  endtask
+
+  // ==========================================================================
+  // Register rules of sections 5, 6, 7.2 and 12
+  // ==========================================================================
+
+  // Phase one decodes a slot while size, index and COMMIT rules are tried. Between the
+  // phases the counters, the result ring and ring 0 are reset by register writes. Phase two
+  // posts again from ring entry 0 while RES_CONS lies past RES_PROD, which must stall the writer.
+  task t_reg_rules();
+    ksc_model_frame frames[$];
+    ksc_tb_ctx      ctx;
+    ksc_tb_ctx      same;
+    ksc_tb_cand     first[$];
+    ksc_tb_cand     second[$];
+    placement_t     placed_first[$];
+    placement_t     placed_second[$];
+    int             low[$] = '{0, 1, 2, 3};
+    int             high[$] = '{4, 5, 6, 7};
+    int             groups;
+    bit [31:0]      value;
+    longint unsigned stall_start;
+
+    begin_test(600000);
+    env.frames("smoke", 16, frames);
+    ctx = env.new_ctx();
+    env.alloc(ctx);
+    env.pack_frames(ctx, frames[0:7], low, placed_first);
+    env.pack_frames(ctx, frames[8:15], high, placed_second);
+    env.make_placed(ctx, placed_first, first);
+    env.make_placed(ctx, placed_second, second);
+
+    // noise candidates of their own keys, which early termination ends
+    for (int c = 0; c < 4; c++) first.push_back(env.make_cand(ctx, c, 56, 3, 20 + c, 16'h00F0));
+    env.commit(ctx);
+
+    // COMMIT with the slot number of the open context
+    same = env.new_ctx(ctx.slot);
+    env.alloc(same);
+    env.commit(same, 1);
+    env.apb.read(A_CTX_STATUS, value);
+    ksc_tb_log::check(value[1:0] == 2'b01 && value[15:8] == 8'(ctx.slot),
+                      $sformatf("CTX_STATUS %h after a COMMIT of open slot %0d, expected context 0 alone open", value,
+                                ctx.slot));
+
+    // size writes with ENABLE 1 are ignored
+    env.apb.write(ring_reg(6, 'h08), 32'd3);
+    check_reset(ring_reg(6, 'h08), 32'(env.ring_log), "RING_SIZE[6] after a write with ENABLE 1");
+    env.apb.write(A_RES_SIZE, 32'd4);
+    check_reset(A_RES_SIZE, 32'(env.res_log), "RES_SIZE after a write with ENABLE 1");
+
+    env.post_list(first);
+    env.stream_all(ctx);
+    env.wait_drained("first phase");
+    wait_stream_idle();
+
+    // counters of decodes, one group per candidate
+    groups = 0;
+    foreach (first[i]) if (is_decode(first[i].code)) groups++;
+    env.check_counter(1, groups, "CNT_DECODE");
+    env.check_counter(4, count_code(first, CODE_CRC_EARLY_STOP), "CNT_EARLY");
+    env.check_counter(5, count_code(first, CODE_GATE_REJECT), "CNT_GATE");
+    ksc_tb_log::check(count_code(first, CODE_CRC_EARLY_STOP) > 0, "no noise candidate ended early; CNT_EARLY untested");
+    expect_all_found(first);
+
+    ksc_tb_log::info("backwards RING_PROD write");
+
+    // RING_PROD moved back by one wraps to 65,535 entries and is ignored
+    env.apb.read(A_PROD_OVF, value);
+    ksc_tb_log::check(value == 0, $sformatf("PROD_OVF %h before the backwards write", value));
+    env.apb.write(ring_reg(0, 'h0C), 32'((env.host.published[0] - 1) & 16'hFFFF));
+    env.sb.err_expected[ERRB_PROD_OVERFLOW] = 1;
+    check_reset(ring_reg(0, 'h0C), 32'(env.host.published[0] & 16'hFFFF), "RING_PROD[0] after a backwards write");
+    env.apb.read(A_PROD_OVF, value);
+    ksc_tb_log::check(value == 32'h1, $sformatf("PROD_OVF %h after a backwards write of ring 0, expected 1", value));
+    env.apb.write(A_PROD_OVF, value);
+
+    // write-only and reserved registers
+    check_reset(A_ABORT, 0, "ABORT (write-only)");
+    check_reset(A_COMMIT, 0, "COMMIT (write-only)");
+    for (int offset = 'h208; offset <= 'h210; offset += 4) begin
+      env.apb.read(12'(offset), value, 1);
+      env.apb.write(12'(offset), 32'hFFFF_FFFF, 1);
+    end
+    env.apb.write(A_GATE_AL + 12'd4, 32'hFFFF_FFFF);
+    check_reset(A_GATE_AL + 12'd4, 32'h01FF_FFFF, "GATE_AL[0] bits 63:32 after writing all ones");
+
+    // any write clears a counter
+    for (int i = 0; i < 8; i++) env.apb.write(A_CNT + 12'(4 * i), 32'(i * 32'h0101_0101 + 1));
+    for (int i = 0; i < 8; i++) env.check_counter(i, 0, $sformatf("counter %0d after a write", i));
+    env.sb.cnt_desc      = 0;
+    env.sb.cnt_record_ok = 0;
+    env.sb.cnt_dci       = 0;
+    env.sb.cnt_errcode   = 0;
+    env.sb.cnt_dropped   = 0;
+
+    // size writes with ENABLE 0 reset the indices; RES_SIZE above 12 is ignored
+    ksc_tb_log::info("RES_SIZE and RING_SIZE writes with ENABLE 0");
+    env.apb.write(A_CTRL, 32'h0);
+    env.apb.write(A_RES_SIZE, 32'd13);
+    check_reset(A_RES_SIZE, 32'(env.res_log), "RES_SIZE after writing 13");
+    env.apb.write(A_RES_SIZE, 32'd5);
+    check_reset(A_RES_SIZE, 32'd5, "RES_SIZE after writing 5 with ENABLE 0");
+    check_reset(A_RES_PROD, 0, "RES_PROD after a RES_SIZE write");
+    check_reset(A_RES_CONS, 0, "RES_CONS after a RES_SIZE write");
+    env.res_log         = 5;
+    env.host.res_log    = 5;
+    env.sb.res_log      = 5;
+    env.sb.next_seq     = 0;
+    env.host.res_cons   = 0;
+    env.sb.write_resp.delete();
+    env.sb.set_res_cons(0, env.apb.last_access_cycle);
+    env.apb.write(ring_reg(0, 'h08), 32'(env.ring_log));
+    check_reset(ring_reg(0, 'h0C), 0, "RING_PROD[0] after a RING_SIZE write");
+    check_reset(ring_reg(0, 'h10), 0, "RING_CONS[0] after a RING_SIZE write");
+    env.host.prod[0]      = 0;
+    env.host.published[0] = 0;
+    env.host.cons_seen[0] = 0;
+    env.sb.posted[0]      = 0;
+    env.sb.published[0]   = 0;
+    env.sb.issued[0]      = 0;
+    env.sb.returned[0]    = 0;
+    env.host.enable();
+    ksc_tb_log::info("ENABLE again, RES_CONS past RES_PROD");
+
+    // RES_CONS past RES_PROD: (0 - 5) mod 2^16 reads as a full ring
+    env.host.consume_en = 0;
+    env.apb.write(A_RES_CONS, 32'd5);
+    env.sb.set_res_cons(5, env.apb.last_access_cycle);
+    ksc_tb_log::check(first[0].carrier == 0, "the first frame was not placed on carrier 0");
+    second.push_back(env.make_cand(ctx, first[0].carrier, first[0].desc.cce, first[0].desc.al_log, first[0].desc.a,
+                                   first[0].desc.mask, first[0].frame));
+    env.post_list(second);
+    stall_start = env.sys.cycle;
+    env.wait_cycles(arg_int("STALL_CYCLES", 6000));
+    ksc_tb_log::check(env.sb.next_seq == 0,
+                      $sformatf("%0d records written in the %0d cycles after RES_CONS was set past RES_PROD",
+                                env.sb.next_seq, env.sys.cycle - stall_start));
+    ksc_tb_log::check(second[$].fetched, "ring 0 entry 0 not read after the ring's indices were reset");
+    env.apb.write(A_RES_CONS, 32'd0);
+    env.sb.set_res_cons(0, env.apb.last_access_cycle);
+    env.host.consume_en = 1;
+    env.finish();
+    expect_all_found(second);
+    begin
+      int lowest = 65536;
+      foreach (second[i]) if (second[i].seq >= 0 && second[i].seq < lowest) lowest = second[i].seq;
+      ksc_tb_log::check(lowest == 0, $sformatf("lowest SEQ after the RES_SIZE write is %0d, expected 0", lowest));
+    end
+  endtask
+
+  // ==========================================================================
+  // Abort held pending by a full result ring (sections 3, 5.5 and 8.4)
+  // ==========================================================================
+
+  // The host stops consuming, so the cancelled entries of carrier 2 cannot be handed off
+  // and its abort stays pending. A second ABORT, a RING_SIZE write and STATUS are tried in
+  // that window. Descriptors posted after the first abort lie above its snapshot and decode.
+  task t_abort_pending();
+    ksc_model_frame frames[$];
+    ksc_tb_ctx      ctx;
+    ksc_tb_cand     cands[$];
+    ksc_tb_cand     later[$];
+    placement_t     placed[$];
+    int             zero[$] = '{0};
+    int             two[$] = '{2};
+    int             waiting = 0;
+    bit [31:0]      value;
+    longint unsigned limit;
+
+    begin_test(600000, -1, 2);
+    env.host.consume_en = 0;
+    env.frames("smoke", 12, frames);
+    ctx = env.new_ctx();
+    env.alloc(ctx);
+    env.pack_frames(ctx, frames[0:5], zero, placed);
+    env.pack_frames(ctx, frames[6:11], two, placed);
+    env.make_placed(ctx, placed, cands);
+    env.commit(ctx);
+    env.post_list(cands);
+    for (int c = 0; c < 8; c++) if (c != 2) env.stream(ctx, c);
+
+    // result ring of four entries full, ring 2 read completely
+    limit = env.sys.cycle + 100000;
+    while (env.sb.next_seq < 4 && env.sys.cycle < limit) env.wait_cycles(50);
+    ksc_tb_log::check(env.sb.next_seq == 4, $sformatf("%0d records before the stall, expected 4", env.sb.next_seq));
+    do begin
+      env.wait_cycles(50);
+      env.host.read_cons(2);
+    end while (env.host.cons_seen[2] != env.host.prod[2] && env.sys.cycle < limit);
+    env.wait_cycles(500);
+    ksc_tb_log::check(env.sb.next_seq == 4, $sformatf("%0d records with the result ring full", env.sb.next_seq));
+    env.apb.read(A_STATUS, value);
+    ksc_tb_log::check(value[1] == 1, $sformatf("STATUS %h with the result ring full, expected RES_FULL", value));
+
+    env.host.abort(2);
+    env.wait_cycles(300);
+    env.apb.read(A_STATUS, value);
+    ksc_tb_log::check(value[0] == 0 && value[15:8] == 8'h04,
+                      $sformatf("STATUS %h with carrier 2's abort held by the full ring, expected IDLE 0 and pending 04",
+                                value));
+    env.apb.read(A_ABORT_DONE, value);
+    ksc_tb_log::check(value[2] == 0 && env.sb.aborts[0].done_cycle == NEVER,
+                      $sformatf("ABORT_DONE %h before carrier 2's cancelled entries were handed off", value));
+
+    // a descriptor above the snapshot, then a second ABORT that must be ignored
+    for (int i = 0; i < 3; i++) begin
+      ksc_tb_cand copy = cands[6+i];
+      later.push_back(env.make_cand(ctx, 2, copy.desc.cce, copy.desc.al_log, copy.desc.a, copy.desc.mask,
+                                    copy.frame));
+    end
+    env.post_list(later);
+    env.apb.write(A_ABORT, 32'h4);
+
+    // RING_SIZE of a ring with a pending abort is ignored, also with ENABLE 0
+    env.apb.write(A_CTRL, 32'h0);
+    env.apb.write(ring_reg(2, 'h08), 32'd3);
+    check_reset(ring_reg(2, 'h08), 32'(env.ring_log), "RING_SIZE[2] written with its abort pending");
+    env.host.enable();
+    env.apb.read(A_STATUS, value);
+    ksc_tb_log::check(value[10] == 1, $sformatf("STATUS %h, carrier 2's abort no longer pending before the ring drained",
+                                                value));
+
+    env.stream(ctx, 2);
+    env.host.consume_en      = 1;
+    env.host.consume_request = 1;
+    env.wait_drained("records after the stall");
+    wait_abort_done(2);
+    env.wait_cycles(2000);
+    env.apb.read(A_ABORT_DONE, value);
+    ksc_tb_log::check(value == 0, $sformatf("ABORT_DONE %h after the one abort was reported", value));
+    env.apb.read(A_STATUS, value);
+    ksc_tb_log::check(value[15:8] == 0, $sformatf("STATUS %h, an abort still pending", value));
+    env.finish();
+    foreach (cands[i]) begin
+      if (cands[i].carrier == 2) begin
+        ksc_tb_log::check(cands[i].code == CODE_ABORTED,
+                          $sformatf("%s below the snapshot retired as %s", cands[i].describe(), code_name(cands[i].code)));
+      end
+    end
+    foreach (later[i]) begin
+      ksc_tb_log::check(is_decode(later[i].code),
+                        $sformatf("%s above the snapshot retired as %s after a second ABORT write", later[i].describe(),
+                                  code_name(later[i].code)));
+    end
+    expect_all_found(later);
+  endtask
+endclass
