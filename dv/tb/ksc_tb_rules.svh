@@ -22,6 +22,12 @@ class ksc_tb_rules extends ksc_tb_random;
                                    env.gate_en));
         t_abort_pending();
       end
+      "config_edges": begin
+        env.test = name;
+        ksc_tb_log::info($sformatf("test %s, %0d cores, PBCH %0d, gate %0d", name, env.num_cores, env.pbch_en,
+                                   env.gate_en));
+        t_config_edges();
+      end
       default: super.run(name);
     endcase
   endtask
@@ -280,5 +286,75 @@ class ksc_tb_rules extends ksc_tb_random;
                                   code_name(later[i].code)));
     end
     expect_all_found(later);
+  endtask
+  // ==========================================================================
+  // Edge values of the configuration (sections 4.3, 5.4 and 12)
+  // ==========================================================================
+
+  // Carrier 5 has DEADLINE 0, carrier 6 a region that runs past the end of the bank, and
+  // COAL_COUNT is 0, which must act as 1
+  task t_config_edges();
+    ksc_model_frame frames[$];
+    ksc_tb_ctx      ctx;
+    ksc_tb_cand     cands[$];
+    ksc_tb_cand     single[$];
+    placement_t     placed[$];
+    int             carriers[$] = '{0, 5};
+    int             records;
+    bit [31:0]      value;
+    longint unsigned limit;
+
+    begin_test(600000);
+    env.frames("smoke", 8, frames);
+    ctx = env.new_ctx();
+    ctx.deadline[5]    = 0;
+    ctx.region_base[6] = 121;
+    ctx.region_size[6] = 40;
+    ctx.region_size[7] = 32;
+    env.alloc(ctx);
+    env.pack_frames(ctx, frames[0:7], carriers, placed);
+    env.make_placed(ctx, placed, cands);
+    env.commit(ctx);
+    env.post_list(cands);
+    env.stream_all(ctx);
+    env.wait_drained("records of the slot");
+    wait_stream_idle();
+    foreach (cands[i]) begin
+      if (cands[i].carrier == 5) begin
+        ksc_tb_log::check(cands[i].code == CODE_UNDERRUN || cands[i].code == CODE_DEADLINE,
+                          $sformatf("%s with DEADLINE 0 retired as %s", cands[i].describe(), code_name(cands[i].code)));
+      end else begin
+        ksc_tb_log::check(cands[i].code == CODE_DCI_FOUND,
+                          $sformatf("%s retired as %s", cands[i].describe(), code_name(cands[i].code)));
+      end
+    end
+    ksc_tb_log::check(env.sb.err_expected[ERRB_STREAM_DROP],
+                      "the packet of the region past the bank's end was not modelled as dropped");
+
+    // one record with COAL_COUNT 0 raises RESULT
+    env.host.stop();
+    env.apb.write(A_COAL_COUNT, 32'h0);
+    check_reset(A_COAL_COUNT, 0, "COAL_COUNT after writing 0");
+    env.apb.write(A_IRQ_STATUS, 32'hF);
+    records = env.sb.records;
+    foreach (cands[i]) begin
+      if (cands[i].carrier == 0 && single.size() == 0) begin
+        single.push_back(env.make_cand(ctx, 0, cands[i].desc.cce, cands[i].desc.al_log, cands[i].desc.a,
+                                       cands[i].desc.mask, cands[i].frame));
+      end
+    end
+    env.post_list(single);
+    limit = env.sys.cycle + 20000;
+    while (env.sb.records == records && env.sys.cycle < limit) env.wait_cycles(1);
+    env.wait_cycles(8);
+    env.apb.read(A_IRQ_STATUS, value);
+    ksc_tb_log::check(env.sb.records == records + 1 && value[IRQ_RESULT] == 1,
+                      $sformatf("IRQ_STATUS %h after %0d record writes with COAL_COUNT 0, expected RESULT",
+                                value, env.sb.records - records));
+    env.apb.write(A_COAL_COUNT, 32'h1);
+    env.host.start();
+    env.host.consume_request = 1;
+    env.finish();
+    expect_all_found(single);
   endtask
 endclass

@@ -258,7 +258,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
       packet_drop = 0;
       after_tlast = 0;
       state = find_ctx(packet.slot, cycle, ctx);
-      if (state == 1 || ctx == null || ctx.region_size[c] == 0) begin
+      if (state == 1 || ctx == null || ctx.region_size[c] == 0 ||
+          ROWS_PER_BASE * ctx.region_base[c] + ctx.rows(c) > BANK_ROWS) begin
         packet_drop = 1;
         err_expected[ERRB_STREAM_DROP] = 1;
         cg_event.sample(11);

@@ -103,7 +103,9 @@ localparam int ERRB_STREAM_TRUNC   = 5;
 localparam int ERRB_DESC_BUS       = 6;
 localparam int ERRB_DESC_INVALID   = 7;
 
-localparam int LLRS_PER_CCE = 108;
+localparam int LLRS_PER_CCE  = 108;
+localparam int ROWS_PER_BASE = 27;
+localparam int BANK_ROWS     = 3456;
 localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
 
 // ============================================================================
