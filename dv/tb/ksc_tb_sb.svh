@@ -557,6 +557,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     bit              abort_must = 0;
     longint unsigned events[$];
     bit [15:0]       event_codes[$];
+    bit              event_abort[$];
+    longint unsigned trunc_event = NEVER;
     longint unsigned first_event = NEVER;
     longint unsigned cov;
     longint unsigned f;
@@ -601,18 +603,21 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
       ksc_tb_log::error($sformatf("record fields differ from %s: %s", cand.describe(), rec.describe()));
     end
 
-    // host aborts of this carrier
+    // host aborts of this carrier; one that precedes the return is applied by check 2
     foreach (aborts[i]) begin
-      abort_t ab = aborts[i];
-      int     below;
-      if (ab.carrier != cand.carrier || ab.cycle >= aw) continue;
+      abort_t          ab = aborts[i];
+      longint unsigned event_cycle;
+      int              below;
+      if (ab.carrier != cand.carrier || ab.write_cycle == NEVER) continue;
+      event_cycle = ab.write_cycle + ABORT_EVENT_DELAY;
       below = ((ab.snapshot - cand.ring_idx) & 16'hFFFF);
-      below = (below >= 1 && below <= 32768);
-      if (f > ab.cycle + margin) begin
-        if (below && f < ab.done_cycle) abort_must = 1;
+      if (event_cycle >= aw || below < 1 || below > 32768) continue;
+      if (event_cycle <= f + 1) begin
+        if (f < ab.done_cycle) abort_must = 1;
       end else begin
-        events.push_back(ab.cycle);
+        events.push_back(event_cycle);
         event_codes.push_back(16'(1 << CODE_ABORTED));
+        event_abort.push_back(1);
         cancel_kind |= 2;
       end
     end
@@ -656,32 +661,30 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     count     = LLRS_PER_CCE * count;
     cov       = ctx.covered(cand.carrier, first_llr, count);
 
-    // deadline, at arrival or while in the table
+    // deadline, at arrival or while in the table. An expiry that precedes the return is
+    // applied by check 7, whose code is final, so it counts as the cycle after the return.
     begin
-      longint unsigned expiry = ctx.expiry(cand.carrier);
-      longint unsigned ref_cycle = (f > expiry) ? f : expiry;
-      bit [15:0] codes = 0;
-      if (cov == NEVER || cov + margin > ref_cycle) codes |= 16'(1 << CODE_UNDERRUN);
-      if (cov != NEVER && cov < ref_cycle + margin) codes |= 16'(1 << CODE_DEADLINE);
-      if (expiry < aw) begin
-        events.push_back(expiry);
+      longint unsigned event_cycle = ctx.expiry(cand.carrier) + EXPIRY_EVENT_DELAY;
+      longint unsigned judged = (event_cycle - 1 > f + 2) ? event_cycle - 1 : f + 2;
+      bit [15:0]       codes;
+      if (cov != NEVER && cov + FILL_DELAY <= judged) codes = 16'(1 << CODE_DEADLINE);
+      else codes = 16'(1 << CODE_UNDERRUN);
+      if (event_cycle < aw) begin
+        events.push_back((event_cycle <= f + 1) ? f + 1 : event_cycle);
         event_codes.push_back(codes);
+        event_abort.push_back(0);
         cancel_kind |= 1;
       end
     end
 
-    // truncation, at arrival or while waiting
+    // truncation, at arrival or while waiting; its timing is not stated, so the margin stays
     if (ctx.truncated[cand.carrier] && cov == NEVER) begin
-      longint unsigned when = (ctx.trunc_cycle[cand.carrier] > f) ? ctx.trunc_cycle[cand.carrier] : f;
-      events.push_back(when);
-      event_codes.push_back(16'(1 << CODE_TRUNCATED));
+      trunc_event = (ctx.trunc_cycle[cand.carrier] > f) ? ctx.trunc_cycle[cand.carrier] : f;
       cancel_kind = 4;
     end
 
-    foreach (events[i]) if (events[i] < first_event) first_event = events[i];
-    allowed |= first_codes(events, event_codes);
-    decode_ok = (cov != NEVER) && (first_event == NEVER || cov < first_event + margin) &&
-                (first_event == NEVER || f < first_event + margin);
+    allowed |= first_codes(events, event_codes, event_abort, trunc_event, first_event);
+    decode_ok = (cov != NEVER) && (first_event == NEVER || (cov + FILL_DELAY < first_event && f + 2 <= first_event));
     if (!decode_ok && allowed == 0) begin
       ksc_tb_log::error($sformatf("record for a candidate that can neither decode nor be cancelled: %s, seen %s",
                                   cand.describe(), rec.describe()));
@@ -691,12 +694,28 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     sample(cand, rec.code, 1, cancel_kind);
   endfunction
 
-  // Codes of the first cancel, and of any within the margin after it
-  function bit [15:0] first_codes(const ref longint unsigned events[$], const ref bit [15:0] codes[$]);
-    longint unsigned first = NEVER;
-    bit [15:0]       result = 0;
-    foreach (events[i]) if (events[i] < first) first = events[i];
-    foreach (events[i]) if (events[i] <= first + margin) result |= codes[i];
+  // Codes of the first cancel. Between an abort and an expiry the first wins and the abort
+  // wins a tie. A truncation within the margin of the winner allows both outcomes.
+  function bit [15:0] first_codes(const ref longint unsigned events[$], const ref bit [15:0] codes[$],
+                                  const ref bit is_abort[$], input longint unsigned trunc_event,
+                                  output longint unsigned first);
+    bit [15:0] result = 0;
+    bit        abort_first = 0;
+    first = NEVER;
+    foreach (events[i]) begin
+      if (events[i] < first || (events[i] == first && is_abort[i] && !abort_first)) begin
+        first       = events[i];
+        result      = codes[i];
+        abort_first = is_abort[i];
+      end
+    end
+    if (trunc_event == NEVER) return result;
+    if (first == NEVER || trunc_event + margin < first) begin
+      first = trunc_event;
+      return 16'(1 << CODE_TRUNCATED);
+    end
+    if (trunc_event <= first + margin) result |= 16'(1 << CODE_TRUNCATED);
+    if (trunc_event < first) first = trunc_event;
     return result;
   endfunction
 

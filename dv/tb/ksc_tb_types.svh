@@ -108,6 +108,12 @@ localparam int ROWS_PER_BASE = 27;
 localparam int BANK_ROWS     = 3456;
 localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
 
+// Event timing of the interface specification, section 8.6, in cycles after the APB access
+// phase (abort), the COMMIT access phase plus DEADLINE (expiry) and the accepted beat (fill)
+localparam int ABORT_EVENT_DELAY  = 2;
+localparam int EXPIRY_EVENT_DELAY = 3;
+localparam int FILL_DELAY         = 3;
+
 // ============================================================================
 // CRC24C of 3GPP TS 38.212 section 5.1, bit by bit
 // ============================================================================
