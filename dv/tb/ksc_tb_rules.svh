@@ -28,6 +28,18 @@ class ksc_tb_rules extends ksc_tb_random;
                                    env.gate_en));
         t_config_edges();
       end
+      "cancel_tie": begin
+        env.test = name;
+        ksc_tb_log::info($sformatf("test %s, %0d cores, PBCH %0d, gate %0d", name, env.num_cores, env.pbch_en,
+                                   env.gate_en));
+        t_cancel_tie();
+      end
+      "fill_expiry": begin
+        env.test = name;
+        ksc_tb_log::info($sformatf("test %s, %0d cores, PBCH %0d, gate %0d", name, env.num_cores, env.pbch_en,
+                                   env.gate_en));
+        t_fill_expiry();
+      end
       default: super.run(name);
     endcase
   endtask
@@ -356,5 +368,135 @@ class ksc_tb_rules extends ksc_tb_random;
     env.host.consume_request = 1;
     env.finish();
     expect_all_found(single);
+  endtask
+  // ==========================================================================
+  // Abort against expiry on table entries (sections 8.5, 8.6 and 12)
+  // ==========================================================================
+
+  // Entries of carriers 0 to 6 wait for soft bits that never come. Each carrier is aborted
+  // so that the abort's event falls from 2 cycles before to 2 cycles after its expiry. The
+  // first event must win and the abort must win a tie.
+  task t_cancel_tie();
+    ksc_tb_cand      trial[$];
+    int              offset_of[$];
+    longint unsigned first_of[$];
+    int              lead = arg_int("APB_LEAD", 3);
+    int              rounds = arg_int("TIE_ROUNDS", 2);
+    int              seen[5];
+    string           spread = "";
+
+    begin_test(400000);
+    env.host.poll_period = 1000000;
+    env.host.irq_enable  = 0;
+    env.apb.write(A_IRQ_ENABLE, 32'h0);
+    for (int round = 0; round < rounds; round++) begin
+      ksc_tb_ctx  ctx = env.new_ctx();
+      ksc_tb_cand cands[$];
+      for (int c = 0; c < 8; c++) ctx.deadline[c] = 3000 + 600 * c;
+      env.alloc(ctx);
+      for (int c = 0; c < 7; c++) begin
+        cands.push_back(env.make_cand(ctx, c, 0, 2, 40, 16'h0003));
+        cands.push_back(env.make_cand(ctx, c, 8, 1, 20, 16'h0005));
+      end
+      env.commit(ctx);
+      env.post_list(cands);
+      for (int c = 0; c < 7; c++) begin
+        int              offset = (7 * round + c) % 5 - 2;
+        longint unsigned expiry_event = ctx.expiry(c) + EXPIRY_EVENT_DELAY;
+        int              actual;
+        env.wait_until_cycle(expiry_event + longint'(offset - ABORT_EVENT_DELAY - lead));
+        env.host.abort(c);
+        actual = int'(env.sb.aborts[$].write_cycle + ABORT_EVENT_DELAY) - int'(expiry_event);
+        ksc_tb_log::check(actual == offset, $sformatf("abort of carrier %0d acts %0d cycles from its expiry, aimed at %0d",
+                                                      c, actual, offset));
+        foreach (cands[i]) begin
+          if (cands[i].carrier == c) begin
+            trial.push_back(cands[i]);
+            offset_of.push_back(actual);
+            first_of.push_back((actual < 0) ? expiry_event + longint'(actual) : expiry_event);
+          end
+        end
+      end
+      for (int c = 0; c < 7; c++) poll_abort_done(c);
+    end
+    env.apb.write(A_IRQ_STATUS, 32'hF);
+    env.host.enable();
+    env.finish();
+
+    foreach (trial[i]) begin
+      int expected = (offset_of[i] <= 0) ? CODE_ABORTED : CODE_UNDERRUN;
+      spread = {spread, $sformatf(" %0d:%s", offset_of[i], code_name(trial[i].code))};
+      if (offset_of[i] >= -2 && offset_of[i] <= 2) seen[offset_of[i] + 2]++;
+      ksc_tb_log::check(trial[i].fetched && trial[i].fetch_cycle + 2 < first_of[i],
+                        $sformatf("%s returned at %0d, not in the table before its first event at %0d", trial[i].describe(),
+                                  trial[i].fetch_cycle, first_of[i]));
+      ksc_tb_log::check(trial[i].code == expected,
+                        $sformatf("%s with the abort %0d cycles from the expiry retired as %s, expected %s",
+                                  trial[i].describe(), offset_of[i], code_name(trial[i].code), code_name(expected)));
+    end
+    ksc_tb_log::check(seen[1] != 0 && seen[2] != 0 && seen[3] != 0,
+                      "the aborts did not land 1 cycle before, on and 1 cycle after an expiry");
+    ksc_tb_log::info($sformatf("cancel tie: abort event minus expiry event, and code:%s", spread));
+  endtask
+  // ==========================================================================
+  // Fill against expiry (sections 4.4, 8.3 and 8.6)
+  // ==========================================================================
+
+  // Carriers 0 to 6 have regions of 4 CCEs and one AL4 candidate in the table that needs the
+  // last row. The packet is timed so that its last beat is accepted from 6 cycles before the
+  // expiry's event to the event's cycle. A beat counts 3 cycles after it is accepted, and the
+  // expiry judges the fill level of the cycle before its event, so the last beat must be
+  // accepted 4 cycles before the event or earlier for DEADLINE.
+  task t_fill_expiry();
+    ksc_tb_cand      trial[$];
+    int              offset_of[$];
+    int              lead = arg_int("STREAM_LEAD", 1);
+    int              rounds = arg_int("FILL_ROUNDS", 2);
+    int              seen[7];
+    string           spread = "";
+
+    begin_test(400000);
+    for (int round = 0; round < rounds; round++) begin
+      ksc_tb_ctx    ctx = env.new_ctx();
+      ksc_tb_cand   cands[$];
+      ksc_tb_packet packets[$];
+      for (int c = 0; c < 8; c++) ctx.deadline[c] = 3000 + 600 * c;
+      for (int c = 0; c < 7; c++) ctx.region_size[c] = 4;
+      env.alloc(ctx);
+      for (int c = 0; c < 7; c++) cands.push_back(env.make_cand(ctx, c, 0, 2, 40, 16'h0003));
+      env.wait_free_ctx();
+      env.commit(ctx);
+      env.post_list(cands);
+      for (int c = 0; c < 7; c++) begin
+        int              offset = (7 * round + c) % 7 - 6;
+        longint unsigned expiry_event = ctx.expiry(c) + EXPIRY_EVENT_DELAY;
+        ksc_tb_packet    packet = env.packet(ctx, c);
+        packet.gap_pct     = 0;
+        packet.start_cycle = expiry_event + longint'(offset - ctx.rows(c) - lead);
+        env.demap.send(packet);
+        packets.push_back(packet);
+      end
+      env.stream(ctx, 7);
+      env.wait_until_cycle(ctx.expiry(6) + 200);
+      foreach (packets[c]) begin
+        int last = packets[c].send_beats - 1;
+        int actual = int'(packets[c].accept_cycle[last]) - int'(ctx.expiry(c) + EXPIRY_EVENT_DELAY);
+        trial.push_back(cands[c]);
+        offset_of.push_back(actual);
+        if (actual >= -6 && actual <= 0) seen[actual + 6]++;
+      end
+    end
+    env.finish();
+
+    foreach (trial[i]) begin
+      int expected = (offset_of[i] <= -(FILL_DELAY + 1)) ? CODE_DEADLINE : CODE_UNDERRUN;
+      spread = {spread, $sformatf(" %0d:%s", offset_of[i], code_name(trial[i].code))};
+      ksc_tb_log::check(trial[i].code == expected,
+                        $sformatf("%s with its last beat accepted %0d cycles from the expiry's event retired as %s, expected %s",
+                                  trial[i].describe(), offset_of[i], code_name(trial[i].code), code_name(expected)));
+    end
+    ksc_tb_log::check(seen[2] != 0 && seen[3] != 0,
+                      "no last beat was accepted 4 and 3 cycles before an expiry's event");
+    ksc_tb_log::info($sformatf("fill against expiry: last beat minus expiry event, and code:%s", spread));
   endtask
 endclass
