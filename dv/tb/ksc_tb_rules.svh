@@ -40,6 +40,12 @@ class ksc_tb_rules extends ksc_tb_random;
                                    env.gate_en));
         t_fill_expiry();
       end
+      "close_stream": begin
+        env.test = name;
+        ksc_tb_log::info($sformatf("test %s, %0d cores, PBCH %0d, gate %0d", name, env.num_cores, env.pbch_en,
+                                   env.gate_en));
+        t_close_stream();
+      end
       default: super.run(name);
     endcase
   endtask
@@ -450,7 +456,7 @@ class ksc_tb_rules extends ksc_tb_random;
   task t_fill_expiry();
     ksc_tb_cand      trial[$];
     int              offset_of[$];
-    int              lead = arg_int("STREAM_LEAD", 1);
+    int              lead = arg_int("STREAM_LEAD", 0);
     int              rounds = arg_int("FILL_ROUNDS", 2);
     int              seen[7];
     string           spread = "";
@@ -498,5 +504,56 @@ class ksc_tb_rules extends ksc_tb_random;
     ksc_tb_log::check(seen[2] != 0 && seen[3] != 0,
                       "no last beat was accepted 4 and 3 cycles before an expiry's event");
     ksc_tb_log::info($sformatf("fill against expiry: last beat minus expiry event, and code:%s", spread));
+  endtask
+  // ==========================================================================
+  // Context closing under an open packet (sections 4.3 and 6)
+  // ==========================================================================
+
+  // A context without candidates closes at its last expiry while a slow packet of carrier 0
+  // is still arriving. The rest of the packet must be dropped without an error flag, and the
+  // next slot must decode. The close is seen only through SLOT_DONE, so CNT_DROPPED is checked
+  // between the beats accepted after the host saw the close and those after the last expiry.
+  task t_close_stream();
+    ksc_model_frame  frames[$];
+    ksc_tb_ctx       ctx;
+    ksc_tb_packet    packet;
+    longint unsigned last_event;
+    int              surely = 0;
+    int              maybe = 0;
+    bit [31:0]       value;
+
+    begin_test(400000);
+    env.frames("smoke", 19, frames);
+    ctx = env.new_ctx();
+    for (int c = 0; c < 8; c++) ctx.deadline[c] = 3000;
+    env.alloc(ctx);
+    env.commit(ctx);
+    packet             = env.packet(ctx, 0);
+    packet.gap_pct     = 85;
+    packet.start_cycle = ctx.commit_cycle + 1500;
+    env.demap.send(packet);
+    while (!env.demap.idle()) env.wait_cycles(16);
+    ksc_tb_log::check(ctx.closed, "the context did not close during the packet");
+
+    last_event = ctx.expiry(0) + EXPIRY_EVENT_DELAY;
+    foreach (packet.accept_cycle[b]) begin
+      if (packet.accept_cycle[b] > ctx.close_cycle) surely++;
+      if (packet.accept_cycle[b] + FILL_DELAY >= last_event) maybe++;
+    end
+    ksc_tb_log::check(surely > 0, "no beat arrived after the close was seen");
+    env.apb.read(A_CNT + 12'(4 * 7), value);
+    ksc_tb_log::info($sformatf("close under a packet: CNT_DROPPED %0d, %0d beats after the close was seen, %0d after the last expiry",
+                               value, surely, maybe));
+    ksc_tb_log::check(value >= surely && value <= maybe,
+                      $sformatf("CNT_DROPPED %0d, expected %0d to %0d beats after the close", value, surely, maybe));
+    env.apb.read(A_ERR_STATUS, value);
+    env.host.err_seen |= value[7:0];
+    ksc_tb_log::check(env.host.err_seen == 0,
+                      $sformatf("ERR_STATUS bits %b after a packet cut by its context's close", env.host.err_seen));
+    env.apb.write(A_CNT + 12'(4 * 7), 32'h0);
+    env.sb.cnt_dropped = 0;
+
+    next_slot_decodes(frames);
+    env.finish();
   endtask
 endclass

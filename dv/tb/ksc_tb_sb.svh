@@ -282,6 +282,12 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
       cnt_dropped++;
       return;
     end
+    if (open_ctx.closed) begin
+      packet_drop = 1;
+      open_ctx    = null;
+      cnt_dropped++;
+      return;
+    end
     if (open_ctx.fill_rows[c] >= open_ctx.rows(c)) begin
       err_expected[ERRB_STREAM_OVERRUN] = 1;
       cg_event.sample(12);
