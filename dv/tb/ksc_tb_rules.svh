@@ -46,6 +46,13 @@ class ksc_tb_rules extends ksc_tb_random;
                                    env.gate_en));
         t_close_stream();
       end
+      "reset_regs": begin
+        env.test = name;
+        ksc_tb_log::strict_reset = 1;
+        ksc_tb_log::info($sformatf("test %s, %0d cores, PBCH %0d, gate %0d", name, env.num_cores, env.pbch_en,
+                                   env.gate_en));
+        t_reset_regs();
+      end
       default: super.run(name);
     endcase
   endtask
@@ -555,5 +562,107 @@ class ksc_tb_rules extends ksc_tb_random;
 
     next_slot_decodes(frames);
     env.finish();
+  endtask
+  // ==========================================================================
+  // Register values after a reset in mid-traffic (section 3)
+  // ==========================================================================
+
+  // Every register is read after a reset that meets an open context, reads in flight, a
+  // pending abort, set error and overflow bits and counted events, then a slot must decode
+  task t_reset_regs();
+    ksc_model_frame frames[$];
+    ksc_tb_ctx      ctx;
+    ksc_tb_cand     cands[$];
+    ksc_tb_cand     again[$];
+    bit [31:0]      value;
+    longint unsigned limit;
+    int             gate_reset[5][4] = '{'{1113, 768, 33792, 8}, '{1632, 2048, 12288, 48}, '{6287, 512, 8192, 232},
+                                         '{8388, 1024, 9216, 328}, '{7159, 1024, 6144, 296}};
+
+    begin_test(800000);
+    env.mem.rd_lat_min = 100;
+    env.mem.rd_lat_max = 300;
+    env.frames("smoke", 19, frames);
+    frame_slot(frames, all_carriers, ctx, cands);
+    env.apb.write(A_CARRIER_CAP, 32'd5);
+    env.apb.write(A_COAL_TIMER, 32'd1000);
+    env.apb.write(ring_reg(7, 'h0C), 32'hFFFF);
+    env.sb.err_expected[ERRB_PROD_OVERFLOW] = 1;
+    limit = env.sys.cycle + 100000;
+    while (env.sb.records < 2 && env.sys.cycle < limit) env.wait_cycles(1);
+
+    // a second batch, so that reads are in flight at the reset
+    foreach (cands[i]) begin
+      again.push_back(env.make_cand(ctx, cands[i].carrier, cands[i].desc.cce, cands[i].desc.al_log, cands[i].desc.a,
+                                    cands[i].desc.mask, cands[i].frame));
+    end
+    env.post_list(again);
+    while (env.mem.rd_outstanding == 0 && env.sys.cycle < limit) env.wait_cycles(1);
+    ksc_tb_log::check(env.sb.records >= 2 && env.mem.rd_outstanding > 0,
+                      $sformatf("%0d records and %0d reads outstanding before the reset", env.sb.records,
+                                env.mem.rd_outstanding));
+    env.host.abort(3);
+    env.wait_cycles(3);
+    env.apb.read(A_STATUS, value);
+    ksc_tb_log::check(value[11] == 1 && value[2] == 1,
+                      $sformatf("STATUS %h before the reset, expected carrier 3's abort pending and context 0 open", value));
+    env.apb.read(A_PROD_OVF, value);
+    ksc_tb_log::check(value[7] == 1, $sformatf("PROD_OVF %h before the reset", value));
+    env.reset(5, 1);
+
+    // global registers
+    check_reset(A_ID, 32'h4B534C01, "ID");
+    check_reset(A_CTRL, 0, "CTRL");
+    check_reset(A_STATUS, 1, "STATUS");
+    check_reset(A_IRQ_STATUS, 0, "IRQ_STATUS");
+    check_reset(A_IRQ_ENABLE, 0, "IRQ_ENABLE");
+    check_reset(A_ERR_STATUS, 0, "ERR_STATUS");
+    check_reset(A_ERR_ADDR_LO, 0, "ERR_ADDR_LO");
+    check_reset(A_ERR_ADDR_HI, 0, "ERR_ADDR_HI");
+    check_reset(A_CARRIER_CAP, 8, "CARRIER_CAP");
+    check_reset(A_SLOT_DONE, 0, "SLOT_DONE");
+    check_reset(A_ABORT_DONE, 0, "ABORT_DONE");
+    check_reset(A_PROD_OVF, 0, "PROD_OVF");
+    ksc_tb_log::check(env.sys.irq === 1'b0, "irq high after reset");
+
+    // result ring
+    check_reset(A_RES_BASE_LO, 0, "RES_BASE_LO");
+    check_reset(A_RES_BASE_HI, 0, "RES_BASE_HI");
+    check_reset(A_RES_SIZE, 0, "RES_SIZE");
+    check_reset(A_RES_PROD, 0, "RES_PROD");
+    check_reset(A_RES_CONS, 0, "RES_CONS");
+    check_reset(A_COAL_COUNT, 1, "COAL_COUNT");
+    check_reset(A_COAL_TIMER, 0, "COAL_TIMER");
+
+    // descriptor rings
+    for (int c = 0; c < 8; c++) begin
+      for (int offset = 0; offset <= 'h10; offset += 4) check_reset(ring_reg(c, offset), 0, $sformatf("ring %0d +%02h", c, offset));
+    end
+
+    // slot configuration
+    check_reset(A_SLOT_NUM, 0, "SLOT_NUM");
+    check_reset(A_SLOT_CTRL, 3, "SLOT_CTRL");
+    check_reset(A_CTX_STATUS, 0, "CTX_STATUS");
+    for (int c = 0; c < 8; c++) begin
+      check_reset(A_REGION + 12'(4 * c), 0, $sformatf("REGION[%0d]", c));
+      check_reset(A_DEADLINE + 12'(4 * c), 0, $sformatf("DEADLINE[%0d]", c));
+    end
+    for (int r = 0; r < 16; r++) check_reset(A_RNTI + 12'(4 * r), 0, $sformatf("RNTI[%0d]", r));
+    for (int a = 0; a < 5; a++) begin
+      bit [63:0] bits = {7'h0, 9'(gate_reset[a][3]), 16'(gate_reset[a][2]), 16'(gate_reset[a][1]),
+                         16'(gate_reset[a][0])};
+      check_reset(A_GATE_AL + 12'(8 * a), bits[31:0], $sformatf("GATE_AL[%0d] LO", a));
+      check_reset(A_GATE_AL + 12'(8 * a + 4), bits[63:32], $sformatf("GATE_AL[%0d] HI", a));
+    end
+    for (int i = 0; i < 8; i++) env.check_counter(i, 0, $sformatf("counter %0d", i));
+
+    // a normal slot afterwards
+    env.setup();
+    cands.delete();
+    env.next_slot = ctx.slot;
+    ctx = null;
+    frame_slot(frames, all_carriers, ctx, cands);
+    env.finish();
+    expect_all_found(cands);
   endtask
 endclass

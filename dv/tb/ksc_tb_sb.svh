@@ -400,6 +400,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     end
     ksc_tb_log::check(res_log != 0, "record written while the result ring is disabled");
     ksc_tb_log::check(rec.seq == (p & 16'hFFFF), $sformatf("record SEQ %0d, expected %0d", rec.seq, p & 16'hFFFF));
+    ksc_tb_log::check(data[62:60] == 0 && data[127:124] == 0,
+                      $sformatf("record %0d has unnamed bits set (62:60 %b, 127:124 %b)", p, data[62:60], data[127:124]));
     ksc_tb_log::check(rec.phase == !((p >> res_log) & 1), $sformatf("record %0d PHASE %0d", p, rec.phase));
     ksc_tb_log::check(addr == res_base + 40'(32 * (p % size)),
                       $sformatf("record %0d written at %h, expected %h", p, addr, res_base + 40'(32 * (p % size))));
