@@ -220,9 +220,13 @@ node has a zero in bit 23 - j of its column.
 
 With early termination enabled, the decode ends as soon as every live path has failed, and every
 member receives CRC_EARLY_STOP. The check is made after each node, including the last one, so a
-decode whose live paths have all failed at the end also reports CRC_EARLY_STOP. A copy inherits
-its parent's failure, so once every live path has failed no later path can pass. The outcome
-therefore does not depend on how many cycles after the check the core stops.
+decode whose live paths have all failed at the end also reports CRC_EARLY_STOP. The check is
+also made after every bit decision inside a node, because the set of live paths changes there
+while a path's failure flag changes only at node boundaries, so a decode can end inside a rate-1
+or single-parity-check node (for example when every surviving copy after a split descends from a
+failed path). A copy inherits its parent's failure, so once every live path has failed no later
+path can pass. The outcome therefore does not depend on how many cycles after the check the core
+stops, and only the cycle at which the result is ready depends on it.
 
 The reliability gate of the interface specification (section 13) checks the same boundaries, and
 its check also fails when every live path has failed. The first boundary at which every live path
