@@ -3,7 +3,8 @@
 // ----------------------------------------------------------------------------
 
 // advance moves the retire pipeline. members lists the entries of the decode result being
-// retired that may still be picked.
+// retired that may still be picked. sel_hit and sel_abort give the cancel events of the current
+// cycle on the picked entry, formed per entry ahead of the pick.
 interface ksc_sched_ret_if;
   import ksc_pkg::*;
   import ksc_sched_pkg::*;
@@ -18,6 +19,8 @@ interface ksc_sched_ret_if;
   logic                       sel_cancel;
   logic                       sel_decoded;
   logic                       sel_pbch;
+  logic                       sel_hit;
+  logic                       sel_abort;
 
   // Read by the MIB unit only, which a build without the PBCH path leaves out
   // verilator lint_off UNUSEDSIGNAL
@@ -28,11 +31,11 @@ interface ksc_sched_ret_if;
   modport store(
       input advance, members,
       output sel_valid, sel_idx, sel_base, sel_mask, sel_code, sel_cancel, sel_decoded, sel_pbch,
-      sel_cell_id, sel_lmax
+      sel_hit, sel_abort, sel_cell_id, sel_lmax
   );
   modport retire(
       output advance, members,
       input sel_valid, sel_idx, sel_base, sel_mask, sel_code, sel_cancel, sel_decoded, sel_pbch,
-      sel_cell_id, sel_lmax
+      sel_hit, sel_abort, sel_cell_id, sel_lmax
   );
 endinterface

@@ -143,41 +143,42 @@ module ksc_sched_retire
     end
   end
 
-  logic sel_hit;
-  logic p1_hit;
-  logic p2_hit;
+  // The cancel events of the pick cycle are registered beside the entry (p1_late_q) and folded
+  // in one stage later. This keeps the event logic off the wide pick mux.
+  logic    p1_late_q;
+  logic    p1_late_abort_q;
+  logic    p1_cancel;
+  result_e p1_code;
+  logic    p1_hit;
+  logic    p2_hit;
 
-  assign sel_hit = cancel_hit(
-      cancel.abort_evt,
-      cancel.expire_evt,
-      ret.sel_base.ctx,
-      ret.sel_base.carrier,
-      ret.sel_decoded,
-      ret.sel_cancel
-  );
+  assign p1_cancel = p1_cancel_q || p1_late_q;
+  assign p1_code = p1_late_q ? cancel_code(p1_late_abort_q, 1'b1, 1'b1) : p1_code_q;
   assign p1_hit = cancel_hit(
       cancel.abort_evt,
       cancel.expire_evt,
       p1_cand_q.ctx,
       p1_cand_q.carrier,
       p1_decoded_q,
-      p1_cancel_q
+      p1_cancel
   );
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      p1_idx_q <= ret.sel_idx;
-      p1_cand_q <= ret.sel_base;
-      p1_mask_q <= ret.sel_mask;
-      p1_decoded_q <= ret.sel_decoded;
-      p1_pbch_q <= ret.sel_pbch;
-      p1_cancel_q <= ret.sel_cancel || sel_hit;
-      p1_code_q <= sel_hit ? cancel_code(
-          cancel.abort_evt[ret.sel_base.carrier], 1'b1, 1'b1
-      ) : ret.sel_code;
-    end else if (p1_hit) begin
-      p1_cancel_q <= 1'b1;
-      p1_code_q   <= cancel_code(cancel.abort_evt[p1_cand_q.carrier], 1'b1, 1'b1);
+      p1_idx_q        <= ret.sel_idx;
+      p1_cand_q       <= ret.sel_base;
+      p1_mask_q       <= ret.sel_mask;
+      p1_decoded_q    <= ret.sel_decoded;
+      p1_pbch_q       <= ret.sel_pbch;
+      p1_cancel_q     <= ret.sel_cancel;
+      p1_code_q       <= ret.sel_code;
+      p1_late_q       <= ret.sel_hit;
+      p1_late_abort_q <= ret.sel_abort;
+    end else begin
+      p1_late_q   <= 1'b0;
+      p1_cancel_q <= p1_cancel || p1_hit;
+      if (p1_hit) p1_code_q <= cancel_code(cancel.abort_evt[p1_cand_q.carrier], 1'b1, 1'b1);
+      else p1_code_q <= p1_code;
     end
   end
 
@@ -230,10 +231,9 @@ module ksc_sched_retire
       p2_cand_q <= p1_cand_q;
       p2_decoded_q <= p1_decoded_q;
       p2_pbch_q <= p1_pbch_q;
-      p2_cancel_q <= p1_cancel_q || p1_hit;
-      p2_code_q <= p1_hit ? cancel_code(
-          cancel.abort_evt[p1_cand_q.carrier], 1'b1, 1'b1
-      ) : p1_code_q;
+      p2_cancel_q <= p1_cancel || p1_hit;
+      p2_code_q <= p1_hit ? cancel_code(cancel.abort_evt[p1_cand_q.carrier], 1'b1, 1'b1) :
+          p1_code;
       p2_found_q <= eligible != '0;
       p2_rnti_q <= choice_idx;
       p2_metric_q <= res[choice_idx].metric;

@@ -290,6 +290,17 @@ module ksc_sched_table
     end
   end
 
+  // The events of the current cycle are applied to every entry before the pick, so the retire
+  // stage does not index them by the picked entry's context and carrier after the wide mux.
+  always_comb begin
+    ret.sel_hit   = 1'b0;
+    ret.sel_abort = 1'b0;
+    for (int e = 0; e < TABLE_DEPTH; e++) begin
+      ret.sel_hit |= rpick_q[e] && decoded_q[e] && !cancel_q[e] && (hit_abort[e] || hit_expire[e]);
+      ret.sel_abort |= rpick_q[e] && hit_abort[e];
+    end
+  end
+
   assign ret.sel_valid = rpick_valid_q;
   assign ret.sel_idx   = onehot_index(rpick_q);
 
