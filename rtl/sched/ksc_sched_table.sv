@@ -158,11 +158,21 @@ module ksc_sched_table
     end
   end
 
-  assign i_hit_abort = cancel.abort_evt[i_cand_q.carrier] || abort_evt_q[i_cand_q.carrier];
-  assign i_hit_expire = i_has_ctx_q && (cancel.expire_evt[i_cand_q.ctx][i_cand_q.carrier] ||
-                                        expire_evt_q[i_cand_q.ctx][i_cand_q.carrier]);
+  // An event of the previous cycle came first, so it decides the code over one of this cycle
+  logic i_old_abort;
+  logic i_old_expire;
+  logic i_first_abort;
+
+  assign i_old_abort = abort_evt_q[i_cand_q.carrier];
+  assign i_old_expire = i_has_ctx_q && expire_evt_q[i_cand_q.ctx][i_cand_q.carrier];
+  assign i_first_abort = (i_old_abort || i_old_expire) ? i_old_abort :
+      cancel.abort_evt[i_cand_q.carrier];
+
+  assign i_hit_abort = cancel.abort_evt[i_cand_q.carrier] || i_old_abort;
+  assign i_hit_expire = i_old_expire ||
+      (i_has_ctx_q && cancel.expire_evt[i_cand_q.ctx][i_cand_q.carrier]);
   assign i_cancel = (i_code_q == RES_NONE) && (i_hit_abort || i_hit_expire);
-  assign i_code = i_cancel ? cancel_code(i_hit_abort, 1'b0, i_covered_q) : i_code_q;
+  assign i_code = i_cancel ? cancel_code(i_first_abort, 1'b0, i_covered_q) : i_code_q;
   assign i_wait = (i_code_q == RES_NONE) && !i_cancel;
   assign i_target_vec = i_fwd_q ? (entry_vec_t'(1) << i_fwd_gid_q) : i_match_q;
 
