@@ -896,9 +896,9 @@ snapshot to a reset ring.
 --------------
 
 Every accepted descriptor retires exactly once, when its record is handed to the result writer.
-A cancel flag set in or before the hand-off cycle decides the record's code, and the first cancel
-reason (deadline or abort) is the one reported. Codes decided by the descriptor checks of section
-7.3 are final and are not replaced by a cancel. An entry that can retire (its code is decided or
+A cancel event that acts before the hand-off cycle decides the record's code, and the first cancel
+reason (deadline or abort) is the one reported, as section 8.6 gives to the cycle. Codes decided by
+the descriptor checks of section 7.3 are final and are not replaced by a cancel. An entry that can retire (its code is decided or
 its group's result is available) is handed off within 68 cycles in which the writer is ready. A table entry is freed only by its hand-off. The
 members of one group are handed off in arrival order. Records of different groups appear in
 completion order, and the order between the two cores' results is free.
@@ -924,6 +924,53 @@ return.
 The bound holds when the core of the cancelled group is not decoding a group that is not
 cancelled. Such a decode is not stopped, and the cancelled group waits for it and for the release
 of its result, whose time (Decoder Algorithm, section 8) is then added to the bound.
+
+8.6 Event timing
+----------------
+
+An abort and an expiry each act in one cycle, the event cycle V. Every stage that holds a
+candidate of the carrier (and, for an expiry, of the context) takes the event at the clock edge
+that ends cycle V. The event cycles and the cycle from which a stream beat counts are given in the
+table below, with the cycle of the request's handshake at the ports.
+
+.. list-table:: Event cycles
+   :header-rows: 1
+
+   * - Request
+     - Handshake cycle
+     - Effect
+   * - ABORT write that sets the pending flag of ring c
+     - A, the APB access phase (PSEL, PENABLE and PREADY high)
+     - Abort event of carrier c in cycle A + 2, pending flag set from A + 2
+   * - COMMIT write that opens context x
+     - C, the APB access phase
+     - Timer of context x reads 0 in cycle C + 2 and k in cycle C + 2 + k
+   * - Timer of context x reaches DEADLINE[c]
+     - T = C + 2 + DEADLINE[c]
+     - Expiry event of carrier c of context x in cycle T + 1, expired flag set from T + 2
+   * - Stream beat that is stored
+     - t, TVALID and TREADY high
+     - Counts in the fill level from cycle t + 3 (section 4.4)
+   * - Descriptor read data
+     - R, RVALID and RREADY high
+     - Descriptor checks see the pending flag of cycle R + 1 and the expired flags of cycle R + 2
+
+The rules below follow from these cycles and apply to every candidate, whatever stage holds it.
+
+* A descriptor whose data arrives in cycle R is cancelled by an event in cycle V >= R + 2. An
+  event in cycle V <= R + 1 is applied by the descriptor checks instead, which retire an index
+  below the snapshot as ABORTED and a candidate of an expired carrier as UNDERRUN or DEADLINE, in
+  the order of section 7.3.
+* The first event that cancels a candidate decides its code, and a later event does not change
+  it. An abort and an expiry of the candidate's carrier in the same cycle give ABORTED. So an
+  expiry in cycle V followed by an abort in cycle V + 1 gives DEADLINE or UNDERRUN, and an abort
+  in cycle V followed by an expiry in cycle V + 1 gives ABORTED.
+* A candidate that has not been dispatched and is cancelled by an expiry in cycle V retires as
+  UNDERRUN if the fill level of its region does not cover it in cycle max(V - 1, R + 2), and as
+  DEADLINE otherwise. For a candidate in the table, a beat that completes its coverage counts when
+  it is accepted in cycle V - 4 or earlier.
+* An event in cycle V changes the records handed to the result writer in cycle V + 1 or later.
+  A record handed off in cycle V keeps its code.
 
 9 Records and Result Ring
 =========================
@@ -1095,9 +1142,10 @@ The outcome wherever two requests meet on one address or resource is given below
    * - The same candidate under two descriptors, the first already dispatched
      - Two decodes
    * - Deadline and abort on one entry
-     - The first cancel reported wins. In the same cycle the abort wins
-   * - Cancel and hand-off of a finished result in the same cycle
-     - The cancel code is reported
+     - The first event to act wins. In the same cycle the abort wins (section 8.6)
+   * - Cancel event and hand-off of a finished result in the same cycle
+     - The record keeps its result. The event changes records handed off from the next cycle
+       (section 8.6)
    * - Stream write and rate-recovery read of one segment of a bank
      - The stream writes, and the read waits for at most four cycles with TREADY low for one
        cycle (section 4.4). A read of another segment or bank is accepted
