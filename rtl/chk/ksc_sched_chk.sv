@@ -21,6 +21,7 @@ module ksc_sched_chk
     input logic [AXI_ADDR_W-1:0] araddr,
     input logic [ AXI_LEN_W-1:0] arlen,
     input logic                  r_fire,
+    input logic [  AXI_ID_W-1:0] rid,
 
     // rings
     input logic [NUM_CARRIERS-1:0][RING_IDX_W-1:0] prod,
@@ -34,6 +35,11 @@ module ksc_sched_chk
     input logic [NUM_CARRIERS-1:0]                 abort_pending,
     input logic [NUM_CARRIERS-1:0][RING_IDX_W-1:0] abort_snap,
     input logic [NUM_CARRIERS-1:0][RING_IDX_W-1:0] fetch_ptr,
+    input logic [NUM_CARRIERS-1:0]                 ring_reset,
+
+    // cancel events
+    input logic         [NUM_CARRIERS-1:0] abort_evt,
+    input ctx_carrier_t                    expire_evt,
 
     // table
     input entry_state_e [TABLE_DEPTH-1:0] state,
@@ -43,16 +49,19 @@ module ksc_sched_chk
     input entry_vec_t                     cancelled,
     input entry_vec_t                     decoded,
     input logic                           ins_valid,
+    input result_e                        ins_code,
     input logic                           alloc_ok,
     input entry_vec_t                     alloc_vec,
     input entry_vec_t                     members,
 
     // hand-off
-    input logic       free_valid,
-    input entry_idx_t free_idx,
+    input logic             free_valid,
+    input entry_idx_t       free_idx,
     input logic       rec_valid,
-    input logic       rec_ready,
-    input rec_t       rec,
+    input logic             rec_ready,
+    input rec_t             rec,
+    input logic [CTX_W-1:0] rec_ctx,
+    input logic             rec_decoded,
 
     // dispatch and cores
     input logic                 job_valid,
@@ -258,13 +267,28 @@ module ksc_sched_chk
   a_no_dispatch_disabled :
   assert property (@(posedge clk) !rst_n || !job_valid || job_wait_q || enable_q);
 
-  // A waiting record may only turn into a cancel code
+  // A waiting record changes only in the cycle after a cancel event of its carrier (and context),
+  // only while it holds a decode result, and then to the code of that event
+  logic    rec_hit_q;
+  logic    rec_abort_q;
+  result_e rec_expect;
+
+  always_ff @(posedge clk) begin
+    rec_hit_q   <= rec_decoded && (abort_evt[rec.carrier] || expire_evt[rec_ctx][rec.carrier]);
+    rec_abort_q <= abort_evt[rec.carrier];
+  end
+
+  always_comb begin
+    if (!rec_hit_q) rec_expect = result_e'(rec_q.code);
+    else if (rec_abort_q) rec_expect = RES_ABORTED;
+    else rec_expect = RES_DEADLINE;
+  end
+
   a_rec_held :
   assert property (@(posedge clk) !rst_n || !rec_wait_q ||
                    (rec_valid && (rec.cand_id == rec_q.cand_id) &&
                     (rec.ring_idx == rec_q.ring_idx) && (rec.carrier == rec_q.carrier) &&
-                    ((rec.code == rec_q.code) || (rec.code == RES_DEADLINE) ||
-                     (rec.code == RES_ABORTED))));
+                    (rec.code == rec_expect)));
 
   logic rec_mib_code;
   logic rec_dci_code;
@@ -283,6 +307,10 @@ module ksc_sched_chk
   assert property (@(posedge clk) !rst_n || !rec_valid || !decoded[free_idx] ||
                    !cancelled[free_idx] || (rec.code == RES_DEADLINE) ||
                    (rec.code == RES_ABORTED));
+
+  a_rec_decoded :
+  assert property (@(posedge clk) !rst_n || !rec_valid || !rec_decoded || rec_dci_code ||
+                   rec_mib_code);
 
   a_rec_type :
   assert property (@(posedge clk) !rst_n || !rec_valid ||
@@ -341,43 +369,125 @@ module ksc_sched_chk
 
 
   // ==========================================================================
-  // Proof mirrors
+  // Descriptor identity per entry
   // ==========================================================================
 
-  // Record properties of the scheduler proof, repeated for simulation. A record names a
-  // descriptor whose data has returned and that is among the latest of its ring, and no
-  // descriptor is handed off twice before its ring index comes round again.
-  localparam int RETIRED_SLOTS = 2 * TABLE_DEPTH;
-  localparam int RETIRED_W = $clog2(RETIRED_SLOTS);
-  localparam int RECENT = TABLE_DEPTH + INSERT_LATENCY;
+  // Each returned beat is the next index of its ring, and the entry it fills must hand off a
+  // record for exactly that descriptor. With one insert per beat and one hand-off per insert,
+  // no descriptor is lost or handed off twice, however long an entry waits while later
+  // descriptors of its ring retire.
+  typedef struct packed {
+    logic [CARRIER_W-1:0]  carrier;
+    logic [RING_IDX_W-1:0] idx;
+  } desc_id_t;
 
-  logic                                       rec_handoff;
-  logic [   RETIRED_W-1:0]                    rec_slot;
-  logic [NUM_CARRIERS-1:0][   RING_IDX_W-1:0] cons_q;
-  logic [NUM_CARRIERS-1:0][RETIRED_SLOTS-1:0] retired_q;
+  logic     [NUM_CARRIERS-1:0][RING_IDX_W-1:0] returned_q;
+  desc_id_t [INSERT_LATENCY-1:0]               id_pipe_q;
+  desc_id_t [ TABLE_DEPTH-1:0]                 id_q;
+  desc_id_t                                    beat_id;
 
-  assign rec_handoff = rec_valid && rec_ready;
-  assign rec_slot    = rec.ring_idx[RETIRED_W-1:0];
+  assign beat_id = '{carrier: CARRIER_W'(rid), idx: returned_q[CARRIER_W'(rid)]};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cons_q    <= '0;
-      retired_q <= '0;
+      returned_q <= '0;
     end else begin
-      cons_q <= cons;
       for (int c = 0; c < NUM_CARRIERS; c++) begin
-        if (cons[c] == (cons_q[c] + 1'b1)) retired_q[c][cons_q[c][RETIRED_W-1:0]] <= 1'b0;
-        else if (cons[c] != cons_q[c]) retired_q[c] <= '0;
+        if (ring_reset[c]) returned_q[c] <= '0;
+        else if (r_fire && (CARRIER_W'(rid) == CARRIER_W'(c))) returned_q[c] <= returned_q[c] + 1'b1;
       end
-      if (rec_handoff) retired_q[rec.carrier][rec_slot] <= 1'b1;
+    end
+    id_pipe_q <= {id_pipe_q[INSERT_LATENCY-2:0], beat_id};
+    for (int e = 0; e < TABLE_DEPTH; e++) begin
+      if (inserted[e]) id_q[e] <= id_pipe_q[INSERT_LATENCY-1];
     end
   end
 
-  a_rec_recent :
-  assert property (@(posedge clk) !rst_n || !rec_handoff ||
-                   ((cons[rec.carrier] - rec.ring_idx - 1'b1) < RING_IDX_W'(RECENT)));
+  // RING_CONS counts the descriptors whose data has returned
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_returned
+    a_cons_returned :
+    assert property (@(posedge clk) !rst_n || (cons[c] == returned_q[c]));
+  end
+
+  logic rec_handoff;
+
+  assign rec_handoff = rec_valid && rec_ready;
 
   a_rec_once :
-  assert property (@(posedge clk) !rst_n || !rec_handoff || !retired_q[rec.carrier][rec_slot]);
+  assert property (@(posedge clk) !rst_n || !rec_handoff ||
+                   (occ_q[free_idx] && (rec.carrier == id_q[free_idx].carrier) &&
+                    (rec.ring_idx == id_q[free_idx].idx)));
+
+  // ==========================================================================
+  // First cancel reason per entry
+  // ==========================================================================
+
+  // An entry is cancelled by the events from the cycle before its insert on, when no code was
+  // decided by the descriptor checks or by truncation. The first event decides its code, and an
+  // abort wins over an expiry of the same cycle. Events of the hand-off cycle are not counted.
+  typedef enum logic [1:0] {
+    FIRST_NONE,
+    FIRST_ABORT,
+    FIRST_EXPIRE
+  } first_e;
+
+  logic         [NUM_CARRIERS-1:0] abort_evt_q;
+  ctx_carrier_t                    expire_evt_q;
+  logic         [NUM_CARRIERS-1:0] abort_evt_qq;
+  ctx_carrier_t                    expire_evt_qq;
+  entry_vec_t                      occ_prev_q;
+  entry_vec_t                      settled_q;
+  first_e       [ TABLE_DEPTH-1:0] first_q;
+
+  function automatic first_e first_of(input logic abort_hit, input logic expire_hit);
+    if (abort_hit) return FIRST_ABORT;
+    if (expire_hit) return FIRST_EXPIRE;
+    return FIRST_NONE;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    abort_evt_q   <= abort_evt;
+    expire_evt_q  <= expire_evt;
+    abort_evt_qq  <= abort_evt_q;
+    expire_evt_qq <= expire_evt_q;
+    if (!rst_n) begin
+      occ_prev_q <= '0;
+      settled_q  <= '0;
+      first_q    <= {TABLE_DEPTH{FIRST_NONE}};
+    end else begin
+      occ_prev_q <= occ_q;
+      for (int e = 0; e < TABLE_DEPTH; e++) begin
+        logic   [CARRIER_W-1:0] c;
+        logic   [    CTX_W-1:0] x;
+        first_e                 first;
+        c = cand[e].carrier;
+        x = cand[e].ctx;
+
+        // The entry's fields are readable from the cycle after its insert, so the events of
+        // the two cycles before are taken from history, the older first.
+        first = first_q[e];
+        if (occ_q[e] && !occ_prev_q[e]) first = first_of(abort_evt_qq[c], expire_evt_qq[x][c]);
+        if (occ_q[e] && !occ_prev_q[e] && (first == FIRST_NONE)) begin
+          first = first_of(abort_evt_q[c], expire_evt_q[x][c]);
+        end
+        if (occ_q[e] && (first == FIRST_NONE)) first = first_of(abort_evt[c], expire_evt[x][c]);
+        first_q[e] <= first;
+        if (inserted[e]) settled_q[e] <= ins_code != RES_NONE;
+        else if ((state[e] == ENT_DONE) && !cancelled[e]) settled_q[e] <= 1'b1;
+      end
+    end
+  end
+
+  logic rec_cancel_code;
+
+  assign rec_cancel_code = (rec.code == RES_ABORTED) || (rec.code == RES_DEADLINE) ||
+      (rec.code == RES_UNDERRUN);
+
+  a_rec_first_cancel :
+  assert property (@(posedge clk) !rst_n || !rec_handoff || settled_q[free_idx] ||
+                   ((first_q[free_idx] == FIRST_NONE) ? !rec_cancel_code :
+                    (first_q[free_idx] == FIRST_ABORT) ? (rec.code == RES_ABORTED) :
+                    ((rec.code == RES_DEADLINE) ||
+                     ((rec.code == RES_UNDERRUN) && !decoded[free_idx]))));
 
 endmodule
