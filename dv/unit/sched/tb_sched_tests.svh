@@ -948,6 +948,107 @@ task automatic t_cancel_group();
   end
 endtask
 
+// ==========================================================================
+// Event order
+// ==========================================================================
+
+// Cycles of the events seen at the scheduler, for the stated event timing
+longint open_seen[NUM_CTX];
+longint abort_req_seen[NUM_CARRIERS];
+longint abort_evt_seen[NUM_CARRIERS];
+longint expire_seen[NUM_CTX][NUM_CARRIERS];
+longint covered_seen[NUM_CTX][NUM_CARRIERS];
+
+always @(posedge clk) begin
+  for (int x = 0; x < NUM_CTX; x++) begin
+    if (ctx.open[x]) open_seen[x] = now;
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      if (dut.cancel.expire_evt[x][c]) expire_seen[x][c] = now;
+      if (fill.complete[x][c] && (covered_seen[x][c] < 0)) covered_seen[x][c] = now;
+      if (!fill.complete[x][c]) covered_seen[x][c] = -1;
+    end
+  end
+  for (int c = 0; c < NUM_CARRIERS; c++) begin
+    if (ring.abort_req[c]) abort_req_seen[c] = now;
+    if (dut.cancel.abort_evt[c]) abort_evt_seen[c] = now;
+  end
+end
+
+// Four candidates of carrier 2 meet an expiry and a second request placed near it: an abort
+// while they wait for soft bits (kind 0) or hold decoded results (kind 1), or the region's last
+// row while they wait (kind 2). Every offset from -2 to 2 cycles is reached, and each record
+// must carry the code that section 8.6 of the specification gives for the offset seen.
+task automatic t_cancel_order();
+  localparam int RING = 2;
+  localparam int X = 0;
+  bit     reached[3][5];
+  int     deadline;
+  int     slot;
+  slot = 60;
+  p_rec_ready = 100;
+  dec_min = 20;
+  dec_max = 40;
+  setup_rings(6, 0);
+  for (int kind = 0; kind < 3; kind++) begin
+    for (int aim = -4; aim <= 5; aim++) begin
+      int     first;
+      int     offset;
+      int     aborts;
+      longint expiry;
+      result_e expect_code;
+      deadline = (kind == 1) ? 1200 : 300;
+      for (int c = 0; c < NUM_CARRIERS; c++) deadline_of[c] = deadline;
+      commit(X, slot);
+      if (kind == 1) fill_region(X, RING);
+      rec_block = 1'b1;
+      first = posted;
+      for (int i = 0; i < 4; i++) post(RING, rand_dci(RING, slot), X, DECODED);
+      expiry = open_seen[X] + 2 + deadline;
+
+      // Second request aimed at the expiry plus aim, either side of the scheduler's own delay
+      while ((ev_cnt[CNT_DESC] < posted) && (now < expiry - 20)) @(posedge clk);
+      if (ev_cnt[CNT_DESC] < posted) fail("descriptors not returned well before the expiry");
+      while (now < expiry + aim - 3) @(posedge clk);
+      aborts = abort_done_cnt[RING];
+      if (kind == 2) fill_region(X, RING);
+      else abort(RING);
+      wait_cycles(8);
+      if (expire_seen[X][RING] != expiry)
+        fail($sformatf("expiry in cycle %0d, stated %0d", expire_seen[X][RING], expiry));
+      if ((kind != 2) && (abort_evt_seen[RING] != abort_req_seen[RING] + 1))
+        fail($sformatf("abort event %0d cycles after the request",
+                       abort_evt_seen[RING] - abort_req_seen[RING]));
+
+      // Expected codes from the offsets seen
+      if (kind == 2) begin
+        offset = int'(covered_seen[X][RING] - expire_seen[X][RING]);
+        expect_code = (offset <= -1) ? RES_DEADLINE : RES_UNDERRUN;
+      end else begin
+        offset = int'(abort_evt_seen[RING] - expire_seen[X][RING]);
+        if (offset <= 0) expect_code = RES_ABORTED;
+        else expect_code = (kind == 1) ? RES_DEADLINE : RES_UNDERRUN;
+      end
+      if ((offset >= -2) && (offset <= 2)) reached[kind][offset+2] = 1'b1;
+      for (int i = first; i < posted; i++) sb[sb_key(RING, i)].allowed = code_bit(expect_code);
+      rec_block = 1'b0;
+      wait_retired(posted, "event order");
+      while ((kind != 2) && (abort_done_cnt[RING] == aborts) && (now < expiry + 2000)) begin
+        @(posedge clk);
+      end
+      if ((kind != 2) && (abort_done_cnt[RING] == aborts)) fail("abort did not complete");
+      while (ctx.valid[X] && (now < expiry + 4000)) @(posedge clk);
+      if (ctx.valid[X]) fail("context did not close");
+      slot++;
+    end
+  end
+  for (int kind = 0; kind < 3; kind++) begin
+    for (int i = 0; i < 5; i++) begin
+      if (!reached[kind][i]) fail($sformatf("kind %0d: offset %0d not reached", kind, i - 2));
+    end
+  end
+  for (int c = 0; c < NUM_CARRIERS; c++) deadline_of[c] = 24'hFF_FFFF;
+endtask
+
 // A build without the PBCH path retires PBCH descriptors as UNSUPPORTED, after the field checks
 task automatic t_pbch_off();
   int unsupported;
@@ -1024,6 +1125,7 @@ initial begin
     "pbch_off":       t_pbch_off();
     "cancel_race":    t_cancel_race();
     "cancel_group":   t_cancel_group();
+    "cancel_order":   t_cancel_order();
     default:          fail($sformatf("unknown test %s", name));
   endcase
   final_checks();
