@@ -55,13 +55,13 @@ module ksc_sched_chk
     input entry_vec_t                     members,
 
     // hand-off
-    input logic             free_valid,
-    input entry_idx_t       free_idx,
-    input logic       rec_valid,
-    input logic             rec_ready,
-    input rec_t             rec,
-    input logic [CTX_W-1:0] rec_ctx,
-    input logic             rec_decoded,
+    input logic                   free_valid,
+    input entry_idx_t             free_idx,
+    input logic                   rec_valid,
+    input logic                   rec_ready,
+    input rec_t                   rec,
+    input logic       [CTX_W-1:0] rec_ctx,
+    input logic                   rec_decoded,
 
     // dispatch and cores
     input logic                 job_valid,
@@ -381,10 +381,10 @@ module ksc_sched_chk
     logic [RING_IDX_W-1:0] idx;
   } desc_id_t;
 
-  logic     [NUM_CARRIERS-1:0][RING_IDX_W-1:0] returned_q;
-  desc_id_t [INSERT_LATENCY-1:0]               id_pipe_q;
-  desc_id_t [ TABLE_DEPTH-1:0]                 id_q;
-  desc_id_t                                    beat_id;
+  logic     [  NUM_CARRIERS-1:0][RING_IDX_W-1:0] returned_q;
+  desc_id_t [INSERT_LATENCY-1:0]                 id_pipe_q;
+  desc_id_t [   TABLE_DEPTH-1:0]                 id_q;
+  desc_id_t                                      beat_id;
 
   assign beat_id = '{carrier: CARRIER_W'(rid), idx: returned_q[CARRIER_W'(rid)]};
 
@@ -394,7 +394,8 @@ module ksc_sched_chk
     end else begin
       for (int c = 0; c < NUM_CARRIERS; c++) begin
         if (ring_reset[c]) returned_q[c] <= '0;
-        else if (r_fire && (CARRIER_W'(rid) == CARRIER_W'(c))) returned_q[c] <= returned_q[c] + 1'b1;
+        else if (r_fire && (CARRIER_W'(rid) == CARRIER_W'(c)))
+          returned_q[c] <= returned_q[c] + 1'b1;
       end
     end
     id_pipe_q <= {id_pipe_q[INSERT_LATENCY-2:0], beat_id};

@@ -144,8 +144,11 @@ module ksc_sched_check
 
   assign region_size = ctx.cfg[b1_cand_q.ctx].region_size[b1_cand_q.carrier];
   assign need_rows = REGION_ROWS_W'((b1_rows27_q + ROWS27_W'(3)) >> 2);
-  assign covered     = (fill.rows[b1_cand_q.ctx][b1_cand_q.carrier] >= need_rows) ||
-      fill.complete[b1_cand_q.ctx][b1_cand_q.carrier];
+  assign covered = region_covers(
+      fill.rows[b1_cand_q.ctx][b1_cand_q.carrier],
+      fill.complete[b1_cand_q.ctx][b1_cand_q.carrier],
+      need_rows
+  );
   assign truncated = fill.truncated[b1_cand_q.ctx][b1_cand_q.carrier];
   assign expired = cancel.expired[b1_cand_q.ctx][b1_cand_q.carrier];
 

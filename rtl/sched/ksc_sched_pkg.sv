@@ -99,6 +99,16 @@ package ksc_sched_pkg;
   // verilator lint_on UNUSEDSIGNAL
 
   // ==========================================================================
+  // Region coverage
+  // ==========================================================================
+
+  // A candidate is covered once the fill level reaches its last row or the region is complete
+  function automatic logic region_covers(input logic [REGION_ROWS_W-1:0] rows, input logic complete,
+                                         input logic [REGION_ROWS_W-1:0] need_rows);
+    return (rows >= need_rows) || complete;
+  endfunction
+
+  // ==========================================================================
   // Cancel codes
   // ==========================================================================
 

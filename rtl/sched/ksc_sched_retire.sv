@@ -155,12 +155,7 @@ module ksc_sched_retire
   assign p1_cancel = p1_cancel_q || p1_late_q;
   assign p1_code = p1_late_q ? cancel_code(p1_late_abort_q, 1'b1, 1'b1) : p1_code_q;
   assign p1_hit = cancel_hit(
-      cancel.abort_evt,
-      cancel.expire_evt,
-      p1_cand_q.ctx,
-      p1_cand_q.carrier,
-      p1_decoded_q,
-      p1_cancel
+      cancel.abort_evt, cancel.expire_evt, p1_cand_q.ctx, p1_cand_q.carrier, p1_decoded_q, p1_cancel
   );
 
   always_ff @(posedge clk) begin
@@ -232,8 +227,7 @@ module ksc_sched_retire
       p2_decoded_q <= p1_decoded_q;
       p2_pbch_q <= p1_pbch_q;
       p2_cancel_q <= p1_cancel || p1_hit;
-      p2_code_q <= p1_hit ? cancel_code(cancel.abort_evt[p1_cand_q.carrier], 1'b1, 1'b1) :
-          p1_code;
+      p2_code_q <= p1_hit ? cancel_code(cancel.abort_evt[p1_cand_q.carrier], 1'b1, 1'b1) : p1_code;
       p2_found_q <= eligible != '0;
       p2_rnti_q <= choice_idx;
       p2_metric_q <= res[choice_idx].metric;

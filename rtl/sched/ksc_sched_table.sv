@@ -431,8 +431,11 @@ module ksc_sched_table
   logic i_trunc_now;
 
   always_comb begin
-    i_covered_now = (fill.rows[i_cand_q.ctx][i_cand_q.carrier] >= i_need_q) ||
-        fill.complete[i_cand_q.ctx][i_cand_q.carrier];
+    i_covered_now = region_covers(
+      fill.rows[i_cand_q.ctx][i_cand_q.carrier],
+      fill.complete[i_cand_q.ctx][i_cand_q.carrier],
+      i_need_q
+    );
     i_trunc_now = fill.truncated[i_cand_q.ctx][i_cand_q.carrier];
   end
 
@@ -442,8 +445,11 @@ module ksc_sched_table
         covered_q[e] <= i_covered_now;
         trunc_q[e]   <= i_trunc_now;
       end else begin
-        covered_q[e] <= (fill.rows[cand_q[e].ctx][cand_q[e].carrier] >= need_q[e]) ||
-            fill.complete[cand_q[e].ctx][cand_q[e].carrier];
+        covered_q[e] <= region_covers(
+            fill.rows[cand_q[e].ctx][cand_q[e].carrier],
+            fill.complete[cand_q[e].ctx][cand_q[e].carrier],
+            need_q[e]
+        );
         trunc_q[e] <= fill.truncated[cand_q[e].ctx][cand_q[e].carrier];
       end
     end
