@@ -14,6 +14,7 @@ bind ksc_sched ksc_sched_chk #(
     .araddr(axi.araddr),
     .arlen(axi.arlen),
     .r_fire(axi.rvalid && axi.rready),
+    .rlast(axi.rlast),
     .rid(axi.rid),
     .prod(ring.prod),
     .cons(ring.cons),

@@ -21,6 +21,7 @@ module ksc_sched_chk
     input logic [AXI_ADDR_W-1:0] araddr,
     input logic [ AXI_LEN_W-1:0] arlen,
     input logic                  r_fire,
+    input logic                  rlast,
     input logic [  AXI_ID_W-1:0] rid,
 
     // rings
@@ -490,5 +491,56 @@ module ksc_sched_chk
                     (first_q[free_idx] == FIRST_ABORT) ? (rec.code == RES_ABORTED) :
                     ((rec.code == RES_DEADLINE) ||
                      ((rec.code == RES_UNDERRUN) && !decoded[free_idx]))));
+
+  // ==========================================================================
+  // Abort completion
+  // ==========================================================================
+
+  // Once RING_CONS has reached the snapshot, no read of the ring is outstanding and no
+  // descriptor of the ring is in the check stages or the table, the pending flag clears two
+  // cycles later, and never before it has been set for four cycles.
+  localparam int ABORT_WAIT_W = 3;
+
+  logic [NUM_CARRIERS-1:0][   BURST_CNT_W:0] reads_q;
+  logic [NUM_CARRIERS-1:0][ABORT_WAIT_W-1:0] quiet_cnt_q;
+  logic [NUM_CARRIERS-1:0][ABORT_WAIT_W-1:0] pend_cnt_q;
+  logic [NUM_CARRIERS-1:0]                   abort_quiet;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      ring_idx_t past;
+      past = cons[c] - abort_snap[c];
+      abort_quiet[c] = abort_pending[c] && !past[RING_IDX_W-1] && (reads_q[c] == '0);
+      for (int i = 0; i < INSERT_LATENCY; i++) begin
+        if (beat_pipe_q[i] && (id_pipe_q[i].carrier == CARRIER_W'(c))) abort_quiet[c] = 1'b0;
+      end
+      for (int e = 0; e < TABLE_DEPTH; e++) begin
+        if (occ_q[e] && (cand[e].carrier == CARRIER_W'(c))) abort_quiet[c] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reads_q     <= '0;
+      quiet_cnt_q <= '0;
+      pend_cnt_q  <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        reads_q[c] <= reads_q[c] + (BURST_CNT_W + 1)'(arvalid && arready && (arid == AXI_ID_W'(c))) -
+            (BURST_CNT_W + 1)'(r_fire && rlast && (rid == AXI_ID_W'(c)));
+        if (!abort_pending[c]) pend_cnt_q[c] <= '0;
+        else if (pend_cnt_q[c] != '1) pend_cnt_q[c] <= pend_cnt_q[c] + 1'b1;
+        if (!abort_quiet[c]) quiet_cnt_q[c] <= '0;
+        else if (quiet_cnt_q[c] != '1) quiet_cnt_q[c] <= quiet_cnt_q[c] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_abort
+    a_abort_done_time :
+    assert property (@(posedge clk) !rst_n || !abort_pending[c] ||
+                     (quiet_cnt_q[c] < ABORT_WAIT_W'(2)) || (pend_cnt_q[c] < ABORT_WAIT_W'(4)));
+  end
 
 endmodule
