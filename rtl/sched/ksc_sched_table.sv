@@ -270,34 +270,37 @@ module ksc_sched_table
     end
   end
 
+  // rpick_q is one-hot or zero, so the fields are picked by an AND-OR tree
   always_comb begin
+    logic [$bits(result_e)-1:0] code;
+    code            = '0;
     ret.sel_base    = '0;
     ret.sel_mask    = '0;
-    ret.sel_code    = RES_NONE;
     ret.sel_cancel  = 1'b0;
     ret.sel_decoded = 1'b0;
     ret.sel_pbch    = 1'b0;
     ret.sel_cell_id = '0;
     ret.sel_lmax    = '0;
     for (int e = 0; e < TABLE_DEPTH; e++) begin
-      if (rpick_q[e]) begin
-        ret.sel_base = '{
-            cand_id: cand_q[e].cand_id,
-            ring_idx: cand_q[e].ring_idx,
-            slot: cand_q[e].slot,
-            carrier: cand_q[e].carrier,
-            ctx: cand_q[e].ctx,
-            a: cand_q[e].a
-        };
-        ret.sel_mask = cand_q[e].rnti_mask;
-        ret.sel_code = code_q[e];
-        ret.sel_cancel = cancel_q[e];
-        ret.sel_decoded = decoded_q[e];
-        ret.sel_pbch = cand_q[e].pbch;
-        ret.sel_cell_id = cand_q[e].cell_id;
-        ret.sel_lmax = cand_q[e].lmax;
-      end
+      rec_base_t base;
+      base = '{
+          cand_id: cand_q[e].cand_id,
+          ring_idx: cand_q[e].ring_idx,
+          slot: cand_q[e].slot,
+          carrier: cand_q[e].carrier,
+          ctx: cand_q[e].ctx,
+          a: cand_q[e].a
+      };
+      ret.sel_base = ret.sel_base | (rpick_q[e] ? base : '0);
+      ret.sel_mask = ret.sel_mask | (rpick_q[e] ? cand_q[e].rnti_mask : '0);
+      code = code | (rpick_q[e] ? code_q[e] : '0);
+      ret.sel_cancel = ret.sel_cancel || (rpick_q[e] && cancel_q[e]);
+      ret.sel_decoded = ret.sel_decoded || (rpick_q[e] && decoded_q[e]);
+      ret.sel_pbch = ret.sel_pbch || (rpick_q[e] && cand_q[e].pbch);
+      ret.sel_cell_id = ret.sel_cell_id | (rpick_q[e] ? cand_q[e].cell_id : '0);
+      ret.sel_lmax = ret.sel_lmax | (rpick_q[e] ? cand_q[e].lmax : '0);
     end
+    ret.sel_code = result_e'(code);
   end
 
   // The events of the current cycle are applied to every entry before the pick, so the retire
