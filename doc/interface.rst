@@ -860,7 +860,8 @@ first member.
 
 When carrier c of context x expires, its expired flag stays set until the context closes, and every
 table entry of that context and carrier is cancelled. A member that has not been dispatched retires
-as UNDERRUN if its region did not cover it in the cycle before the expiry and as DEADLINE otherwise.
+as UNDERRUN if its region did not cover it in the cycle before the expiry and as DEADLINE otherwise
+(section 8.6 gives the cycle for a descriptor that returns close to the expiry).
 A dispatched member retires as DEADLINE. Its decode is dropped or stopped within the core's cancel
 latency (Decoder Algorithm, section 8), and a finished result that has not been handed to the result
 writer is replaced. Rate recovery stops the job of a cancelled group. It presents no new soft-bit
