@@ -496,9 +496,9 @@ module ksc_sched_chk
   // Abort completion
   // ==========================================================================
 
-  // Once RING_CONS has reached the snapshot, no read of the ring is outstanding and no
-  // descriptor of the ring is in the check stages or the table, the pending flag clears two
-  // cycles later, and never before it has been set for four cycles.
+  // Once RING_CONS has reached the snapshot, no read of the ring is outstanding (from ARVALID to
+  // its last beat) and no descriptor of the ring is in the check stages or the table, the
+  // pending flag clears two cycles later, and never before it has been set for four cycles.
   localparam int ABORT_WAIT_W = 3;
 
   logic [NUM_CARRIERS-1:0][   BURST_CNT_W:0] reads_q;
@@ -510,7 +510,8 @@ module ksc_sched_chk
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       ring_idx_t past;
       past = cons[c] - abort_snap[c];
-      abort_quiet[c] = abort_pending[c] && !past[RING_IDX_W-1] && (reads_q[c] == '0);
+      abort_quiet[c] = abort_pending[c] && !past[RING_IDX_W-1] && (reads_q[c] == '0) &&
+          !(arvalid && (arid == AXI_ID_W'(c)));
       for (int i = 0; i < INSERT_LATENCY; i++) begin
         if (beat_pipe_q[i] && (id_pipe_q[i].carrier == CARRIER_W'(c))) abort_quiet[c] = 1'b0;
       end
