@@ -893,16 +893,15 @@ fetched and no group is dispatched while ENABLE is 0. A RING_SIZE write to ring 
 the cycle after the ABORT write until the abort completes, so a pending abort never applies its old
 snapshot to a reset ring.
 
-The pending flag clears in cycle max(Q + 2, A + 6) at the latest, and ABORT_DONE[c] reads 1 from
-the next cycle. A is the access phase of the ABORT write, and Q is the first cycle in which
-RING_CONS has reached the snapshot, no read of ring c is outstanding (from the cycle ARVALID
+The pending flag clears in cycle max(Q + 2, A + 6) at the latest, and ABORT_DONE[c] reads 1 from the
+next cycle. A is the access phase of the ABORT write, and Q is the first cycle from A + 2 on in
+which RING_CONS has reached the snapshot, no read of ring c is outstanding (from the cycle ARVALID
 rises to its last beat) and every descriptor of ring c that has returned has been handed to the
-result writer. The abort can complete earlier, because
-entries of carrier c that it did not cancel do not hold it. While ENABLE is 0 the descriptors of
-ring c below the snapshot retire by the descriptor checks. Q then comes within 5 cycles plus 68
-cycles in which the result writer is ready after the cycle in which RING_CONS reaches the snapshot
-with no read of ring c outstanding, unless a group of carrier c was dispatched before ENABLE
-fell, which adds the cancel bound of section 8.5.
+result writer. The abort can complete earlier, because entries of carrier c that it did not cancel
+do not hold it. While ENABLE is 0 the descriptors of ring c below the snapshot retire by the
+descriptor checks. Q then comes within 5 cycles plus 68 cycles in which the result writer is ready
+after the cycle in which RING_CONS reaches the snapshot with no read of ring c outstanding, unless a
+group of carrier c was dispatched before ENABLE fell, which adds the cancel bound of section 8.5.
 
 8.5 Retirement
 --------------
