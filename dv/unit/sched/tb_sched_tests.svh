@@ -1049,6 +1049,92 @@ task automatic t_cancel_order();
   for (int c = 0; c < NUM_CARRIERS; c++) deadline_of[c] = 24'hFF_FFFF;
 endtask
 
+// Descriptors of carrier 2 return in the cycles around an expiry and an abort 0 to 2 cycles
+// later, so that the two events reach candidates in the check stages, the insert stage and the
+// table. The soft bits never arrive. Each record must carry the code that section 8.6 of the
+// specification gives for its return cycle R and the two event cycles.
+longint ret_seen[int];
+int     snap_seen[NUM_CARRIERS];
+
+always @(posedge clk) begin
+  if (axi.rvalid && axi.rready) ret_seen[sb_key(int'(axi.rid), int'(ring.cons[axi.rid]))] = now;
+  for (int c = 0; c < NUM_CARRIERS; c++) begin
+    if (ring.abort_req[c] && !ring.abort_pending[c]) snap_seen[c] = int'(ring.prod[c]);
+  end
+end
+
+task automatic t_cancel_arrival();
+  localparam int RING = 2;
+  localparam int X = 0;
+  localparam int DEADLINE = 200;
+  bit insert_race;
+  int slot;
+  slot        = 70;
+  p_rec_ready = 100;
+  p_arready   = 100;
+  p_rgap      = 0;
+  lat_min     = 3;
+  lat_max     = 3;
+  setup_rings(6, 0);
+  insert_race = 1'b0;
+  for (int iter = 0; iter < 36; iter++) begin
+    int     first;
+    int     gap;
+    int     start;
+    int     aborts;
+    longint expiry;
+    for (int c = 0; c < NUM_CARRIERS; c++) deadline_of[c] = DEADLINE;
+    commit(X, slot);
+    expiry = open_seen[X] + 2 + DEADLINE;
+    gap    = iter % 3;
+    start  = 14 + (iter / 3) % 12;
+    rec_block = 1'b1;
+    first = posted;
+
+    // One descriptor a cycle from the start, the abort gap cycles after the expiry
+    while (now < expiry - start) @(posedge clk);
+    fork
+      for (int i = 0; i < 10; i++) post(RING, rand_dci(RING, slot), X, DECODED);
+      begin
+        while (now < expiry + gap - 2) @(posedge clk);
+        aborts = abort_done_cnt[RING];
+        abort(RING);
+      end
+    join
+    wait_cycles(20);
+    if (expire_seen[X][RING] != expiry) fail("expiry not in the stated cycle");
+    if (abort_evt_seen[RING] != abort_req_seen[RING] + 1) fail("abort event not in the stated cycle");
+
+    for (int i = first; i < posted; i++) begin
+      longint  r;
+      longint  va;
+      longint  ve;
+      bit      below;
+      result_e code;
+      r     = ret_seen.exists(sb_key(RING, i)) ? ret_seen[sb_key(RING, i)] : 1 << 40;
+      va    = abort_evt_seen[RING];
+      ve    = expire_seen[X][RING];
+      below = (((snap_seen[RING] - i) & 16'hFFFF) != 0) &&
+          (((snap_seen[RING] - i) & 16'hFFFF) <= (1 << RING_LOG_MAX));
+      if ((va <= r + 1) && below) code = RES_ABORTED;
+      else if (ve <= r + 1) code = RES_UNDERRUN;
+      else if (va >= r + 2) code = (va <= ve) ? RES_ABORTED : RES_UNDERRUN;
+      else code = RES_UNDERRUN;
+      if ((ve == r + 2) && (va == r + 3)) insert_race = 1'b1;
+      sb[sb_key(RING, i)].allowed = code_bit(code);
+    end
+    rec_block = 1'b0;
+    wait_retired(posted, "arrival near the events");
+    while ((abort_done_cnt[RING] == aborts) && (now < expiry + 3000)) @(posedge clk);
+    if (abort_done_cnt[RING] == aborts) fail("abort did not complete");
+    while (ctx.valid[X] && (now < expiry + 4000)) @(posedge clk);
+    if (ctx.valid[X]) fail("context did not close");
+    slot++;
+  end
+  if (!insert_race) fail("no candidate met an expiry at R + 2 and an abort at R + 3");
+  for (int c = 0; c < NUM_CARRIERS; c++) deadline_of[c] = 24'hFF_FFFF;
+endtask
+
 // A build without the PBCH path retires PBCH descriptors as UNSUPPORTED, after the field checks
 task automatic t_pbch_off();
   int unsupported;
@@ -1126,6 +1212,7 @@ initial begin
     "cancel_race":    t_cancel_race();
     "cancel_group":   t_cancel_group();
     "cancel_order":   t_cancel_order();
+    "cancel_arrival": t_cancel_arrival();
     default:          fail($sformatf("unknown test %s", name));
   endcase
   final_checks();
