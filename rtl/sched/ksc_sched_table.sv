@@ -158,11 +158,21 @@ module ksc_sched_table
     end
   end
 
-  assign i_hit_abort = cancel.abort_evt[i_cand_q.carrier] || abort_evt_q[i_cand_q.carrier];
-  assign i_hit_expire = i_has_ctx_q && (cancel.expire_evt[i_cand_q.ctx][i_cand_q.carrier] ||
-                                        expire_evt_q[i_cand_q.ctx][i_cand_q.carrier]);
+  // An event of the previous cycle came first, so it decides the code over one of this cycle
+  logic i_old_abort;
+  logic i_old_expire;
+  logic i_first_abort;
+
+  assign i_old_abort = abort_evt_q[i_cand_q.carrier];
+  assign i_old_expire = i_has_ctx_q && expire_evt_q[i_cand_q.ctx][i_cand_q.carrier];
+  assign i_first_abort = (i_old_abort || i_old_expire) ? i_old_abort :
+      cancel.abort_evt[i_cand_q.carrier];
+
+  assign i_hit_abort = cancel.abort_evt[i_cand_q.carrier] || i_old_abort;
+  assign i_hit_expire = i_old_expire ||
+      (i_has_ctx_q && cancel.expire_evt[i_cand_q.ctx][i_cand_q.carrier]);
   assign i_cancel = (i_code_q == RES_NONE) && (i_hit_abort || i_hit_expire);
-  assign i_code = i_cancel ? cancel_code(i_hit_abort, 1'b0, i_covered_q) : i_code_q;
+  assign i_code = i_cancel ? cancel_code(i_first_abort, 1'b0, i_covered_q) : i_code_q;
   assign i_wait = (i_code_q == RES_NONE) && !i_cancel;
   assign i_target_vec = i_fwd_q ? (entry_vec_t'(1) << i_fwd_gid_q) : i_match_q;
 
@@ -260,33 +270,47 @@ module ksc_sched_table
     end
   end
 
+  // rpick_q is one-hot or zero, so the fields are picked by an AND-OR tree
   always_comb begin
+    logic [$bits(result_e)-1:0] code;
+    code            = '0;
     ret.sel_base    = '0;
     ret.sel_mask    = '0;
-    ret.sel_code    = RES_NONE;
     ret.sel_cancel  = 1'b0;
     ret.sel_decoded = 1'b0;
     ret.sel_pbch    = 1'b0;
     ret.sel_cell_id = '0;
     ret.sel_lmax    = '0;
     for (int e = 0; e < TABLE_DEPTH; e++) begin
-      if (rpick_q[e]) begin
-        ret.sel_base = '{
-            cand_id: cand_q[e].cand_id,
-            ring_idx: cand_q[e].ring_idx,
-            slot: cand_q[e].slot,
-            carrier: cand_q[e].carrier,
-            ctx: cand_q[e].ctx,
-            a: cand_q[e].a
-        };
-        ret.sel_mask = cand_q[e].rnti_mask;
-        ret.sel_code = code_q[e];
-        ret.sel_cancel = cancel_q[e];
-        ret.sel_decoded = decoded_q[e];
-        ret.sel_pbch = cand_q[e].pbch;
-        ret.sel_cell_id = cand_q[e].cell_id;
-        ret.sel_lmax = cand_q[e].lmax;
-      end
+      rec_base_t base;
+      base = '{
+          cand_id: cand_q[e].cand_id,
+          ring_idx: cand_q[e].ring_idx,
+          slot: cand_q[e].slot,
+          carrier: cand_q[e].carrier,
+          ctx: cand_q[e].ctx,
+          a: cand_q[e].a
+      };
+      ret.sel_base = ret.sel_base | (rpick_q[e] ? base : '0);
+      ret.sel_mask = ret.sel_mask | (rpick_q[e] ? cand_q[e].rnti_mask : '0);
+      code = code | (rpick_q[e] ? code_q[e] : '0);
+      ret.sel_cancel = ret.sel_cancel || (rpick_q[e] && cancel_q[e]);
+      ret.sel_decoded = ret.sel_decoded || (rpick_q[e] && decoded_q[e]);
+      ret.sel_pbch = ret.sel_pbch || (rpick_q[e] && cand_q[e].pbch);
+      ret.sel_cell_id = ret.sel_cell_id | (rpick_q[e] ? cand_q[e].cell_id : '0);
+      ret.sel_lmax = ret.sel_lmax | (rpick_q[e] ? cand_q[e].lmax : '0);
+    end
+    ret.sel_code = result_e'(code);
+  end
+
+  // The events of the current cycle are applied to every entry before the pick, so the retire
+  // stage does not index them by the picked entry's context and carrier after the wide mux.
+  always_comb begin
+    ret.sel_hit   = 1'b0;
+    ret.sel_abort = 1'b0;
+    for (int e = 0; e < TABLE_DEPTH; e++) begin
+      ret.sel_hit |= rpick_q[e] && decoded_q[e] && !cancel_q[e] && (hit_abort[e] || hit_expire[e]);
+      ret.sel_abort |= rpick_q[e] && hit_abort[e];
     end
   end
 
@@ -410,8 +434,11 @@ module ksc_sched_table
   logic i_trunc_now;
 
   always_comb begin
-    i_covered_now = (fill.rows[i_cand_q.ctx][i_cand_q.carrier] >= i_need_q) ||
-        fill.complete[i_cand_q.ctx][i_cand_q.carrier];
+    i_covered_now = region_covers(
+      fill.rows[i_cand_q.ctx][i_cand_q.carrier],
+      fill.complete[i_cand_q.ctx][i_cand_q.carrier],
+      i_need_q
+    );
     i_trunc_now = fill.truncated[i_cand_q.ctx][i_cand_q.carrier];
   end
 
@@ -421,8 +448,11 @@ module ksc_sched_table
         covered_q[e] <= i_covered_now;
         trunc_q[e]   <= i_trunc_now;
       end else begin
-        covered_q[e] <= (fill.rows[cand_q[e].ctx][cand_q[e].carrier] >= need_q[e]) ||
-            fill.complete[cand_q[e].ctx][cand_q[e].carrier];
+        covered_q[e] <= region_covers(
+            fill.rows[cand_q[e].ctx][cand_q[e].carrier],
+            fill.complete[cand_q[e].ctx][cand_q[e].carrier],
+            need_q[e]
+        );
         trunc_q[e] <= fill.truncated[cand_q[e].ctx][cand_q[e].carrier];
       end
     end

@@ -948,6 +948,193 @@ task automatic t_cancel_group();
   end
 endtask
 
+// ==========================================================================
+// Event order
+// ==========================================================================
+
+// Cycles of the events seen at the scheduler, for the stated event timing
+longint open_seen[NUM_CTX];
+longint abort_req_seen[NUM_CARRIERS];
+longint abort_evt_seen[NUM_CARRIERS];
+longint expire_seen[NUM_CTX][NUM_CARRIERS];
+longint covered_seen[NUM_CTX][NUM_CARRIERS];
+
+always @(posedge clk) begin
+  for (int x = 0; x < NUM_CTX; x++) begin
+    if (ctx.open[x]) open_seen[x] = now;
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      if (dut.cancel.expire_evt[x][c]) expire_seen[x][c] = now;
+      if (fill.complete[x][c] && (covered_seen[x][c] < 0)) covered_seen[x][c] = now;
+      if (!fill.complete[x][c]) covered_seen[x][c] = -1;
+    end
+  end
+  for (int c = 0; c < NUM_CARRIERS; c++) begin
+    if (ring.abort_req[c]) abort_req_seen[c] = now;
+    if (dut.cancel.abort_evt[c]) abort_evt_seen[c] = now;
+  end
+end
+
+// Four candidates of carrier 2 meet an expiry and a second request placed near it: an abort
+// while they wait for soft bits (kind 0) or hold decoded results (kind 1), or the region's last
+// row while they wait (kind 2). Every offset from -2 to 2 cycles is reached, and each record
+// must carry the code that section 8.6 of the specification gives for the offset seen.
+task automatic t_cancel_order();
+  localparam int RING = 2;
+  localparam int X = 0;
+  bit     reached[3][5];
+  int     deadline;
+  int     slot;
+  slot = 60;
+  p_rec_ready = 100;
+  dec_min = 20;
+  dec_max = 40;
+  setup_rings(6, 0);
+  for (int kind = 0; kind < 3; kind++) begin
+    for (int aim = -4; aim <= 5; aim++) begin
+      int     first;
+      int     offset;
+      int     aborts;
+      longint expiry;
+      result_e expect_code;
+      deadline = (kind == 1) ? 1200 : 300;
+      for (int c = 0; c < NUM_CARRIERS; c++) deadline_of[c] = deadline;
+      commit(X, slot);
+      if (kind == 1) fill_region(X, RING);
+      rec_block = 1'b1;
+      first = posted;
+      for (int i = 0; i < 4; i++) post(RING, rand_dci(RING, slot), X, DECODED);
+      expiry = open_seen[X] + 2 + deadline;
+
+      // Second request aimed at the expiry plus aim, either side of the scheduler's own delay
+      while ((ev_cnt[CNT_DESC] < posted) && (now < expiry - 20)) @(posedge clk);
+      if (ev_cnt[CNT_DESC] < posted) fail("descriptors not returned well before the expiry");
+      while (now < expiry + aim - 3) @(posedge clk);
+      aborts = abort_done_cnt[RING];
+      if (kind == 2) fill_region(X, RING);
+      else abort(RING);
+      wait_cycles(8);
+      if (expire_seen[X][RING] != expiry)
+        fail($sformatf("expiry in cycle %0d, stated %0d", expire_seen[X][RING], expiry));
+      if ((kind != 2) && (abort_evt_seen[RING] != abort_req_seen[RING] + 1))
+        fail($sformatf("abort event %0d cycles after the request",
+                       abort_evt_seen[RING] - abort_req_seen[RING]));
+
+      // Expected codes from the offsets seen
+      if (kind == 2) begin
+        offset = int'(covered_seen[X][RING] - expire_seen[X][RING]);
+        expect_code = (offset <= -1) ? RES_DEADLINE : RES_UNDERRUN;
+      end else begin
+        offset = int'(abort_evt_seen[RING] - expire_seen[X][RING]);
+        if (offset <= 0) expect_code = RES_ABORTED;
+        else expect_code = (kind == 1) ? RES_DEADLINE : RES_UNDERRUN;
+      end
+      if ((offset >= -2) && (offset <= 2)) reached[kind][offset+2] = 1'b1;
+      for (int i = first; i < posted; i++) sb[sb_key(RING, i)].allowed = code_bit(expect_code);
+      rec_block = 1'b0;
+      wait_retired(posted, "event order");
+      while ((kind != 2) && (abort_done_cnt[RING] == aborts) && (now < expiry + 2000)) begin
+        @(posedge clk);
+      end
+      if ((kind != 2) && (abort_done_cnt[RING] == aborts)) fail("abort did not complete");
+      while (ctx.valid[X] && (now < expiry + 4000)) @(posedge clk);
+      if (ctx.valid[X]) fail("context did not close");
+      slot++;
+    end
+  end
+  for (int kind = 0; kind < 3; kind++) begin
+    for (int i = 0; i < 5; i++) begin
+      if (!reached[kind][i]) fail($sformatf("kind %0d: offset %0d not reached", kind, i - 2));
+    end
+  end
+  for (int c = 0; c < NUM_CARRIERS; c++) deadline_of[c] = 24'hFF_FFFF;
+endtask
+
+// Descriptors of carrier 2 return in the cycles around an expiry and an abort 0 to 2 cycles
+// later, so that the two events reach candidates in the check stages, the insert stage and the
+// table. The soft bits never arrive. Each record must carry the code that section 8.6 of the
+// specification gives for its return cycle R and the two event cycles.
+longint ret_seen[int];
+int     snap_seen[NUM_CARRIERS];
+
+always @(posedge clk) begin
+  if (axi.rvalid && axi.rready) ret_seen[sb_key(int'(axi.rid), int'(ring.cons[axi.rid]))] = now;
+  for (int c = 0; c < NUM_CARRIERS; c++) begin
+    if (ring.abort_req[c] && !ring.abort_pending[c]) snap_seen[c] = int'(ring.prod[c]);
+  end
+end
+
+task automatic t_cancel_arrival();
+  localparam int RING = 2;
+  localparam int X = 0;
+  localparam int DEADLINE = 200;
+  bit insert_race;
+  int slot;
+  slot        = 70;
+  p_rec_ready = 100;
+  p_arready   = 100;
+  p_rgap      = 0;
+  lat_min     = 3;
+  lat_max     = 3;
+  setup_rings(6, 0);
+  insert_race = 1'b0;
+  for (int iter = 0; iter < 36; iter++) begin
+    int     first;
+    int     gap;
+    int     start;
+    int     aborts;
+    longint expiry;
+    for (int c = 0; c < NUM_CARRIERS; c++) deadline_of[c] = DEADLINE;
+    commit(X, slot);
+    expiry = open_seen[X] + 2 + DEADLINE;
+    gap    = iter % 3;
+    start  = 14 + (iter / 3) % 12;
+    rec_block = 1'b1;
+    first = posted;
+
+    // One descriptor a cycle from the start, the abort gap cycles after the expiry
+    while (now < expiry - start) @(posedge clk);
+    fork
+      for (int i = 0; i < 10; i++) post(RING, rand_dci(RING, slot), X, DECODED);
+      begin
+        while (now < expiry + gap - 2) @(posedge clk);
+        aborts = abort_done_cnt[RING];
+        abort(RING);
+      end
+    join
+    wait_cycles(20);
+    if (expire_seen[X][RING] != expiry) fail("expiry not in the stated cycle");
+    if (abort_evt_seen[RING] != abort_req_seen[RING] + 1) fail("abort event not in the stated cycle");
+
+    for (int i = first; i < posted; i++) begin
+      longint  r;
+      longint  va;
+      longint  ve;
+      bit      below;
+      result_e code;
+      r     = ret_seen.exists(sb_key(RING, i)) ? ret_seen[sb_key(RING, i)] : 1 << 40;
+      va    = abort_evt_seen[RING];
+      ve    = expire_seen[X][RING];
+      below = (((snap_seen[RING] - i) & 16'hFFFF) != 0) &&
+          (((snap_seen[RING] - i) & 16'hFFFF) <= (1 << RING_LOG_MAX));
+      if ((va <= r + 1) && below) code = RES_ABORTED;
+      else if (ve <= r + 1) code = RES_UNDERRUN;
+      else if (va >= r + 2) code = (va <= ve) ? RES_ABORTED : RES_UNDERRUN;
+      else code = RES_UNDERRUN;
+      if ((ve == r + 2) && (va == r + 3)) insert_race = 1'b1;
+      sb[sb_key(RING, i)].allowed = code_bit(code);
+    end
+    rec_block = 1'b0;
+    wait_retired(posted, "arrival near the events");
+    while ((abort_done_cnt[RING] == aborts) && (now < expiry + 3000)) @(posedge clk);
+    if (abort_done_cnt[RING] == aborts) fail("abort did not complete");
+    while (ctx.valid[X] && (now < expiry + 4000)) @(posedge clk);
+    if (ctx.valid[X]) fail("context did not close");
+    slot++;
+  end
+  if (!insert_race) fail("no candidate met an expiry at R + 2 and an abort at R + 3");
+  for (int c = 0; c < NUM_CARRIERS; c++) deadline_of[c] = 24'hFF_FFFF;
+endtask
+
 // A build without the PBCH path retires PBCH descriptors as UNSUPPORTED, after the field checks
 task automatic t_pbch_off();
   int unsupported;
@@ -1024,6 +1211,8 @@ initial begin
     "pbch_off":       t_pbch_off();
     "cancel_race":    t_cancel_race();
     "cancel_group":   t_cancel_group();
+    "cancel_order":   t_cancel_order();
+    "cancel_arrival": t_cancel_arrival();
     default:          fail($sformatf("unknown test %s", name));
   endcase
   final_checks();
