@@ -3,15 +3,17 @@
 # check_layout.sh : routing, DRC and slack verdict of one layout
 # ----------------------------------------------------------------------------
 # Usage: syn/check_layout.sh REPORTS_DIR
-# Reads 6_signoff.rpt and 5_route_drc.rpt, prints one line per figure and
-# exits 1 on a miss, a missing report or a line it cannot read.
+# Reads 6_signoff.rpt, 5_route_drc.rpt and the antenna reports, prints one line per figure
+# and exits 1 on a miss, a missing report or a line it cannot read.
 set -uo pipefail
 dir=${1:?usage: $0 REPORTS_DIR}
 signoff=$dir/6_signoff.rpt
 drc=$dir/5_route_drc.rpt
 status=0
 
-for file in "$signoff" "$drc"; do
+antenna_reports=("$dir/grt_antennas.log" "$dir/drt_antennas.log" "$dir/6_antennas.log")
+
+for file in "$signoff" "$drc" "${antenna_reports[@]}"; do
   [[ -f $file ]] || { echo "missing $file"; exit 1; }
 done
 
@@ -27,7 +29,15 @@ done <"$drc"
 echo "drc $violations"
 [[ $violations -eq 0 ]] || status=1
 
-# Unrouted nets, then the slack of each path group per corner and check
+# Antenna reports of global route, detailed route and the final wires. They list only
+# violations, so every line of them is one, or part of one.
+for file in "${antenna_reports[@]}"; do
+  lines=$(grep -c . "$file")
+  echo "antenna $(basename "$file" .log) $lines"
+  [[ $lines -eq 0 ]] || status=1
+done
+
+# Unrouted nets and antenna violations, then the slack of each path group per corner and check
 checks=0
 seen=()
 label=
@@ -36,6 +46,10 @@ while IFS= read -r line; do
     echo "unrouted ${BASH_REMATCH[1]}"
     [[ ${BASH_REMATCH[1]} -eq 0 ]] || status=1
     unrouted_seen=1
+  elif [[ $line =~ ^antenna\ violations\ ([0-9]+)$ ]]; then
+    echo "antenna violations ${BASH_REMATCH[1]}"
+    [[ ${BASH_REMATCH[1]} -eq 0 ]] || status=1
+    antenna_seen=1
   elif [[ $line =~ ^corner\ ([A-Za-z]+)\ (setup|hold)$ ]]; then
     label="${BASH_REMATCH[1]} ${BASH_REMATCH[2]}"
     checks=$((checks + 1))
@@ -52,5 +66,6 @@ while IFS= read -r line; do
   fi
 done <"$signoff"
 [[ ${unrouted_seen:-0} -eq 1 ]] || { echo "no unrouted net count"; status=1; }
+[[ ${antenna_seen:-0} -eq 1 ]] || { echo "no antenna violation count"; status=1; }
 [[ $checks -eq 4 && "${seen[*]}" == "1 1 1 1" ]] || { echo "setup and hold at two corners not all found"; status=1; }
 exit $status

@@ -16,8 +16,12 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 
+# Antenna violations of the final wires, the same check as the routers' reports
+set antennas [check_antennas -report_file $::env(REPORTS_DIR)/6_antennas.log]
+
 set out [open $report w]
 puts $out "unrouted nets $unrouted"
+puts $out "antenna violations $antennas"
 close $out
 
 # Worst setup and hold slack per corner
