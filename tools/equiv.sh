@@ -5,11 +5,13 @@
 # Usage: tools/equiv.sh UNIT [UNIT..]   (from the repository root, after tools/pnr.sh)
 # The reference is written by gatesyn --orfs -ref from the same flow settings. eqcheck
 # runs in build/pnr/UNIT/eq with its inputs in eq/in, as it refuses inputs in its own
-# folder. Only exit 0 passes. BUDGET sets budget_wall_s (1800).
+# folder. Only exit 0 passes. BUILD may be relative to the root or absolute. BUDGET sets
+# budget_wall_s (1800).
 set -euo pipefail
 [[ $# -ge 1 ]] || { echo "usage: $0 UNIT [UNIT..]" >&2; exit 2; }
 root=$(pwd -P)
 build=${BUILD:-build}
+[[ $build == /* ]] || build=$root/$build
 budget=${BUDGET:-1800}
 threads=${THREADS:-2}
 flow=(make -f "${FLOW_HOME:?FLOW_HOME not set}/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
@@ -23,7 +25,7 @@ libs() {
 
 failed=()
 for unit in "$@"; do
-  work=$root/$build/pnr/$unit
+  work=$build/pnr/$unit
   eq=$work/eq
   final=$work/results/asap7/$unit/base/6_final.v
   [[ -f $final ]] || { echo "FAIL  $unit: no routed netlist $final"; failed+=("$unit"); continue; }

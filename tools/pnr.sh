@@ -5,21 +5,23 @@
 # Usage: tools/pnr.sh UNIT [UNIT..]   (from the repository root)
 # Each unit is synthesized by gatesyn --orfs from the settings in syn/config.mk, then
 # placed and routed by the stock flow with laypnr as OPENROAD_EXE, in build/pnr/UNIT.
-# The port delays of syn/ksc_top.sdc refer to a virtual clock, which laypnr gives the latency
-# of the clock tree at every step (PNR_ALIGN_VIRTUAL_CLOCKS=1); stock OpenROAD leaves it ideal.
-# THREADS sets NUM_CORES (2). STEPS=layout skips synthesis and reuses the netlist.
+# The port delays of syn/ksc_top.sdc count from the clock at one register, so laypnr's
+# alignment of virtual clocks is left off (PNR_ALIGN_VIRTUAL_CLOCKS=0).
+# BUILD may be relative to the root or absolute. THREADS sets NUM_CORES (2). STEPS=layout skips
+# synthesis and reuses the netlist.
 set -euo pipefail
 [[ $# -ge 1 ]] || { echo "usage: $0 UNIT [UNIT..]" >&2; exit 2; }
 root=$(pwd)
 threads=${THREADS:-2}
 steps=${STEPS:-all}
 build=${BUILD:-build}
+[[ $build == /* ]] || build=$root/$build
 flow=(make -f "${FLOW_HOME:?FLOW_HOME not set}/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
-  NUM_CORES="$threads" PNR_ALIGN_VIRTUAL_CLOCKS=1)
+  NUM_CORES="$threads" PNR_ALIGN_VIRTUAL_CLOCKS=0)
 
 failed=()
 for unit in "$@"; do
-  work=$root/$build/pnr/$unit
+  work=$build/pnr/$unit
   netlist=$work/synth/$unit.v
   vars=(DESIGN_NAME="$unit" WORK_HOME="$work")
   start=$(date +%s)
