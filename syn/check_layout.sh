@@ -37,12 +37,15 @@ for file in "${antenna_reports[@]}"; do
   [[ $lines -eq 0 ]] || status=1
 done
 
-# Unrouted nets and antenna violations, then the slack of each path group per corner and check
+# Net counts and antenna violations, then the slack of each path group per corner and check
 checks=0
 seen=()
 label=
 while IFS= read -r line; do
-  if [[ $line =~ ^unrouted\ nets\ ([0-9]+)$ ]]; then
+  if [[ $line =~ ^routed\ nets\ ([0-9]+)$ ]]; then
+    echo "routed ${BASH_REMATCH[1]}"
+    routed_seen=1
+  elif [[ $line =~ ^unrouted\ nets\ ([0-9]+)$ ]]; then
     echo "unrouted ${BASH_REMATCH[1]}"
     [[ ${BASH_REMATCH[1]} -eq 0 ]] || status=1
     unrouted_seen=1
@@ -65,6 +68,7 @@ while IFS= read -r line; do
     status=1
   fi
 done <"$signoff"
+[[ ${routed_seen:-0} -eq 1 ]] || { echo "no routed net count"; status=1; }
 [[ ${unrouted_seen:-0} -eq 1 ]] || { echo "no unrouted net count"; status=1; }
 [[ ${antenna_seen:-0} -eq 1 ]] || { echo "no antenna violation count"; status=1; }
 [[ $checks -eq 4 && "${seen[*]}" == "1 1 1 1" ]] || { echo "setup and hold at two corners not all found"; status=1; }

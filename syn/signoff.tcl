@@ -4,15 +4,21 @@
 
 set report $::env(REPORTS_DIR)/6_signoff.rpt
 
-# Signal nets with two or more pins and no wire
+# Signal nets with two or more pins, with and without wires
+set routed   0
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {
   if { [$net getSigType] in {POWER GROUND} } {
     continue
   }
   set pins [expr { [llength [$net getITerms]] + [llength [$net getBTerms]] }]
-  if { $pins > 1 && [$net getWire] eq "NULL" } {
+  if { $pins < 2 } {
+    continue
+  }
+  if { [$net getWire] eq "NULL" } {
     incr unrouted
+  } else {
+    incr routed
   }
 }
 
@@ -20,6 +26,7 @@ foreach net [[ord::get_db_block] getNets] {
 set antennas [check_antennas -report_file $::env(REPORTS_DIR)/6_antennas.log]
 
 set out [open $report w]
+puts $out "routed nets $routed"
 puts $out "unrouted nets $unrouted"
 puts $out "antenna violations $antennas"
 close $out
