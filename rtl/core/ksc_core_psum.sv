@@ -2,26 +2,23 @@
 // ksc_core_psum.sv : partial-sum registers of the eight paths
 // ----------------------------------------------------------------------------
 
-// A finished node XORs its word into every stage at and above its own, so the left child's word
-// is complete when its sibling's g step reads it. beta is taken from the next-state values, so a
-// node that finishes in the read cycle is already included.
 module ksc_core_psum
   import ksc_pkg::*;
   import ksc_core_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                copy_valid,
-    input  logic [LIST_SIZE-1:0][   PATH_W-1:0] copy_parent,
-    input  logic                                node_end,
-    input  logic [  N_LOG_W-1:0]                node_stage,
-    input  logic [    POS_W-1:0]                node_leaf,
-    input  logic [LIST_SIZE-1:0][NODE_WORD-1:0] node_word,
-    input  logic                                clear,
-    input  logic [  N_LOG_W-1:0]                clear_stage,
-    input  logic                                read_valid,
-    input  logic [  N_LOG_W-1:0]                read_stage,
-    input  logic [          1:0]                read_beat,
-    output logic [LIST_SIZE-1:0][ PE_COUNT-1:0] beta
+    input  logic                                  clk,
+    input  logic                                  copy_valid,
+    input  logic [  LIST_SIZE-1:0][   PATH_W-1:0] copy_parent,
+    input  logic                                  node_end,
+    input  logic [    N_LOG_W-1:0]                node_stage,
+    input  logic [      POS_W-1:0]                node_leaf,
+    input  logic [  LIST_SIZE-1:0][NODE_WORD-1:0] node_word,
+    input  logic                                  clear,
+    input  logic [    N_LOG_W-1:0]                clear_stage,
+    input  logic                                  read_valid,
+    input  logic [    N_LOG_W-1:0]                read_stage,
+    input  logic [STEP_BEAT_W-1:0]                read_beat,
+    output logic [  LIST_SIZE-1:0][ PE_COUNT-1:0] beta
 );
 
   localparam int WORD_LOG = $clog2(NODE_WORD);
@@ -53,6 +50,8 @@ module ksc_core_psum
       end
     end
 
+    // A finished node XORs its word into every stage at and above its own, so the left child's
+    // word is complete when its sibling's g step reads it.
     always_comb begin
       for (int l = 0; l < LIST_SIZE; l++) begin
         part_next[l] = copy_valid ? part_q[copy_parent[l]] : part_q[l];
@@ -66,11 +65,13 @@ module ksc_core_psum
       part_q <= part_next;
     end
 
+    // beta is taken from the next-state values, so a node that finishes in the read cycle is
+    // already included.
     always_comb begin
       stage_beta[s] = '0;
       for (int l = 0; l < LIST_SIZE; l++) begin
         for (int b = 0; b < BEATS; b++) begin
-          if (read_beat == 2'(b)) begin
+          if (read_beat == STEP_BEAT_W'(b)) begin
             for (int i = 0; i < PE_LANES; i++) stage_beta[s][l][i] = part_next[l][PE_COUNT*b+i];
           end
         end
