@@ -729,7 +729,7 @@ the clearing write is not counted.
      - Descriptor beats returned, BUS_ERROR included
    * - 0x304
      - CNT_DECODE
-     - Decodes started
+     - Groups taken by a core, a cancelled group that the core drops without decoding included
    * - 0x308
      - CNT_RECORD
      - Records whose write completed with OKAY
@@ -738,7 +738,8 @@ the clearing write is not counted.
      - Records with DCI_FOUND handed to the writer
    * - 0x310
      - CNT_EARLY
-     - Decodes ended by early termination
+     - Decodes ended by early termination (section 7.4 of the Decoder Algorithm), PBCH decodes
+       and decodes whose paths all fail at the last node included
    * - 0x314
      - CNT_GATE
      - Decodes ended by the gate
