@@ -738,7 +738,7 @@ the clearing write is not counted.
      - Records with DCI_FOUND handed to the writer
    * - 0x310
      - CNT_EARLY
-     - Decodes ended by early termination (section 7.4 of the Decoder Algorithm), PBCH decodes
+     - Decodes ended by early termination (Decoder Algorithm, section 7.4), PBCH decodes
        and decodes whose paths all fail at the last node included
    * - 0x314
      - CNT_GATE
