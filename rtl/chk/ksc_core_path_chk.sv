@@ -132,6 +132,10 @@ module ksc_core_path_chk
   a_add_alone :
   assert property (add_now |-> !commit && !c1_fire);
 
+  // The orders are copied in the cycle after a commit, which never holds another commit
+  a_copy_alone :
+  assert property (stage_a |-> !commit);
+
   // The deferred offset add of a penalty never meets a commit, which updates the offset too
   a_offset_alone :
   assert property (offset_wait |-> !commit);

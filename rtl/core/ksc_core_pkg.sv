@@ -45,6 +45,28 @@ package ksc_core_pkg;
     return sum[METRIC_W] ? metric_t'(METRIC_MAX) : sum[METRIC_W-1:0];
   endfunction
 
+  // Metric sum as a parallel-prefix adder, for the paths that rank metrics. It is written out in
+  // gates because synthesis maps the + operator there to a ripple chain of about 1 ns.
+  function automatic logic [METRIC_W:0] prefix_add(input metric_t left, input metric_t right);
+    metric_t generate_bits;
+    metric_t propagate_bits;
+    generate_bits  = left & right;
+    propagate_bits = left ^ right;
+    for (int span = 1; span < METRIC_W; span = span * 2) begin
+      metric_t generate_next;
+      metric_t propagate_next;
+      generate_next  = generate_bits;
+      propagate_next = propagate_bits;
+      for (int i = span; i < METRIC_W; i++) begin
+        generate_next[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-span]);
+        propagate_next[i] = propagate_bits[i] & propagate_bits[i-span];
+      end
+      generate_bits  = generate_next;
+      propagate_bits = propagate_next;
+    end
+    return {generate_bits[METRIC_W-1], (left ^ right) ^ {generate_bits[METRIC_W-2:0], 1'b0}};
+  endfunction
+
   function automatic metric_abs_t offset_add(input metric_abs_t base, input metric_t amount);
     logic [METRIC_ABS_W:0] sum;
     sum = {1'b0, base} + (METRIC_ABS_W + 1)'(amount);

@@ -13,7 +13,7 @@ module ksc_core_select
     input  metric_t [LIST_SIZE-1:0]             metric,
     input  metric_t [LIST_SIZE-1:0]             penalty0,
     input  metric_t [LIST_SIZE-1:0]             penalty1,
-    input  logic                                first,
+    input  logic    [LIST_SIZE-1:0]             scheduled,
     input  metric_t [LIST_SIZE-1:0]             first_penalty1,
     output logic                                commit,
     output logic    [LIST_SIZE-1:0]             new_live,
@@ -39,15 +39,16 @@ module ksc_core_select
   logic    [CANDS-1:0]             survive;
   logic    [CANDS-1:0]             best;
 
-  // first selects penalty1 behind the adders, because its select has a large fanout
+  // A scheduled split takes penalty1 and the first split of a small rate-1 node takes
+  // first_penalty1, selected behind the adders
   always_comb begin
     for (int l = 0; l < LIST_SIZE; l++) begin
       logic [METRIC_W:0] first_total;
       logic [METRIC_W:0] next_total;
-      first_total   = {1'b0, metric[l]} + {1'b0, first_penalty1[l]};
-      next_total    = {1'b0, metric[l]} + {1'b0, penalty1[l]};
-      total[2*l]    = {1'b0, metric[l]} + {1'b0, penalty0[l]};
-      total[2*l+1]  = first ? first_total : next_total;
+      first_total   = prefix_add(metric[l], first_penalty1[l]);
+      next_total    = prefix_add(metric[l], penalty1[l]);
+      total[2*l]    = prefix_add(metric[l], penalty0[l]);
+      total[2*l+1]  = scheduled[l] ? next_total : first_total;
       exists[2*l]   = live[l];
       exists[2*l+1] = live[l];
     end

@@ -46,6 +46,8 @@ module ksc_path_mgr
   logic                                            c1_fire;
   logic        [          2:0]                     c1_split;
   logic        [          2:0]                     c1_last;
+  logic                                            c1_sched_next;
+  logic        [LIST_SIZE-1:0]                     sched_copy_q;
 
   // A rate-1 node of one or two leaves makes its first split in its issue cycle. Every other split
   // is scheduled from the registers, so c1_sched_q alone tells the two apart.
@@ -100,6 +102,28 @@ module ksc_path_mgr
     end
   end
 
+  // Context of each parent's two children, formed ahead of the parent select because the
+  // select arrives late in the commit cycle
+  logic    [LIST_SIZE-1:0][NODE_WORD-1:0] zero_word;
+  logic    [LIST_SIZE-1:0][NODE_WORD-1:0] one_word;
+  logic    [LIST_SIZE-1:0]                one_flip0;
+  metric_t [LIST_SIZE-1:0]                zero_pen1;
+  metric_t [LIST_SIZE-1:0]                one_pen1;
+
+  always_comb begin
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      logic [NODE_WORD-1:0] flip;
+      flip = '0;
+      flip[5'(order_q[l][c2_split_q])] = 1'b1;
+      if (kind_q == NODE_SPC) flip[5'(order_q[l][0])] = 1'b1;
+      zero_word[l] = (kind_q == NODE_REP) ? '0 : word_q[l];
+      one_word[l]  = (kind_q == NODE_REP) ? '1 : word_q[l] ^ flip;
+      one_flip0[l] = flip0_q[l] ^ (kind_q == NODE_SPC);
+      zero_pen1[l] = ((kind_q == NODE_SPC) && flip0_q[l]) ? next_minus[l] : next_plus[l];
+      one_pen1[l]  = ((kind_q == NODE_SPC) && one_flip0[l]) ? next_minus[l] : next_plus[l];
+    end
+  end
+
   // ==========================================================================
   // Selection
   // ==========================================================================
@@ -119,7 +143,7 @@ module ksc_path_mgr
       .metric        (metric_q),
       .penalty0      (pen0_q),
       .penalty1      (pen1_q),
-      .first         (!c1_sched_q),
+      .scheduled     (sched_copy_q),
       .first_penalty1(first_pen1),
       .commit        (commit),
       .new_live      (new_live),
@@ -145,9 +169,10 @@ module ksc_path_mgr
   assign add_now   = zero_add_q || spc_start;
 
   // A rate-0 node's sums come registered from the cycle before. The smallest live sum, lowest
-  // slot on ties, comes from pairwise differences, and the rebased metrics are those same
-  // differences, so no subtraction follows the choice. The differences are formed for both
-  // sources and selected behind the subtractors, because zero_add_q has a large fanout.
+  // slot on ties, comes from pairwise compares of the sums, and the rebased metrics are the
+  // pairwise differences, so no subtraction follows the choice. The differences are formed for
+  // both sources and selected behind the subtractors, because zero_add_q has a large fanout.
+  // The compares alone drive the selects, and the slower differences only feed the selected data.
   always_comb begin
     logic        [LIST_SIZE-1:0][   METRIC_W:0]               spc_total;
     logic signed [LIST_SIZE-1:0][LIST_SIZE-1:0][METRIC_W+1:0] zero_diff;
@@ -156,7 +181,7 @@ module ksc_path_mgr
     logic        [LIST_SIZE-1:0][    ABS_W-1:0]               spc_pen;
     for (int l = 0; l < LIST_SIZE; l++) begin
       spc_pen[l]   = path.parity_abs[l];
-      spc_total[l] = {1'b0, metric_q[l]} + (METRIC_W + 1)'(spc_pen[l]);
+      spc_total[l] = prefix_add(metric_q[l], metric_t'(spc_pen[l]));
     end
     // One sum of four terms per pair, so that a single carry chain follows the adder tree
     for (int l = 0; l < LIST_SIZE; l++) begin
@@ -175,8 +200,12 @@ module ksc_path_mgr
     for (int l = 0; l < LIST_SIZE; l++) begin
       add_least[l] = live_q[l];
       for (int m = 0; m < LIST_SIZE; m++) begin
-        if ((m < l) && live_q[m] && (!diff[l][m][METRIC_W+1] || add_full[l])) add_least[l] = 1'b0;
-        if ((m > l) && live_q[m] && diff[m][l][METRIC_W+1] && !add_full[m]) add_least[l] = 1'b0;
+        if ((m < l) && live_q[m] && ((add_total[l] >= add_total[m]) || add_full[l])) begin
+          add_least[l] = 1'b0;
+        end
+        if ((m > l) && live_q[m] && (add_total[m] < add_total[l]) && !add_full[m]) begin
+          add_least[l] = 1'b0;
+        end
       end
       if (add_least[l]) begin
         add_min = add_min | (add_full[l] ? metric_t'(METRIC_MAX) : add_total[l][METRIC_W-1:0]);
@@ -202,6 +231,19 @@ module ksc_path_mgr
   // Sequencer and path registers
   // ==========================================================================
 
+  // The selection reads its own copy of c1_sched_q per path, each cleared while its path is
+  // dead, because a single register there drives nearly a hundred loads. A dead path's candidates
+  // are never ranked, and the metric that they leave in a dead slot is never read.
+  always_comb begin
+    c1_sched_next = c1_sched_q;
+    if (node.valid) begin
+      c1_sched_next = (node.kind == NODE_REP) || (node.kind == NODE_SPC) ||
+          ((node.kind == NODE_RATE1) && (node.stage >= N_LOG_W'(2)));
+    end
+    if (c1_fire) c1_sched_next = 1'b0;
+    if (commit && !c2_end_q) c1_sched_next = 1'b1;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       live_q        <= '0;
@@ -213,6 +255,7 @@ module ksc_path_mgr
       split_q       <= '0;
       split_last_q  <= '0;
       c1_sched_q    <= 1'b0;
+      sched_copy_q  <= '0;
       c2_split_q    <= '0;
       c2_end_q      <= 1'b0;
       zero_sum_q    <= 1'b0;
@@ -223,6 +266,7 @@ module ksc_path_mgr
       metric_q      <= '0;
       offset_q      <= '0;
       c1_sched_q    <= 1'b0;
+      sched_copy_q  <= '0;
       zero_sum_q    <= 1'b0;
       zero_add_q    <= 1'b0;
       offset_wait_q <= 1'b0;
@@ -230,6 +274,8 @@ module ksc_path_mgr
       zero_sum_q    <= 1'b0;
       zero_add_q    <= zero_sum_q;
       offset_wait_q <= add_now;
+      c1_sched_q    <= c1_sched_next;
+      sched_copy_q  <= {LIST_SIZE{c1_sched_next}} & path.live;
 
       if (node.valid) begin
         kind_q <= node.kind;
@@ -237,13 +283,10 @@ module ksc_path_mgr
         leaf_q <= node.leaf;
         split_last_q <= last_split(node.kind, node.stage);
         split_q <= (node.kind == NODE_SPC) ? 3'd1 : 3'd0;
-        c1_sched_q   <= (node.kind == NODE_REP) || (node.kind == NODE_SPC) ||
-            ((node.kind == NODE_RATE1) && (node.stage >= N_LOG_W'(2)));
         zero_sum_q <= node.kind == NODE_RATE0;
       end
 
       if (c1_fire) begin
-        c1_sched_q <= 1'b0;
         split_q    <= c1_split + 3'd1;
         c2_split_q <= c1_split;
         c2_end_q   <= c1_split == c1_last;
@@ -253,7 +296,6 @@ module ksc_path_mgr
         live_q   <= new_live;
         metric_q <= new_metric;
         offset_q <= offset_add(offset_q, min_metric);
-        if (!c2_end_q) c1_sched_q <= 1'b1;
       end else if (add_now) begin
         metric_q <= add_metric;
       end
@@ -278,7 +320,16 @@ module ksc_path_mgr
     end
   end
 
-  // Node context: loaded from the node statistics, copied and flipped at each commit
+  // Copy stage A, declared here for the deferred order copy
+  logic                             a_valid_q;
+  logic [LIST_SIZE-1:0][PATH_W-1:0] a_parent_q;
+  logic [LIST_SIZE-1:0]             a_live_q;
+  logic                             a_end_q;
+
+  // Node context: loaded from the node statistics, copied and flipped at each commit. The
+  // orders are copied one cycle later from the registered parents, because the parent select
+  // arrives late and drives every copied bit. Nothing reads them in that cycle, since a commit
+  // or a node start never follows a commit directly.
   always_ff @(posedge clk) begin
     if (ctl.init) begin
       pen0_q <= '0;
@@ -307,22 +358,17 @@ module ksc_path_mgr
       end
     end else if (commit) begin
       for (int t = 0; t < LIST_SIZE; t++) begin
-        logic [   PATH_W-1:0] p;
-        logic [NODE_WORD-1:0] flip;
-        logic                 flip0;
-        p     = new_parent[t];
-        flip  = '0;
-        flip0 = flip0_q[p] ^ ((kind_q == NODE_SPC) && new_bit[t]);
-        if (new_bit[t]) begin
-          flip[5'(order_q[p][c2_split_q])] = 1'b1;
-          if (kind_q == NODE_SPC) flip[5'(order_q[p][0])] = 1'b1;
-        end
-        order_q[t]     <= order_q[p];
-        order_abs_q[t] <= order_abs_q[p];
-        flip0_q[t]     <= flip0;
-        word_q[t]      <= (kind_q == NODE_REP) ? {NODE_WORD{new_bit[t]}} : word_q[p] ^ flip;
-        pen0_q[t]      <= '0;
-        pen1_q[t]      <= ((kind_q == NODE_SPC) && flip0) ? next_minus[p] : next_plus[p];
+        logic [PATH_W-1:0] p;
+        p = new_parent[t];
+        flip0_q[t] <= new_bit[t] ? one_flip0[p] : flip0_q[p];
+        word_q[t]  <= new_bit[t] ? one_word[p] : zero_word[p];
+        pen0_q[t]  <= '0;
+        pen1_q[t]  <= new_bit[t] ? one_pen1[p] : zero_pen1[p];
+      end
+    end else if (a_valid_q) begin
+      for (int t = 0; t < LIST_SIZE; t++) begin
+        order_q[t]     <= order_q[a_parent_q[t]];
+        order_abs_q[t] <= order_abs_q[a_parent_q[t]];
       end
     end
   end
@@ -330,11 +376,6 @@ module ksc_path_mgr
   // ==========================================================================
   // Copy stage A: partial sums and decided bits
   // ==========================================================================
-
-  logic                             a_valid_q;
-  logic [LIST_SIZE-1:0][PATH_W-1:0] a_parent_q;
-  logic [LIST_SIZE-1:0]             a_live_q;
-  logic                             a_end_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
