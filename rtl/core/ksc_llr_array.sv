@@ -19,6 +19,12 @@ module ksc_llr_array
 );
 
   localparam int WIN = 2 * PE_COUNT;
+  localparam int WIDE_W = LLR_W + 1;
+
+  // Magnitude of a non-negative PE sum, saturated to LLR_MAX
+  function automatic llr_abs_t sat_abs(input logic [WIDE_W-1:0] value);
+    return value[LLR_W-1] ? llr_abs_t'(LLR_MAX) : value[ABS_W-1:0];
+  endfunction
 
   // ==========================================================================
   // Channel buffers
@@ -227,57 +233,54 @@ module ksc_llr_array
   llr_abs_t [LIST_SIZE-1:0][PE_COUNT-1:0] pe_pos_mag;
   logic     [LIST_SIZE-1:0][PE_COUNT-1:0] pe_sign;
 
-  // The g step works on the magnitudes, |b + a| being |a| + |b| when the signs agree and
-  // ||a| - |b|| when they differ. beta arrives late in the cycle, so every output is formed
-  // for both of its values from the registers and beta only makes the last pick.
+  // The g step adds b and +-a as signed values, and the negated sums are formed beside them, so
+  // that no negation follows the pick and the statistics sums start early. beta arrives late in
+  // the cycle, so every output is formed for both of its values from the registers and beta only
+  // makes the last pick. The f step takes |a| when b + a and b - a have the same sign, which holds
+  // when |a| < |b|, and either pick is right when the two are equal.
   always_comb begin
     for (int l = 0; l < LIST_SIZE; l++) begin
       for (int i = 0; i < PE_COUNT; i++) begin
-        llr_t               a;
-        llr_t               b;
-        llr_abs_t           a_mag;
-        llr_abs_t           b_mag;
-        logic     [ABS_W:0] total;
-        logic     [ABS_W:0] a_over;
-        logic     [ABS_W:0] b_over;
-        logic               a_less;
-        logic               b_less;
-        logic               a_neg;
-        llr_abs_t           low;
-        llr_abs_t           gap;
-        llr_abs_t           total_sat;
-        llr_abs_t [    1:0] mag;
-        logic     [    1:0] neg;
-        llr_abs_t [    1:0] neg_mag;
-        llr_abs_t [    1:0] pos_mag;
-        a = pe_a_q[l][i];
-        b = pe_b_q[l][i];
-        a_mag = llr_abs(a);
-        b_mag = llr_abs(b);
+        llr_t                              a;
+        llr_t                              b;
+        logic     [WIDE_W-1:0]             a_wide;
+        logic     [WIDE_W-1:0]             b_wide;
+        llr_abs_t                          a_mag;
+        llr_abs_t                          b_mag;
+        logic     [       1:0][WIDE_W-1:0] sum;
+        logic     [       1:0][WIDE_W-1:0] sum_inv;
+        logic                              a_less;
+        llr_abs_t                          low;
+        llr_abs_t [       1:0]             mag;
+        logic     [       1:0]             neg;
+        llr_abs_t [       1:0]             neg_mag;
+        llr_abs_t [       1:0]             pos_mag;
+        a             = pe_a_q[l][i];
+        b             = pe_b_q[l][i];
+        a_wide        = {a[LLR_W-1], a};
+        b_wide        = {b[LLR_W-1], b};
+        a_mag         = llr_abs(a);
+        b_mag         = llr_abs(b);
 
-        // Magnitude sum and both differences
-        total = {1'b0, a_mag} + {1'b0, b_mag};
-        a_over = {1'b0, a_mag} - {1'b0, b_mag};
-        b_over = {1'b0, b_mag} - {1'b0, a_mag};
-        a_less = a_over[ABS_W];
-        b_less = b_over[ABS_W];
-        low = a_less ? a_mag : b_mag;
-        gap = a_less ? b_over[ABS_W-1:0] : a_over[ABS_W-1:0];
-        total_sat = total[ABS_W] ? llr_abs_t'(LLR_MAX) : total[ABS_W-1:0];
+        // Signed sums for beta = 0 and 1, and their negations
+        sum[0]        = b_wide + a_wide;
+        sum[1]        = b_wide - a_wide;
+        sum_inv[0]    = -b_wide - a_wide;
+        sum_inv[1]    = a_wide - b_wide;
 
-        // Outputs for beta = 0 and 1. The a term's sign is a's sign flipped by beta, and the
-        // larger term's sign wins.
+        a_less        = sum[0][WIDE_W-1] == sum[1][WIDE_W-1];
+        low           = a_less ? a_mag : b_mag;
+
         pe_sign[l][i] = a[LLR_W-1] ^ b[LLR_W-1];
         for (int beta = 0; beta < 2; beta++) begin
-          a_neg = a[LLR_W-1] ^ beta[0];
           if (pe_gstep_q) begin
-            mag[beta] = (a_neg == b[LLR_W-1]) ? total_sat : gap;
-            neg[beta] = a_less ? b[LLR_W-1] : (a_neg && (b_less || b[LLR_W-1]));
-            neg_mag[beta] = neg[beta] ? mag[beta] : '0;
-            pos_mag[beta] = neg[beta] ? '0 : mag[beta];
+            neg[beta] = sum[beta][WIDE_W-1];
+            pos_mag[beta] = neg[beta] ? '0 : sat_abs(sum[beta]);
+            neg_mag[beta] = neg[beta] ? sat_abs(sum_inv[beta]) : '0;
+            mag[beta] = pos_mag[beta] | neg_mag[beta];
           end else begin
             mag[beta] = low;
-            neg[beta] = pe_sign[l][i] && (low != '0);
+            neg[beta] = pe_sign[l][i] && (a != '0) && (b != '0);
             neg_mag[beta] = pe_sign[l][i] ? low : '0;
             pos_mag[beta] = pe_sign[l][i] ? '0 : low;
           end
