@@ -24,10 +24,36 @@ module ksc_core_node_stat
 );
 
   localparam int REP_LANES = REP_MAX;
-  localparam int GROUP = 4;
+  localparam int GROUP = 8;
   localparam int NEG_GROUPS = PE_COUNT / GROUP;
   localparam int POS_GROUPS = REP_LANES / GROUP;
   localparam int PART_W = ABS_W + $clog2(GROUP);
+
+  // Carry-save form of one group sum, a sum word and a carry word
+  typedef logic [1:0][PART_W-1:0] part_t;
+
+  // 4:2 carry-save compression. Every word is at most the total of the four, and a group's
+  // total fits PART_W bits, so no carry leaves the top bit.
+  function automatic part_t compress4(input logic [3:0][PART_W-1:0] term);
+    logic [PART_W-1:0] sum_low;
+    logic [PART_W-1:0] carry_low;
+    logic [PART_W-1:0] sum_high;
+    logic [PART_W-1:0] carry_high;
+    sum_low    = term[0] ^ term[1] ^ term[2];
+    carry_low  = ((term[0] & term[1]) | (term[0] & term[2]) | (term[1] & term[2])) << 1;
+    sum_high   = sum_low ^ carry_low ^ term[3];
+    carry_high = ((sum_low & carry_low) | (sum_low & term[3]) | (carry_low & term[3])) << 1;
+    return {carry_high, sum_high};
+  endfunction
+
+  // Group of 8 lanes, two 4:2 compressions and a third of their words
+  function automatic part_t compress(input logic [GROUP-1:0][PART_W-1:0] term);
+    part_t low;
+    part_t high;
+    low  = compress4(term[3:0]);
+    high = compress4(term[7:4]);
+    return compress4({high, low});
+  endfunction
 
   // ==========================================================================
   // Lane masks
@@ -45,10 +71,10 @@ module ksc_core_node_stat
   // PE cycle: group sums, pairwise order and the least reliable lane
   // ==========================================================================
 
-  // Sums stop at groups of 4 lanes and the order at pairwise compares. The node's first cycle
-  // finishes both from the registers.
-  logic     [NEG_GROUPS-1:0][   PART_W-1:0] neg_part;
-  logic     [POS_GROUPS-1:0][   PART_W-1:0] pos_part;
+  // Sums stop at groups of 8 lanes in carry-save form and the order at pairwise compares. The
+  // node's first cycle finishes both from the registers.
+  part_t    [NEG_GROUPS-1:0]                neg_part;
+  part_t    [POS_GROUPS-1:0]                pos_part;
   logic     [ NODE_BITS-1:0][      ABS_W:0] key;
   logic     [ NODE_BITS-1:0][NODE_BITS-1:0] ahead;
   llr_abs_t                                 least;
@@ -56,16 +82,18 @@ module ksc_core_node_stat
 
   always_comb begin
     for (int g = 0; g < NEG_GROUPS; g++) begin
-      neg_part[g] = '0;
-      for (int i = GROUP * g; i < GROUP * (g + 1); i++) begin
-        neg_part[g] = neg_part[g] + (lane_on[i] ? PART_W'(neg_magnitude[i]) : '0);
+      logic [GROUP-1:0][PART_W-1:0] term;
+      for (int i = 0; i < GROUP; i++) begin
+        term[i] = lane_on[GROUP*g+i] ? PART_W'(neg_magnitude[GROUP*g+i]) : '0;
       end
+      neg_part[g] = compress(term);
     end
     for (int g = 0; g < POS_GROUPS; g++) begin
-      pos_part[g] = '0;
-      for (int i = GROUP * g; i < GROUP * (g + 1); i++) begin
-        pos_part[g] = pos_part[g] + (lane_on[i] ? PART_W'(pos_magnitude[i]) : '0);
+      logic [GROUP-1:0][PART_W-1:0] term;
+      for (int i = 0; i < GROUP; i++) begin
+        term[i] = lane_on[GROUP*g+i] ? PART_W'(pos_magnitude[GROUP*g+i]) : '0;
       end
+      pos_part[g] = compress(term);
     end
   end
 
@@ -94,10 +122,10 @@ module ksc_core_node_stat
     end
   end
 
-  logic [NEG_GROUPS-1:0][   PART_W-1:0] neg_part_q;
-  logic [POS_GROUPS-1:0][   PART_W-1:0] pos_part_q;
-  logic [ NODE_BITS-1:0][      ABS_W:0] key_q;
-  logic [ NODE_BITS-1:0][NODE_BITS-1:0] ahead_q;
+  part_t [NEG_GROUPS-1:0]                neg_part_q;
+  part_t [POS_GROUPS-1:0]                pos_part_q;
+  logic  [ NODE_BITS-1:0][      ABS_W:0] key_q;
+  logic  [ NODE_BITS-1:0][NODE_BITS-1:0] ahead_q;
 
   always_ff @(posedge clk) begin
     if (load) begin
@@ -119,8 +147,12 @@ module ksc_core_node_stat
   always_comb begin
     neg_sum = '0;
     pos_sum = '0;
-    for (int g = 0; g < NEG_GROUPS; g++) neg_sum = neg_sum + SUM_W'(neg_part_q[g]);
-    for (int g = 0; g < POS_GROUPS; g++) pos_sum = pos_sum + SUM_W'(pos_part_q[g]);
+    for (int g = 0; g < NEG_GROUPS; g++) begin
+      neg_sum = neg_sum + SUM_W'(neg_part_q[g][0]) + SUM_W'(neg_part_q[g][1]);
+    end
+    for (int g = 0; g < POS_GROUPS; g++) begin
+      pos_sum = pos_sum + SUM_W'(pos_part_q[g][0]) + SUM_W'(pos_part_q[g][1]);
+    end
   end
 
   always_comb begin
