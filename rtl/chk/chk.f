@@ -1,6 +1,7 @@
 rtl/chk/ksc_core_chk.sv
 rtl/chk/ksc_core_path_chk.sv
 rtl/chk/ksc_core_array_chk.sv
+rtl/chk/ksc_core_stat_chk.sv
 rtl/chk/ksc_core_crc_chk.sv
 rtl/chk/ksc_core_bind.sv
 rtl/chk/ksc_gate_chk.sv

@@ -55,6 +55,16 @@ bind ksc_llr_array ksc_core_array_chk u_array_chk (
     .ptr        (ptr_q)
 );
 
+bind ksc_core_node_stat ksc_core_stat_chk u_stat_chk (
+    .clk          (clk),
+    .load         (load),
+    .neg_magnitude(neg_magnitude),
+    .pos_magnitude(pos_magnitude),
+    .stage        (stage),
+    .neg_sum      (neg_sum),
+    .pos_sum      (pos_sum)
+);
+
 bind ksc_crc_select ksc_core_crc_chk u_crc_chk (
     .clk        (clk),
     .rst_n      (rst_n),
