@@ -610,9 +610,13 @@ decodes that were started are always written. Software changes RES_SIZE only whi
 5.5 Descriptor ring registers
 -----------------------------
 
-Ring c (c = 0 to 7) has the registers below at offset 0x100 + 0x20 x c. RING_SIZE can be written
-only while CTRL.ENABLE is 0 and no abort of the ring is pending (section 8.4), and a write of 0 to
-12 resets both indices of the ring. Other values are ignored. A ring of size 0 is not fetched.
+Ring c (c = 0 to 7) has the registers below at offset 0x100 + 0x20 x c. A RING_SIZE write of 0 to
+12 sets the size and resets both indices of the ring at the end of its access phase. It is taken
+only while CTRL.ENABLE is 0, no abort of the ring is pending (section 8.4) and no read burst of
+the ring is outstanding, from the cycle ARVALID rises to its last beat. Other writes are ignored and
+leave RING_SIZE, RING_PROD and RING_CONS unchanged. A burst can still be outstanding after ENABLE is
+cleared (section 3), so software writes RING_SIZE once STATUS.IDLE has read 1 after clearing
+ENABLE. A ring of size 0 is not fetched and has no room for descriptors (section 7.2).
 
 .. list-table:: Descriptor ring registers
    :header-rows: 1
@@ -1265,6 +1269,10 @@ The outcome wherever two requests meet on one address or resource is given below
      - The check uses the new value from the next cycle
    * - RNTI or region writes while contexts are open
      - Affect only the shadow set and the next COMMIT
+   * - RING_SIZE write while a read burst of the ring is outstanding
+     - Ignored, and the ring keeps its size and indices, so the burst's descriptors are counted in
+       the old ring. Software writes RING_SIZE once STATUS.IDLE has read 1 after clearing ENABLE
+       (section 5.5)
    * - RING_BASE or RES_BASE write while the block runs
      - Taken at once. Bursts issued and records handed to the writer before the write use the old
        base. Software changes a base only while STATUS.IDLE is 1

@@ -20,7 +20,6 @@ bind ksc_regs ksc_regs_chk u_ksc_regs_chk (
     .ring_size_log(ring.size_log),
     .ring_prod    (ring.prod),
     .ring_cons    (ring.cons),
-    .ring_reset   (ring.ring_reset),
     .abort_req    (ring.abort_req),
     .abort_pending(ring.abort_pending),
     .carrier_cap  (ring.carrier_cap),

@@ -25,7 +25,6 @@ module ksc_regs_chk
     input logic     [NUM_CARRIERS-1:0][RING_LOG_W-1:0] ring_size_log,
     input logic     [NUM_CARRIERS-1:0][RING_IDX_W-1:0] ring_prod,
     input logic     [NUM_CARRIERS-1:0][RING_IDX_W-1:0] ring_cons,
-    input logic     [NUM_CARRIERS-1:0]                 ring_reset,
     input logic     [NUM_CARRIERS-1:0]                 abort_req,
     input logic     [NUM_CARRIERS-1:0]                 abort_pending,
     input logic     [       CAP_W-1:0]                 carrier_cap,
@@ -112,14 +111,10 @@ module ksc_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       carrier_cap != '0 && carrier_cap <= CAP_W'(CARRIER_CAP_MAX));
 
-  // The consumer index is cleared by the scheduler one cycle after the pulse.
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_ring
     a_prod_capacity :
-    assert property (@(posedge clk) disable iff (!rst_n) !ring_reset[c] && !$past(
-        ring_reset[c]
-    ) && !$past(
-        ring_reset[c], 2
-    ) |-> SPACE_W'(RING_IDX_W'(ring_prod[c] - ring_cons[c])) <= (SPACE_W'(1) << ring_size_log[c]));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        SPACE_W'(RING_IDX_W'(ring_prod[c] - ring_cons[c])) <= (SPACE_W'(1) << ring_size_log[c]));
   end
 
   // ==========================================================================

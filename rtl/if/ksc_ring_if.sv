@@ -15,14 +15,15 @@ interface ksc_ring_if;
   logic [NUM_CARRIERS-1:0]                 abort_req;
   logic [NUM_CARRIERS-1:0]                 abort_pending;
   logic [NUM_CARRIERS-1:0]                 abort_done;
+  logic [NUM_CARRIERS-1:0]                 fetch_busy;
   logic                                    idle;
 
   modport regs(
       output enable, carrier_cap, base, size_log, prod, ring_reset, abort_req,
-      input cons, abort_pending, abort_done, idle
+      input cons, abort_pending, abort_done, fetch_busy, idle
   );
   modport sched(
       input enable, carrier_cap, base, size_log, prod, ring_reset, abort_req,
-      output cons, abort_pending, abort_done, idle
+      output cons, abort_pending, abort_done, fetch_busy, idle
   );
 endinterface

@@ -221,7 +221,6 @@ module ksc_regs
   ring_base_t  [NUM_CARRIERS-1:0] ring_base_q;
   size_log_t   [NUM_CARRIERS-1:0] ring_size_q;
   ring_idx_t   [NUM_CARRIERS-1:0] ring_prod_q;
-  logic        [NUM_CARRIERS-1:0] ring_reset_q;
   ring_space_t [NUM_CARRIERS-1:0] ring_free_q;
 
   // shadow set and contexts
@@ -379,9 +378,7 @@ module ksc_regs
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
-      if (ring_reset_q[c]) begin
-        ring_free_q[c] <= ring_capacity[c];
-      end else if (ring_used[c] > ring_capacity[c]) begin
+      if (ring_used[c] > ring_capacity[c]) begin
         ring_free_q[c] <= '0;
       end else begin
         ring_free_q[c] <= ring_capacity[c] - ring_used[c];
@@ -474,13 +471,19 @@ module ksc_regs
 
   logic [NUM_CARRIERS-1:0] prod_reject;
   logic [NUM_CARRIERS-1:0] abort_start;
+  logic [NUM_CARRIERS-1:0] abort_locked;
   logic [NUM_CARRIERS-1:0] size_locked;
+  logic [NUM_CARRIERS-1:0] ring_reset;
 
-  // A RING_SIZE write is ignored from the ring's ABORT write until its abort is done.
+  // A RING_SIZE write is ignored from the ring's ABORT write until its abort is done, and while
+  // a read burst of the ring is outstanding, because its late beats would count against the new
+  // ring. The scheduler clears RING_CONS on the same edge as RING_PROD here.
   always_comb begin
-    prod_reject = (prod_write && !prod_accept) ? ring_sel : '0;
-    size_locked = abort_req_q | ring.abort_pending;
-    abort_start = '0;
+    prod_reject  = (prod_write && !prod_accept) ? ring_sel : '0;
+    abort_locked = abort_req_q | ring.abort_pending;
+    size_locked  = abort_locked | ring.fetch_busy;
+    ring_reset   = ring_size_write ? (ring_sel & ~size_locked) : '0;
+    abort_start  = '0;
     if (wr_sel(SEL_ABORT)) begin
       abort_start = wdata[NUM_CARRIERS-1:0] & ~ring.abort_pending & ~abort_req_q;
     end
@@ -488,14 +491,12 @@ module ksc_regs
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ring_base_q  <= '0;
-      ring_size_q  <= '0;
-      ring_prod_q  <= '0;
-      ring_reset_q <= '0;
-      abort_req_q  <= '0;
+      ring_base_q <= '0;
+      ring_size_q <= '0;
+      ring_prod_q <= '0;
+      abort_req_q <= '0;
     end else begin
-      ring_reset_q <= '0;
-      abort_req_q  <= abort_start;
+      abort_req_q <= abort_start;
       for (int c = 0; c < NUM_CARRIERS; c++) begin
         if (ring_sel[c]) begin
           if (wr_sel(SEL_RING_BASE_LO)) begin
@@ -504,10 +505,9 @@ module ksc_regs
           if (wr_sel(SEL_RING_BASE_HI)) begin
             ring_base_q[c][AXI_ADDR_W-1:ADDR_LO_W] <= wdata[ADDR_HI_W-1:0];
           end
-          if (ring_size_write && !size_locked[c]) begin
-            ring_size_q[c]  <= wdata[RING_LOG_W-1:0];
-            ring_prod_q[c]  <= '0;
-            ring_reset_q[c] <= 1'b1;
+          if (ring_reset[c]) begin
+            ring_size_q[c] <= wdata[RING_LOG_W-1:0];
+            ring_prod_q[c] <= '0;
           end
           if (prod_write && prod_accept) ring_prod_q[c] <= wdata[RING_IDX_W-1:0];
         end
@@ -688,9 +688,9 @@ module ksc_regs
       end
       SEL_CTRL:         read_value[CTRL_ENABLE_BIT] = enable_q;
       SEL_STATUS: begin
-        read_value[STATUS_IDLE_BIT]                     = ring.idle && res.idle && (size_locked == '0);
-        read_value[STATUS_RES_FULL_BIT]                 = res.full;
-        read_value[STATUS_CTX_OPEN_LSB+:NUM_CTX]        = ctx_valid_q;
+        read_value[STATUS_IDLE_BIT] = ring.idle && res.idle && (abort_locked == '0);
+        read_value[STATUS_RES_FULL_BIT] = res.full;
+        read_value[STATUS_CTX_OPEN_LSB+:NUM_CTX] = ctx_valid_q;
         read_value[STATUS_ABORT_PEND_LSB+:NUM_CARRIERS] = ring.abort_pending;
       end
       SEL_IRQ_STATUS:   read_value[IRQ_W-1:0] = irq_status_q;
@@ -770,7 +770,7 @@ module ksc_regs
     ring.enable      = enable_q;
     ring.carrier_cap = carrier_cap_q;
     ring.prod        = ring_prod_q;
-    ring.ring_reset  = ring_reset_q;
+    ring.ring_reset  = ring_reset;
     ring.abort_req   = abort_req_q;
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       ring.base[c]     = {ring_base_q[c], RING_BASE_LSB'(0)};

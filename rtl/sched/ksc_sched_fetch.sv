@@ -65,7 +65,7 @@ module ksc_sched_fetch
 
   // The ring registers are sampled first, which takes the register block's output paths off
   // the sizing. A producer index is seen one cycle later, and a ring reset locks the ring for
-  // the cycle in which the old values are still sampled.
+  // the two cycles in which sizes are still formed from the old values.
   logic [NUM_CARRIERS-1:0][RING_IDX_W-1:0] prod_q;
   logic [NUM_CARRIERS-1:0][AXI_ADDR_W-1:0] base_q;
   logic [NUM_CARRIERS-1:0][RING_LOG_W-1:0] size_log_q;
@@ -287,6 +287,7 @@ module ksc_sched_fetch
   logic [NUM_CARRIERS-1:0] freed;
   logic [NUM_CARRIERS-1:0] arrived;
   logic [NUM_CARRIERS-1:0] ended;
+  logic [NUM_CARRIERS-1:0] reset_q;
 
   always_comb begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
@@ -304,8 +305,10 @@ module ksc_sched_fetch
       out_ring_q  <= '0;
       out_total_q <= '0;
       lock_q      <= '0;
+      reset_q     <= '0;
     end else begin
-      lock_q      <= issue | ring.ring_reset;
+      reset_q     <= ring.ring_reset;
+      lock_q      <= issue | ring.ring_reset | reset_q;
       out_total_q <= out_total_q + BURST_CNT_W'(issue_any) - BURST_CNT_W'(r_end);
       for (int c = 0; c < NUM_CARRIERS; c++) begin
         held_q[c]     <= held_q[c] + (issue[c] ? HELD_W'(beats_q[c]) : '0) - HELD_W'(freed[c]);
@@ -319,6 +322,11 @@ module ksc_sched_fetch
         end
       end
     end
+  end
+
+  // The register block ignores a RING_SIZE write while the ring has a burst outstanding
+  always_comb begin
+    for (int c = 0; c < NUM_CARRIERS; c++) ring.fetch_busy[c] = (out_ring_q[c] != '0);
   end
 
   assign ring.cons = cons_q;
@@ -381,11 +389,13 @@ module ksc_sched_fetch
 
   logic idle_q;
 
+  // A burst picked in the last cycle of ENABLE clears IDLE at once, so IDLE read after ENABLE
+  // falls also covers it and a RING_SIZE write made then is taken.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       idle_q <= 1'b1;
     end else begin
-      idle_q <= !ar_valid_q && (out_total_q == '0) && (pend_q == '0) && !b0_valid_q && !stat.check_busy &&
+      idle_q <= !issue_any && !ar_valid_q && (out_total_q == '0) && (pend_q == '0) && !b0_valid_q && !stat.check_busy &&
           !stat.records_pending && !stat.dispatch_busy && !stat.retire_busy;
     end
   end

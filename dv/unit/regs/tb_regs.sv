@@ -110,8 +110,8 @@ module tb_regs #(
   // Scheduler, writer and event models
   // ==========================================================================
 
-  // The scheduler clears a ring's consumer index in the cycle after its reset
-  // pulse and raises abort pending in the cycle after an abort request. It
+  // The scheduler clears a ring's consumer index on the edge that ends its
+  // reset pulse and raises abort pending in the cycle after an abort request. It
   // shares the block's reset, so a request seen in reset, which comes from the
   // random start state, sets nothing.
   always @(posedge clk) begin
@@ -147,6 +147,7 @@ module tb_regs #(
     ring.cons          = '0;
     ring.abort_pending = '0;
     ring.abort_done    = '0;
+    ring.fetch_busy    = '0;
     ring.idle          = 1'b1;
     ctx.close          = '0;
     res.prod           = '0;

@@ -1,5 +1,5 @@
 // ----------------------------------------------------------------------------
-// tb_ring_size.sv : RING_SIZE write with a ring burst outstanding
+// tb_ring_size.sv : RING_SIZE writes in flight and rings of size 0
 // ----------------------------------------------------------------------------
 
 `timescale 1ns / 1ps
@@ -18,11 +18,16 @@ module tb_ring_size;
   localparam int POSTED = 8;
   localparam int SETTLE_CYCLES = 300;
   localparam int FETCH_CYCLES = 2000;
+  localparam int STATUS_IDLE = 0;
+  localparam int ERR_PROD_OVERFLOW = 2;
   localparam logic [31:0] RING_BASE_ADDR = 32'h0000_1000;
   localparam logic [31:0] RES_BASE_ADDR = 32'h0001_0000;
 
   // register offsets of the Interface Specification, section 5
   localparam logic [11:0] OFS_CTRL = 12'h008;
+  localparam logic [11:0] OFS_STATUS = 12'h00C;
+  localparam logic [11:0] OFS_ABORT = 12'h028;
+  localparam logic [11:0] OFS_ABORT_DONE = 12'h030;
   localparam logic [11:0] OFS_ERR_STATUS = 12'h018;
   localparam logic [11:0] OFS_PROD_OVF = 12'h034;
   localparam logic [11:0] OFS_RES_BASE_LO = 12'h040;
@@ -260,17 +265,131 @@ module tb_ring_size;
   // Test
   // ==========================================================================
 
-  // The Interface Specification, section 5.5, takes a RING_SIZE write whenever ENABLE is 0 and
-  // no abort of the ring is pending, and the write resets both indices. Section 3 lets fetches
-  // already started complete. Section 7.2 gives the block only the entries from RING_CONS up to
-  // RING_PROD, so after the reset RING_CONS must not pass RING_PROD, and a RING_PROD write within
-  // the capacity of the empty ring must be taken and fetched.
-  initial begin
+  // ==========================================================================
+  // RING_SIZE write with a burst of the ring outstanding
+  // ==========================================================================
+
+  // The Interface Specification, section 5.5, ignores a RING_SIZE write while a read burst of
+  // the ring is outstanding and resets both indices on a write that is taken. Section 7.2 gives
+  // the block only the entries from RING_CONS up to RING_PROD, so RING_CONS never passes
+  // RING_PROD, and a RING_PROD write within the capacity of the empty ring is taken and fetched.
+  task automatic size_in_flight();
     logic [31:0] value;
     logic [31:0] prod;
     logic [31:0] cons;
     int          bursts_before;
+    int          wait_count;
 
+    wr(OFS_RES_BASE_LO, RES_BASE_ADDR);
+    wr(OFS_RES_SIZE, RES_LOG);
+    wr(OFS_RING0 + OFS_RING_BASE_LO, RING_BASE_ADDR);
+    wr(OFS_RING0 + OFS_RING_SIZE, RING_LOG);
+    wr(OFS_CTRL, 32'h1);
+    wr(OFS_RING0 + OFS_RING_PROD, POSTED);
+
+    // disable, then try to resize the ring while its burst is outstanding
+    while (read_bursts == 0) @(negedge clk);
+    wr(OFS_CTRL, 32'h0);
+    report.check(beats_returned == 0, "the burst returned before the RING_SIZE write", cycle);
+    wr(OFS_RING0 + OFS_RING_SIZE, RING_LOG + 1);
+    rd(OFS_RING0 + OFS_RING_SIZE, value);
+    report.check_eq(value, RING_LOG, "RING_SIZE written with a burst outstanding", cycle);
+    rd(OFS_RING0 + OFS_RING_PROD, value);
+    report.check_eq(value, POSTED, "RING_PROD after the ignored RING_SIZE write", cycle);
+
+    // the burst returns into the unchanged ring
+    while (beats_returned < POSTED) @(negedge clk);
+    wait_cycles(SETTLE_CYCLES);
+    rd(OFS_RING0 + OFS_RING_PROD, prod);
+    rd(OFS_RING0 + OFS_RING_CONS, cons);
+    $display("after the burst: RING_PROD %0d, RING_CONS %0d", prod, cons);
+    report.check_eq(prod, POSTED, "RING_PROD after the burst", cycle);
+    report.check_eq(cons, POSTED, "RING_CONS after the burst", cycle);
+
+    // resize once idle, and read the reset indices straight after the write
+    wait_count = 0;
+    do begin
+      rd(OFS_STATUS, value);
+      wait_count++;
+    end while (!value[STATUS_IDLE] && wait_count < FETCH_CYCLES);
+    report.check(value[STATUS_IDLE], "STATUS.IDLE after the burst", cycle);
+    wr(OFS_RING0 + OFS_RING_SIZE, RING_LOG + 1);
+    rd(OFS_RING0 + OFS_RING_CONS, value);
+    report.check_eq(value, 0, "RING_CONS straight after the RING_SIZE write", cycle);
+    rd(OFS_RING0 + OFS_RING_PROD, value);
+    report.check_eq(value, 0, "RING_PROD after the RING_SIZE write", cycle);
+    rd(OFS_RING0 + OFS_RING_SIZE, value);
+    report.check_eq(value, RING_LOG + 1, "RING_SIZE written while idle", cycle);
+
+    // one new descriptor in the empty ring
+    wr(OFS_PROD_OVF, 32'hFF);
+    wr(OFS_ERR_STATUS, 32'hFF);
+    wr(OFS_CTRL, 32'h1);
+    bursts_before = read_bursts;
+    wr(OFS_RING0 + OFS_RING_PROD, 1);
+    rd(OFS_PROD_OVF, value);
+    report.check_eq(value, 0, "PROD_OVF after a RING_PROD step of 1 into the empty ring", cycle);
+    rd(OFS_RING0 + OFS_RING_PROD, value);
+    report.check_eq(value, 1, "RING_PROD after a step of 1", cycle);
+    for (
+        wait_count = 0; wait_count < FETCH_CYCLES && read_bursts == bursts_before; wait_count++
+    ) begin
+      @(negedge clk);
+    end
+    report.check(read_bursts > bursts_before, "the new descriptor was never fetched", cycle);
+  endtask
+
+  // ==========================================================================
+  // Ring of size 0
+  // ==========================================================================
+
+  // Section 7.2 gives a ring of size 0 no room, so a RING_PROD step is refused and flagged, and
+  // an abort of the ring completes because nothing is owed to it.
+  task automatic size_zero();
+    logic [31:0] value;
+    int          wait_count;
+
+    wr(OFS_RES_BASE_LO, RES_BASE_ADDR);
+    wr(OFS_RES_SIZE, RES_LOG);
+    wr(OFS_RING0 + OFS_RING_BASE_LO, RING_BASE_ADDR);
+    wr(OFS_CTRL, 32'h1);
+    wr(OFS_RING0 + OFS_RING_PROD, 1);
+    rd(OFS_RING0 + OFS_RING_PROD, value);
+    report.check_eq(value, 0, "RING_PROD after a step of 1 into a ring of size 0", cycle);
+    rd(OFS_PROD_OVF, value);
+    report.check_eq(value, 1, "PROD_OVF after a step into a ring of size 0", cycle);
+    rd(OFS_ERR_STATUS, value);
+    report.check(value[ERR_PROD_OVERFLOW],
+                 "ERR_STATUS.PROD_OVERFLOW after a step into a ring of size 0", cycle);
+
+    // the abort of the empty ring completes
+    wr(OFS_ABORT, 32'h1);
+    wait_count = 0;
+    do begin
+      rd(OFS_ABORT_DONE, value);
+      wait_count++;
+    end while (!value[0] && wait_count < FETCH_CYCLES);
+    report.check(value[0], "ABORT_DONE of the ring of size 0", cycle);
+    wr(OFS_CTRL, 32'h0);
+    wait_count = 0;
+    do begin
+      rd(OFS_STATUS, value);
+      wait_count++;
+    end while (!value[STATUS_IDLE] && wait_count < FETCH_CYCLES);
+    report.check(value[STATUS_IDLE], "STATUS.IDLE after the abort", cycle);
+
+    // the ring takes a size again
+    wr(OFS_RING0 + OFS_RING_SIZE, RING_LOG);
+    rd(OFS_RING0 + OFS_RING_SIZE, value);
+    report.check_eq(value, RING_LOG, "RING_SIZE after the abort", cycle);
+    report.check(read_bursts == 0, "a ring of size 0 was fetched", cycle);
+  endtask
+
+  // ==========================================================================
+  // Test
+  // ==========================================================================
+
+  initial begin
     psel    = 1'b0;
     penable = 1'b0;
     pwrite  = 1'b0;
@@ -281,51 +400,8 @@ module tb_ring_size;
     rst_n = 1'b1;
     wait_cycles(2);
 
-    // result ring and descriptor ring 0
-    wr(OFS_RES_BASE_LO, RES_BASE_ADDR);
-    wr(OFS_RES_SIZE, RES_LOG);
-    wr(OFS_RING0 + OFS_RING_BASE_LO, RING_BASE_ADDR);
-    wr(OFS_RING0 + OFS_RING_SIZE, RING_LOG);
-    wr(OFS_CTRL, 32'h1);
-    wr(OFS_RING0 + OFS_RING_PROD, POSTED);
-
-    // disable and reset the ring while its burst is outstanding
-    while (read_bursts == 0) @(negedge clk);
-    wr(OFS_CTRL, 32'h0);
-    report.check(beats_returned == 0, "the burst returned before the RING_SIZE write", cycle);
-    wr(OFS_RING0 + OFS_RING_SIZE, RING_LOG);
-    rd(OFS_RING0 + OFS_RING_SIZE, value);
-    report.check_eq(value, RING_LOG, "RING_SIZE taken with ENABLE 0", cycle);
-    rd(OFS_RING0 + OFS_RING_PROD, value);
-    report.check_eq(value, 0, "RING_PROD after the ring reset", cycle);
-    rd(OFS_RING0 + OFS_RING_CONS, value);
-    report.check_eq(value, 0, "RING_CONS after the ring reset", cycle);
-
-    // the old burst returns
-    while (beats_returned < POSTED) @(negedge clk);
-    wait_cycles(SETTLE_CYCLES);
-    rd(OFS_RING0 + OFS_RING_PROD, prod);
-    rd(OFS_RING0 + OFS_RING_CONS, cons);
-    $display("after the old burst: RING_PROD %0d, RING_CONS %0d", prod, cons);
-    report.check(16'(prod[15:0] - cons[15:0]) <= 16'(1 << RING_LOG), $sformatf(
-                 "RING_CONS %0d passed RING_PROD %0d of the reset ring", cons, prod), cycle);
-
-    // one new descriptor in the empty ring
-    wr(OFS_PROD_OVF, 32'hFF);
-    wr(OFS_ERR_STATUS, 32'hFF);
-    wr(OFS_CTRL, 32'h1);
-    bursts_before = read_bursts;
-    wr(OFS_RING0 + OFS_RING_PROD, prod + 1);
-    rd(OFS_PROD_OVF, value);
-    report.check_eq(value, 0, "PROD_OVF after a RING_PROD step of 1 into the empty ring", cycle);
-    rd(OFS_RING0 + OFS_RING_PROD, value);
-    report.check_eq(value, 32'(16'(prod + 1)), "RING_PROD after a step of 1", cycle);
-    for (
-        int wait_count = 0; wait_count < FETCH_CYCLES && read_bursts == bursts_before; wait_count++
-    ) begin
-      @(negedge clk);
-    end
-    report.check(read_bursts > bursts_before, "the new descriptor was never fetched", cycle);
+    if ($test$plusargs("size_zero")) size_zero();
+    else size_in_flight();
 
     report.finish();
   end

@@ -463,6 +463,7 @@ module tb_event_timing;
     ring.cons          = '0;
     ring.abort_pending = '0;
     ring.abort_done    = '0;
+    ring.fetch_busy    = '0;
     ring.idle          = 1'b1;
     evt_sched.err      = '0;
     evt_sched.cnt      = '0;
