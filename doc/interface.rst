@@ -822,8 +822,11 @@ producer index and then advances RING_PROD. Entries from RING_CONS up to RING_PR
 block. The host may overwrite an entry only once RING_CONS has passed it.
 
 A RING_PROD write is accepted only if (new - old) mod 2^16 is at most
-2^RING_SIZE - ((old - RING_CONS) mod 2^16), which forbids both overfilling and moving backwards.
-Otherwise it is ignored and PROD_OVF[c] and ERR_STATUS.PROD_OVERFLOW are set.
+C - ((old - RING_CONS) mod 2^16), which forbids both overfilling and moving backwards.
+Otherwise it is ignored and PROD_OVF[c] and ERR_STATUS.PROD_OVERFLOW are set. The capacity C is
+2^RING_SIZE, and 0 for a ring of size 0, which is never fetched. A write to a ring of size 0 is
+therefore accepted only if it leaves RING_PROD unchanged, and an abort of such a ring completes
+without a fetch.
 
 The block fetches rings round robin over the rings with work, in bursts of up to 8 descriptors that
 cross neither the ring's end nor a 4 KB boundary, with ARID equal to the ring index and at most 4

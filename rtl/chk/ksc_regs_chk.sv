@@ -111,10 +111,12 @@ module ksc_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       carrier_cap != '0 && carrier_cap <= CAP_W'(CARRIER_CAP_MAX));
 
+  // A ring of size 0 has no room
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_ring
     a_prod_capacity :
     assert property (@(posedge clk) disable iff (!rst_n)
-        SPACE_W'(RING_IDX_W'(ring_prod[c] - ring_cons[c])) <= (SPACE_W'(1) << ring_size_log[c]));
+        SPACE_W'(RING_IDX_W'(ring_prod[c] - ring_cons[c])) <=
+        ((ring_size_log[c] == '0) ? '0 : (SPACE_W'(1) << ring_size_log[c])));
   end
 
   // ==========================================================================

@@ -365,13 +365,13 @@ module ksc_regs
     end
   end
 
-  // A ring reset frees the whole ring while RING_CONS still shows its old value.
+  // A ring of size 0 is never fetched, so it holds no entry at all.
   ring_space_t [NUM_CARRIERS-1:0] ring_capacity;
   ring_space_t [NUM_CARRIERS-1:0] ring_used;
 
   always_comb begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
-      ring_capacity[c] = ring_space_t'(1) << ring_size_q[c];
+      ring_capacity[c] = (ring_size_q[c] == '0) ? '0 : ring_space_t'(1) << ring_size_q[c];
       ring_used[c]     = RING_SPACE_W'(ring_idx_t'(ring_prod_q[c] - ring.cons[c]));
     end
   end

@@ -1137,7 +1137,8 @@ module tb_regs #(
           cons = cons + 16'($urandom_range(0, int'(16'(prod - cons))));
           set_cons(c, cons);
         end
-        capacity = longint'(1) << size_log;
+        // a ring of size 0 has no room
+        capacity = (size_log == 0) ? 0 : longint'(1) << size_log;
         used     = longint'(16'(prod - cons));
         case ($urandom_range(
             0, 5
