@@ -426,7 +426,9 @@ the floating-point decoder fails 28, 22 and 25.
 Registers are 32 bits wide at word-aligned byte addresses. Every access, RING_PROD writes
 included, completes without wait states: PREADY is high in the first cycle of the access phase, so
 a transfer takes exactly two cycles. A read returns the register value of the setup-phase cycle,
-and a write takes effect at the end of the access-phase cycle.
+and a write takes effect at the end of the access-phase cycle, so a read in the next transfer
+already shows it. The abort pending flags of STATUS are the exception, because they are set from
+the second cycle after the ABORT write's access phase (section 8.6).
 An access to an unmapped or unaligned address returns PSLVERR with read data 0 and has no effect. Writes to
 read-only fields are ignored. Reserved bits read 0. Access types are RW (read and write), RO (read
 only), WO (write only, reads 0) and W1C (write 1 to clear). An event that sets a W1C bit in the

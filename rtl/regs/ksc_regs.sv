@@ -690,7 +690,7 @@ module ksc_regs
       SEL_STATUS: begin
         read_value[STATUS_IDLE_BIT] = ring.idle && res.idle && (abort_locked == '0);
         read_value[STATUS_RES_FULL_BIT] = res.full;
-        read_value[STATUS_CTX_OPEN_LSB+:NUM_CTX] = ctx_valid_q;
+        read_value[STATUS_CTX_OPEN_LSB+:NUM_CTX] = ctx_valid_q | ctx_open_q;
         read_value[STATUS_ABORT_PEND_LSB+:NUM_CARRIERS] = ring.abort_pending;
       end
       SEL_IRQ_STATUS:   read_value[IRQ_W-1:0] = irq_status_q;
@@ -705,7 +705,8 @@ module ksc_regs
       SEL_RES_BASE_LO:  read_value[ADDR_LO_W-1:RES_BASE_LSB] = res_base_q[ADDR_LO_W-1:RES_BASE_LSB];
       SEL_RES_BASE_HI:  read_value[ADDR_HI_W-1:0] = res_base_q[AXI_ADDR_W-1:ADDR_LO_W];
       SEL_RES_SIZE:     read_value[RING_LOG_W-1:0] = res_size_q;
-      SEL_RES_PROD:     read_value[RING_IDX_W-1:0] = res.prod;
+      // The writer clears RES_PROD one cycle after a RES_SIZE write
+      SEL_RES_PROD:     read_value[RING_IDX_W-1:0] = res_ring_reset_q ? '0 : res.prod;
       SEL_RES_CONS:     read_value[RING_IDX_W-1:0] = res_cons_q;
       SEL_COAL_COUNT:   read_value[COAL_COUNT_W-1:0] = coal_count_q;
       SEL_COAL_TIMER:   read_value[COAL_TIMER_W-1:0] = coal_timer_q;
@@ -724,7 +725,7 @@ module ksc_regs
 
     unique case (setup_hit.arr)
       ARR_CTX_STATUS: begin
-        read_value[NUM_CTX-1:0] = ctx_valid_q;
+        read_value[NUM_CTX-1:0] = ctx_valid_q | ctx_open_q;
         for (int x = 0; x < NUM_CTX; x++) begin
           read_value[CTX_STATUS_SLOT_LSB+SLOT_W*x+:SLOT_W] = cfg_q[x].slot;
         end
