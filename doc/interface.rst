@@ -426,7 +426,9 @@ the floating-point decoder fails 28, 22 and 25.
 Registers are 32 bits wide at word-aligned byte addresses. Every access, RING_PROD writes
 included, completes without wait states: PREADY is high in the first cycle of the access phase, so
 a transfer takes exactly two cycles. A read returns the register value of the setup-phase cycle,
-and a write takes effect at the end of the access-phase cycle.
+and a write takes effect at the end of the access-phase cycle, so a read in the next transfer
+already shows it. The abort pending flags of STATUS are the exception, because they are set from
+the second cycle after the ABORT write's access phase (section 8.6).
 An access to an unmapped or unaligned address returns PSLVERR with read data 0 and has no effect. Writes to
 read-only fields are ignored. Reserved bits read 0. Access types are RW (read and write), RO (read
 only), WO (write only, reads 0) and W1C (write 1 to clear). An event that sets a W1C bit in the
@@ -610,9 +612,13 @@ decodes that were started are always written. Software changes RES_SIZE only whi
 5.5 Descriptor ring registers
 -----------------------------
 
-Ring c (c = 0 to 7) has the registers below at offset 0x100 + 0x20 x c. RING_SIZE can be written
-only while CTRL.ENABLE is 0 and no abort of the ring is pending (section 8.4), and a write of 0 to
-12 resets both indices of the ring. Other values are ignored. A ring of size 0 is not fetched.
+Ring c (c = 0 to 7) has the registers below at offset 0x100 + 0x20 x c. A RING_SIZE write of 0 to
+12 sets the size and resets both indices of the ring at the end of its access phase. It is taken
+only while CTRL.ENABLE is 0, no abort of the ring is pending (section 8.4) and no read burst of
+the ring is outstanding, from the cycle ARVALID rises to its last beat. Other writes are ignored and
+leave RING_SIZE, RING_PROD and RING_CONS unchanged. A burst can still be outstanding after ENABLE is
+cleared (section 3), so software writes RING_SIZE once STATUS.IDLE has read 1 after clearing
+ENABLE. A ring of size 0 is not fetched and has no room for descriptors (section 7.2).
 
 .. list-table:: Descriptor ring registers
    :header-rows: 1
@@ -819,8 +825,11 @@ producer index and then advances RING_PROD. Entries from RING_CONS up to RING_PR
 block. The host may overwrite an entry only once RING_CONS has passed it.
 
 A RING_PROD write is accepted only if (new - old) mod 2^16 is at most
-2^RING_SIZE - ((old - RING_CONS) mod 2^16), which forbids both overfilling and moving backwards.
-Otherwise it is ignored and PROD_OVF[c] and ERR_STATUS.PROD_OVERFLOW are set.
+C - ((old - RING_CONS) mod 2^16), which forbids both overfilling and moving backwards.
+Otherwise it is ignored and PROD_OVF[c] and ERR_STATUS.PROD_OVERFLOW are set. The capacity C is
+2^RING_SIZE, and 0 for a ring of size 0, which is never fetched. A write to a ring of size 0 is
+therefore accepted only if it leaves RING_PROD unchanged, and an abort of such a ring completes
+without a fetch.
 
 The block fetches rings round robin over the rings with work, in bursts of up to 8 descriptors that
 cross neither the ring's end nor a 4 KB boundary, with ARID equal to the ring index and at most 4
@@ -1266,6 +1275,10 @@ The outcome wherever two requests meet on one address or resource is given below
      - The check uses the new value from the next cycle
    * - RNTI or region writes while contexts are open
      - Affect only the shadow set and the next COMMIT
+   * - RING_SIZE write while a read burst of the ring is outstanding
+     - Ignored, and the ring keeps its size and indices, so the burst's descriptors are counted in
+       the old ring. Software writes RING_SIZE once STATUS.IDLE has read 1 after clearing ENABLE
+       (section 5.5)
    * - RING_BASE or RES_BASE write while the block runs
      - Taken at once. Bursts issued and records handed to the writer before the write use the old
        base. Software changes a base only while STATUS.IDLE is 1

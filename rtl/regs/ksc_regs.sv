@@ -221,7 +221,6 @@ module ksc_regs
   ring_base_t  [NUM_CARRIERS-1:0] ring_base_q;
   size_log_t   [NUM_CARRIERS-1:0] ring_size_q;
   ring_idx_t   [NUM_CARRIERS-1:0] ring_prod_q;
-  logic        [NUM_CARRIERS-1:0] ring_reset_q;
   ring_space_t [NUM_CARRIERS-1:0] ring_free_q;
 
   // shadow set and contexts
@@ -366,22 +365,20 @@ module ksc_regs
     end
   end
 
-  // A ring reset frees the whole ring while RING_CONS still shows its old value.
+  // A ring of size 0 is never fetched, so it holds no entry at all.
   ring_space_t [NUM_CARRIERS-1:0] ring_capacity;
   ring_space_t [NUM_CARRIERS-1:0] ring_used;
 
   always_comb begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
-      ring_capacity[c] = ring_space_t'(1) << ring_size_q[c];
+      ring_capacity[c] = (ring_size_q[c] == '0) ? '0 : ring_space_t'(1) << ring_size_q[c];
       ring_used[c]     = RING_SPACE_W'(ring_idx_t'(ring_prod_q[c] - ring.cons[c]));
     end
   end
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
-      if (ring_reset_q[c]) begin
-        ring_free_q[c] <= ring_capacity[c];
-      end else if (ring_used[c] > ring_capacity[c]) begin
+      if (ring_used[c] > ring_capacity[c]) begin
         ring_free_q[c] <= '0;
       end else begin
         ring_free_q[c] <= ring_capacity[c] - ring_used[c];
@@ -474,13 +471,19 @@ module ksc_regs
 
   logic [NUM_CARRIERS-1:0] prod_reject;
   logic [NUM_CARRIERS-1:0] abort_start;
+  logic [NUM_CARRIERS-1:0] abort_locked;
   logic [NUM_CARRIERS-1:0] size_locked;
+  logic [NUM_CARRIERS-1:0] ring_reset;
 
-  // A RING_SIZE write is ignored from the ring's ABORT write until its abort is done.
+  // A RING_SIZE write is ignored from the ring's ABORT write until its abort is done, and while
+  // a read burst of the ring is outstanding, because its late beats would count against the new
+  // ring. The scheduler clears RING_CONS on the same edge as RING_PROD here.
   always_comb begin
-    prod_reject = (prod_write && !prod_accept) ? ring_sel : '0;
-    size_locked = abort_req_q | ring.abort_pending;
-    abort_start = '0;
+    prod_reject  = (prod_write && !prod_accept) ? ring_sel : '0;
+    abort_locked = abort_req_q | ring.abort_pending;
+    size_locked  = abort_locked | ring.fetch_busy;
+    ring_reset   = ring_size_write ? (ring_sel & ~size_locked) : '0;
+    abort_start  = '0;
     if (wr_sel(SEL_ABORT)) begin
       abort_start = wdata[NUM_CARRIERS-1:0] & ~ring.abort_pending & ~abort_req_q;
     end
@@ -488,14 +491,12 @@ module ksc_regs
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ring_base_q  <= '0;
-      ring_size_q  <= '0;
-      ring_prod_q  <= '0;
-      ring_reset_q <= '0;
-      abort_req_q  <= '0;
+      ring_base_q <= '0;
+      ring_size_q <= '0;
+      ring_prod_q <= '0;
+      abort_req_q <= '0;
     end else begin
-      ring_reset_q <= '0;
-      abort_req_q  <= abort_start;
+      abort_req_q <= abort_start;
       for (int c = 0; c < NUM_CARRIERS; c++) begin
         if (ring_sel[c]) begin
           if (wr_sel(SEL_RING_BASE_LO)) begin
@@ -504,10 +505,9 @@ module ksc_regs
           if (wr_sel(SEL_RING_BASE_HI)) begin
             ring_base_q[c][AXI_ADDR_W-1:ADDR_LO_W] <= wdata[ADDR_HI_W-1:0];
           end
-          if (ring_size_write && !size_locked[c]) begin
-            ring_size_q[c]  <= wdata[RING_LOG_W-1:0];
-            ring_prod_q[c]  <= '0;
-            ring_reset_q[c] <= 1'b1;
+          if (ring_reset[c]) begin
+            ring_size_q[c] <= wdata[RING_LOG_W-1:0];
+            ring_prod_q[c] <= '0;
           end
           if (prod_write && prod_accept) ring_prod_q[c] <= wdata[RING_IDX_W-1:0];
         end
@@ -688,9 +688,9 @@ module ksc_regs
       end
       SEL_CTRL:         read_value[CTRL_ENABLE_BIT] = enable_q;
       SEL_STATUS: begin
-        read_value[STATUS_IDLE_BIT]                     = ring.idle && res.idle && (size_locked == '0);
-        read_value[STATUS_RES_FULL_BIT]                 = res.full;
-        read_value[STATUS_CTX_OPEN_LSB+:NUM_CTX]        = ctx_valid_q;
+        read_value[STATUS_IDLE_BIT] = ring.idle && res.idle && (abort_locked == '0);
+        read_value[STATUS_RES_FULL_BIT] = res.full;
+        read_value[STATUS_CTX_OPEN_LSB+:NUM_CTX] = ctx_valid_q | ctx_open_q;
         read_value[STATUS_ABORT_PEND_LSB+:NUM_CARRIERS] = ring.abort_pending;
       end
       SEL_IRQ_STATUS:   read_value[IRQ_W-1:0] = irq_status_q;
@@ -705,7 +705,8 @@ module ksc_regs
       SEL_RES_BASE_LO:  read_value[ADDR_LO_W-1:RES_BASE_LSB] = res_base_q[ADDR_LO_W-1:RES_BASE_LSB];
       SEL_RES_BASE_HI:  read_value[ADDR_HI_W-1:0] = res_base_q[AXI_ADDR_W-1:ADDR_LO_W];
       SEL_RES_SIZE:     read_value[RING_LOG_W-1:0] = res_size_q;
-      SEL_RES_PROD:     read_value[RING_IDX_W-1:0] = res.prod;
+      // The writer clears RES_PROD one cycle after a RES_SIZE write
+      SEL_RES_PROD:     read_value[RING_IDX_W-1:0] = res_ring_reset_q ? '0 : res.prod;
       SEL_RES_CONS:     read_value[RING_IDX_W-1:0] = res_cons_q;
       SEL_COAL_COUNT:   read_value[COAL_COUNT_W-1:0] = coal_count_q;
       SEL_COAL_TIMER:   read_value[COAL_TIMER_W-1:0] = coal_timer_q;
@@ -724,7 +725,7 @@ module ksc_regs
 
     unique case (setup_hit.arr)
       ARR_CTX_STATUS: begin
-        read_value[NUM_CTX-1:0] = ctx_valid_q;
+        read_value[NUM_CTX-1:0] = ctx_valid_q | ctx_open_q;
         for (int x = 0; x < NUM_CTX; x++) begin
           read_value[CTX_STATUS_SLOT_LSB+SLOT_W*x+:SLOT_W] = cfg_q[x].slot;
         end
@@ -770,7 +771,7 @@ module ksc_regs
     ring.enable      = enable_q;
     ring.carrier_cap = carrier_cap_q;
     ring.prod        = ring_prod_q;
-    ring.ring_reset  = ring_reset_q;
+    ring.ring_reset  = ring_reset;
     ring.abort_req   = abort_req_q;
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       ring.base[c]     = {ring_base_q[c], RING_BASE_LSB'(0)};
