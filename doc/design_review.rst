@@ -10,7 +10,9 @@ concrete cases through it (requests that meet on one state, full queues, errors 
 mid-operation) and by recomputing its budgets. A second reading of the plan and the requirements
 added the cases R2-1 to R2-4, and a review of the reliability gate's rule before its RTL added
 G-1 to G-6. A later review of the interface specification against the requirements added IR-1 to
-IR-9, and the fixes of IR-1 to IR-3 changed the scheduler, the register block and rate recovery. Each finding below gives the failing case, its severity, the fix or
+IR-9, and the fixes of IR-1 to IR-3 changed the scheduler, the register block and rate recovery.
+Reviews of the RTL against the interface specification added RR-1 to RR-9. Each finding below
+gives the failing case, its severity, the fix or
 the reason for none, and the test or run that covers it. Test names are those of dv/tests.txt,
 where a name without its seed suffix stands for every seed of that test.
 
@@ -234,9 +236,11 @@ The findings and their coverage are listed below.
        cycle at which each port event reaches the table, so the outcome cannot be checked from
        the ports.
      - Serious
-     - None yet. The top-level scoreboard accepts either code for events closer than 24 cycles,
-       and the item is listed as a known issue
-     - top_abort_race, top_deadline_race (within the tolerance)
+     - The cycle at which an ABORT write, an expiry, a stream beat and a returning descriptor
+       act on the candidates is stated (Interface Specification, section 8.6), and the scoreboard
+       and the scheduler checker apply it exactly
+     - top_cancel_tie, top_fill_expiry, sched_cancel_order, sched_cancel_arrival, top_abort_race,
+       top_deadline_race
    * - IR-6
      - Member A (mask {0}) decoded alone ends as CRC_EARLY_STOP, while the same frame shared with
        member B (mask {1}) gives A NO_DCI. The decoder document said that a member's result never
@@ -256,7 +260,8 @@ The findings and their coverage are listed below.
        timers while ENABLE is 0 and DEADLINE[c] of 0 had no stated outcome.
      - Minor
      - Each has a row in the Interface Specification, section 12
-     - No test checks these outcomes yet
+     - top_config_edges (DEADLINE 0), top_reg_rules (RES_CONS past RES_PROD). The base writes
+       and the timers with ENABLE 0 are not checked
    * - IR-9
      - A reported gate figure of 99.98% of noise ended counts the gate's CRC term, which is the
        event early termination also uses. The threshold term alone ends 60%.
@@ -264,3 +269,61 @@ The findings and their coverage are listed below.
      - The figure is reported with the share of each term, and the reliance on the CRC term is
        listed as a known issue
      - full_uc2_noise_gate, make gate-eval
+   * - RR-1
+     - ENABLE is cleared while a burst of ring 0 is outstanding and RING_SIZE of ring 0 is
+       written. The indices are reset, the late beats move RING_CONS past RING_PROD, and every
+       later RING_PROD write is refused, so the ring hangs.
+     - Serious
+     - A RING_SIZE write is ignored while the ring has a burst outstanding. Software clears
+       ENABLE and waits for STATUS.IDLE before it writes RING_SIZE (section 5.5)
+     - ring_size_inflight
+   * - RR-2
+     - RING_PROD of a ring of size 0 is stepped by 1 and the ring is aborted. The ring is never
+       fetched, so the abort never completes and STATUS.IDLE stays 0 until a reset.
+     - Serious
+     - A ring of size 0 has no room, so the step is refused with PROD_OVF (section 7.2)
+     - ring_size_zero
+   * - RR-3
+     - A RING_SIZE write clears RING_PROD one cycle before RING_CONS, and the scheduler checker
+       fails in between on a legal resize of a used ring.
+     - Minor
+     - Both indices are cleared on one edge
+     - top_reg_rules, regs_write_visible
+   * - RR-4
+     - A read in the transfer right after COMMIT, RES_SIZE or RING_SIZE returns the old context
+       state or index.
+     - Minor
+     - The reads follow the write. The abort pending flags are the one stated exception
+       (section 5.1)
+     - regs_write_visible
+   * - RR-5
+     - An expiry reaches a candidate in the table's insert stage one cycle before an ABORT write
+       does, and the record reports ABORTED although the first cancel was the deadline.
+     - Serious
+     - The insert stage keeps the first cancel reason
+     - sched_cancel_arrival, top_cancel_tie
+   * - RR-6
+     - COAL_COUNT is lowered below the number of records already written. The RESULT
+       interrupt waits for the next record, which may never come.
+     - Minor
+     - The count is compared in every cycle, so RESULT fires at once (section 11.1)
+     - writer_seed1, writer_event_timing
+   * - RR-7
+     - A first beat arrives in the cycle of a COMMIT or just before its context closes, or after
+       a dropped one-beat packet. The specification gave two outcomes or none.
+     - Minor
+     - Section 4.3 states the cycles and the one outcome of each case
+     - front_softbuf, writer_event_timing, top_close_stream
+   * - RR-8
+     - A group is cancelled after it is dispatched and before its core starts it. CNT_DECODE
+       counts it, and CNT_EARLY counts PBCH decodes and failures at the last node, which the
+       counter table did not say.
+     - Minor
+     - The counter table states what each counts (section 5.7)
+     - top_reg_rules, top_pbch
+   * - RR-9
+     - Early termination ends a decode inside a rate-1 node, while the Decoder Algorithm said
+       that it is checked after each node.
+     - Minor
+     - The Decoder Algorithm, section 7.4, states the check after every bit decision
+     - core_unit_gate, core_tb_frames
