@@ -320,10 +320,11 @@ The findings and their coverage are listed below.
        counter table did not say.
      - Minor
      - The counter table states what each counts (section 5.7)
-     - top_reg_rules, top_pbch
+     - top_pbch (CNT_EARLY of PBCH decodes). CNT_DECODE of a dropped group is not checked
    * - RR-9
      - Early termination ends a decode inside a rate-1 node, while the Decoder Algorithm said
        that it is checked after each node.
      - Minor
      - The Decoder Algorithm, section 7.4, states the check after every bit decision
-     - core_unit_gate, core_tb_frames
+     - No test aims at it. The record code is the same either way, and only the cycle of the
+       result differs
