@@ -63,7 +63,7 @@ if [[ ${1:-} == --run ]]; then
     echo "not built" >"$out/log/$name.log"
   else
     timeout 1800 "$out/obj/$obj/sim" "$@" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-      +verilator+coverage+file+"$out/dat/$name.dat" >"$out/log/$name.log" 2>&1
+      +verilator+coverage+file+"$out/dat/$name.dat" +PYTHON="${PYTHON:-python3}" >"$out/log/$name.log" 2>&1
     status=$?
   fi
   echo "$status $(($(date +%s) - t0))" >"$out/status/$name"
@@ -77,6 +77,11 @@ list=${1:-dv/tests.txt}
 filter=${2:-}
 jobs=${JOBS:-$(nproc)}
 waivers=dv/coverage_waivers.txt
+
+# Interpreter of the testbench's frame sets, made absolute because the tests run in the copy
+PYTHON=${PYTHON:-python3}
+[[ $PYTHON == */* ]] && PYTHON=$(realpath -s "$PYTHON")
+export PYTHON
 
 # Tests left out by name (a regular expression), see dv/coverage.rst
 omit=${COVERAGE_OMIT:-}

@@ -20,6 +20,11 @@ run_sim=tools/run_sim.sh
 root=$PWD
 out=$root/build/mutants
 
+# Interpreter of the testbench's frame sets, made absolute because the runs start in a copy
+PYTHON=${PYTHON:-python3}
+[[ $PYTHON == */* ]] && PYTHON=$(realpath -s "$PYTHON")
+export PYTHON
+
 # ============================================================================
 # Steps, called from the generated makefile
 # ============================================================================

@@ -377,8 +377,8 @@ class ksc_tb_env;
     if (fd == 0) begin
       // written under a temporary name first, because tests running in parallel may
       // generate the same set
-      string command = $sformatf("python3 dv/stim/gen_frames.py --set %s --count %0d --scale %0d --out %s.$$ && mv %s.$$ %s",
-                                 set_name, count, scale, path, path, path);
+      string command = $sformatf("%s dv/stim/gen_frames.py --set %s --count %0d --scale %0d --out %s.$$ && mv %s.$$ %s",
+                                 arg_str("PYTHON", "python3"), set_name, count, scale, path, path, path);
       ksc_tb_log::info(command);
       void'($system({"mkdir -p ", dir}));
       void'($system(command));

@@ -1639,7 +1639,7 @@ class ksc_tb_tests;
       string token;
       int    index;
       // written under a temporary name first, because the reduced builds run this test in parallel
-      void'($system($sformatf("python3 dv/stim/ref_decode.py %s --out %s.$$ && mv %s.$$ %s", path, out, out, out)));
+      void'($system($sformatf("%s dv/stim/ref_decode.py %s --out %s.$$ && mv %s.$$ %s", arg_str("PYTHON", "python3"), path, out, out, out)));
       fd = $fopen(out, "r");
       if (fd == 0) begin
         ksc_tb_log::error($sformatf("py3gpp results %s missing", out));
