@@ -27,6 +27,11 @@ while read -r name rest; do
 done <"$list"
 (( ${#selected[@]} > 0 )) || { echo "no test selected"; exit 1; }
 
+# Results of an earlier run are removed first, so that a run that leaves none fails
+for line in "${selected[@]}"; do
+  rm -f "$out/${line%% *}.status" "$out/${line%% *}.log"
+done
+
 # One run, status and seconds into NAME.status
 run_one() {
   local name filelist top dut seed args start status
