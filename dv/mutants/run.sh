@@ -261,6 +261,15 @@ done
 echo "rows $((${#rows[@]} + ${#gone[@]} + ${#broken[@]})): killed $killed, equivalent $equivalent," \
   "waived $waived_rows, survived $survived ($timeouts with a time-out), not built $nobuild," \
   "gone ${#gone[@]}, not decided ${#broken[@]}; $(($(date +%s) - start_all))s"
-((${#gone[@]} == 0)) || echo "gone rows leave the table: ${gone[*]}"
+((${#gone[@]} == 0)) || echo "gone rows must leave the table: ${gone[*]}"
 ((${#rows[@]} + ${#broken[@]} > 0)) || { echo "no mutant ran"; exit 1; }
-((survived == 0 && nobuild == 0 && ${#broken[@]} == 0 && base_failed == 0))
+
+# A gone row fails the run until it leaves the table, so that no row stops running unseen. A run
+# of the whole table must run at least the 30 rows of the requirements.
+short=0
+if [[ $filter == . && $only == . ]] && ((${#rows[@]} < 30)); then
+  echo "only ${#rows[@]} rows ran, the requirements ask for 30"
+  short=1
+fi
+((survived == 0 && nobuild == 0 && ${#broken[@]} == 0 && ${#gone[@]} == 0 && base_failed == 0 &&
+  short == 0))
