@@ -30,7 +30,9 @@ export PYTHON
 # ============================================================================
 
 # One test in one copy. A test of a killed row is skipped. The wall-clock limit is a safety net
-# behind the testbench's cycle watchdog, and a run that reaches it is never a kill.
+# behind the testbench's cycle watchdog, and a run that reaches it is never a kill. A failed run
+# kills only with a failed check, assertion or watchdog in its log, so that a crash of the
+# simulator is no kill.
 if [[ ${1:-} == --run ]]; then
   row=$2 name=$3
   shift 3
@@ -46,7 +48,8 @@ if [[ ${1:-} == --run ]]; then
   if ((status == 124)); then verdict=timeout
   elif ((status == 125)); then verdict=nobuild
   elif ((status == 0)) && grep -q "TEST PASSED" "$log" 2>/dev/null; then verdict=passed
-  else verdict=failed
+  elif grep -qE '^(ERROR|FATAL): |TEST FAILED' "$log" 2>/dev/null; then verdict=failed
+  else verdict=crashed
   fi
   echo "$verdict $status $(($(date +%s) - start))" >"$copy/verdict/$name"
   [[ $row != base && $verdict == failed ]] && echo "$name" >>"$copy/killed"
@@ -240,6 +243,7 @@ for id in "${rows[@]}"; do
   fi
   [[ $all == *" timeout "* ]] && note="$note (a test reached the ${limit}s wall-clock limit, no kill)"
   [[ $all == *" missing "* ]] && note="$note (a test left no verdict)"
+  [[ $all == *" crashed "* ]] && note="$note (a test ended without a check failing, no kill)"
   proof=$(ls dv/mutants/equiv/"$id".{eqy,ys} 2>/dev/null)
   if [[ -n $proof ]]; then
     read -r status secs 2>/dev/null <"$copy/proof.status" || status=missing
