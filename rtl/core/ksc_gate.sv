@@ -25,6 +25,7 @@ module ksc_gate
   localparam int MAG_W = LLR_W - 1;
   localparam int ROW_SUM_W = MAG_W + $clog2(CHAN_ROW_LLRS);
   localparam int MASS_W = 16;
+  localparam int MASS_HALF_W = MASS_W / 2;
   localparam int SPAN_W = POS_W + 1;
   localparam int DIST_W = GATE_ORIGIN_W;
   localparam int SQUARE_W = 2 * DIST_W;
@@ -32,9 +33,9 @@ module ksc_gate
   localparam int SLOPE_HALF_W = GATE_AL_SLOPE_W / 2;
   localparam int SLOPE_PART_W = SLOPE_HALF_W + DIST_W;
   localparam int Q_W = 35;
-  localparam int SLICE_W = 9;
+  localparam int SLICE_W = 7;
   localparam int SLICES = (Q_W + SLICE_W - 1) / SLICE_W;
-  localparam int PART_W = SLICE_W + MASS_W;
+  localparam int PART_W = SLICE_W + MASS_HALF_W;
   localparam int PRODUCT_W = Q_W + MASS_W;
   localparam int PRODUCT_SHIFT = 30;
   localparam int LIMIT_W = PRODUCT_W - PRODUCT_SHIFT;
@@ -205,22 +206,29 @@ module ksc_gate
     if (start) q_q <= q_next_q;
   end
 
-  // T = floor(Q x M / 2^30), as four 9 x 16 partial products in the first cycle after start
+  // T = floor(Q x M / 2^30), as ten 7 x 8 partial products in the first cycle after start
   // and their sum in the second. Both settle before the first boundary, which the walk reaches
-  // no earlier than two cycles after start.
-  logic [   SLICES-1:0][PART_W-1:0] part_q;
+  // no earlier than two cycles after start. Wider partial products missed timing in the first
+  // cycle.
+  logic [   SLICES-1:0][PART_W-1:0] part_low_q;
+  logic [   SLICES-1:0][PART_W-1:0] part_high_q;
   logic [PRODUCT_W-1:0]             product;
   logic [  LIMIT_W-1:0]             limit_q;
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < SLICES; s++) begin
-      part_q[s] <= PART_W'(SLICE_W'(q_q >> (SLICE_W * s))) * PART_W'(mass_q);
+      part_low_q[s] <= PART_W'(SLICE_W'(q_q >> (SLICE_W * s))) * PART_W'(mass_q[MASS_HALF_W-1:0]);
+      part_high_q[s] <= PART_W'(SLICE_W'(q_q >> (SLICE_W * s))) *
+          PART_W'(mass_q[MASS_W-1:MASS_HALF_W]);
     end
   end
 
   always_comb begin
     product = '0;
-    for (int s = 0; s < SLICES; s++) product = product + (PRODUCT_W'(part_q[s]) << (SLICE_W * s));
+    for (int s = 0; s < SLICES; s++) begin
+      product = product + (PRODUCT_W'(part_low_q[s]) << (SLICE_W * s));
+      product = product + (PRODUCT_W'(part_high_q[s]) << (SLICE_W * s + MASS_HALF_W));
+    end
   end
 
   always_ff @(posedge clk) begin
