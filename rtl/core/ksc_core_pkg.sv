@@ -68,6 +68,28 @@ package ksc_core_pkg;
     return {generate_bits[METRIC_W-1], (left ^ right) ^ {generate_bits[METRIC_W-2:0], 1'b0}};
   endfunction
 
+  // Compare of two metric sums, left >= right, as the carry out of left - right in a
+  // parallel-prefix tree, for the same reason as prefix_add
+  function automatic logic prefix_ge(input logic [METRIC_W:0] left, input logic [METRIC_W:0] right);
+    logic [METRIC_W:0] generate_bits;
+    logic [METRIC_W:0] propagate_bits;
+    generate_bits  = left & ~right;
+    propagate_bits = left | ~right;
+    for (int span = 1; span <= METRIC_W; span = span * 2) begin
+      logic [METRIC_W:0] generate_next;
+      logic [METRIC_W:0] propagate_next;
+      generate_next  = generate_bits;
+      propagate_next = propagate_bits;
+      for (int i = span; i <= METRIC_W; i++) begin
+        generate_next[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-span]);
+        propagate_next[i] = propagate_bits[i] & propagate_bits[i-span];
+      end
+      generate_bits  = generate_next;
+      propagate_bits = propagate_next;
+    end
+    return generate_bits[METRIC_W] | propagate_bits[METRIC_W];
+  endfunction
+
   function automatic metric_abs_t offset_add(input metric_abs_t base, input metric_t amount);
     logic [METRIC_ABS_W:0] sum;
     sum = {1'b0, base} + (METRIC_ABS_W + 1)'(amount);

@@ -22,6 +22,7 @@ module ksc_path_mgr
 
   logic        [LIST_SIZE-1:0]                     live_q;
   metric_t     [LIST_SIZE-1:0]                     metric_q;
+  metric_t     [LIST_SIZE-1:0]                     room_q;
   metric_abs_t                                     offset_q;
 
   // Node context, copied with the path at every commit
@@ -157,13 +158,13 @@ module ksc_path_mgr
   // Penalty add with rebasing (rate-0 and the SPC parity fix)
   // ==========================================================================
 
-  logic                                add_now;
-  logic    [LIST_SIZE-1:0][METRIC_W:0] add_total;
-  logic    [LIST_SIZE-1:0]             add_full;
-  logic    [LIST_SIZE-1:0]             add_least;
-  metric_t [LIST_SIZE-1:0]             add_metric;
-  metric_t                             add_min;
-  logic                                spc_start;
+  logic                    add_now;
+  metric_t [LIST_SIZE-1:0] add_room;
+  logic    [LIST_SIZE-1:0] add_full;
+  logic    [LIST_SIZE-1:0] add_least;
+  metric_t [LIST_SIZE-1:0] add_metric;
+  metric_t                 add_min;
+  logic                    spc_start;
 
   assign spc_start = node.valid && (node.kind == NODE_SPC);
   assign add_now   = zero_add_q || spc_start;
@@ -173,53 +174,78 @@ module ksc_path_mgr
   // pairwise differences, so no subtraction follows the choice. The differences are formed for
   // both sources and selected behind the subtractors, because zero_add_q has a large fanout.
   // The compares alone drive the selects, and the slower differences only feed the selected data.
+  // The SPC sums are read through room_q, the headroom METRIC_MAX - metric kept beside each
+  // metric, so that the wide fanout of metric_q stays off the compares. A sum saturates when its
+  // penalty reaches the headroom, and the pairwise differences take the headrooms reversed.
   always_comb begin
-    logic        [LIST_SIZE-1:0][   METRIC_W:0]               spc_total;
+    logic        [LIST_SIZE-1:0][LIST_SIZE-1:0]               add_ge;
     logic signed [LIST_SIZE-1:0][LIST_SIZE-1:0][METRIC_W+1:0] zero_diff;
     logic signed [LIST_SIZE-1:0][LIST_SIZE-1:0][METRIC_W+1:0] spc_diff;
     logic signed [LIST_SIZE-1:0][LIST_SIZE-1:0][METRIC_W+1:0] diff;
     logic        [LIST_SIZE-1:0][    ABS_W-1:0]               spc_pen;
     for (int l = 0; l < LIST_SIZE; l++) begin
-      spc_pen[l]   = path.parity_abs[l];
-      spc_total[l] = prefix_add(metric_q[l], metric_t'(spc_pen[l]));
+      spc_pen[l] = path.parity_abs[l];
     end
     // One sum of four terms per pair, so that a single carry chain follows the adder tree
     for (int l = 0; l < LIST_SIZE; l++) begin
       for (int m = 0; m < LIST_SIZE; m++) begin
         zero_diff[l][m] = (METRIC_W + 2)'(zero_total_q[l]) - (METRIC_W + 2)'(zero_total_q[m]);
-        spc_diff[l][m] = (METRIC_W + 2)'(metric_q[l]) + (METRIC_W + 2)'(spc_pen[l]) -
-            (METRIC_W + 2)'(metric_q[m]) - (METRIC_W + 2)'(spc_pen[m]);
+        spc_diff[l][m] = (METRIC_W + 2)'(room_q[m]) + (METRIC_W + 2)'(spc_pen[l]) -
+            (METRIC_W + 2)'(room_q[l]) - (METRIC_W + 2)'(spc_pen[m]);
       end
     end
     for (int l = 0; l < LIST_SIZE; l++) begin
-      add_total[l] = zero_add_q ? zero_total_q[l] : spc_total[l];
-      add_full[l]  = add_total[l] >= (METRIC_W + 1)'(METRIC_MAX);
-      diff[l]      = zero_add_q ? zero_diff[l] : spc_diff[l];
+      add_room[l]  = zero_add_q ? metric_t'(METRIC_MAX) - zero_total_q[l][METRIC_W-1:0] :
+          room_q[l] - metric_t'(spc_pen[l]);
+      add_full[l]  = zero_add_q ? (zero_total_q[l] >= (METRIC_W + 1)'(METRIC_MAX)) :
+          (metric_t'(spc_pen[l]) >= room_q[l]);
+      diff[l] = zero_add_q ? zero_diff[l] : spc_diff[l];
+    end
+    // Compares as parallel-prefix trees, of each pair in one order
+    add_ge = '0;
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      for (int m = 0; m < l; m++) begin
+        logic spc_ge;
+        spc_ge = prefix_ge(prefix_add(room_q[m], metric_t'(spc_pen[l])),
+                           prefix_add(room_q[l], metric_t'(spc_pen[m])));
+        add_ge[l][m] = zero_add_q ? prefix_ge(zero_total_q[l], zero_total_q[m]) : spc_ge;
+      end
     end
     add_min = '0;
     for (int l = 0; l < LIST_SIZE; l++) begin
       add_least[l] = live_q[l];
       for (int m = 0; m < LIST_SIZE; m++) begin
-        if ((m < l) && live_q[m] && ((add_total[l] >= add_total[m]) || add_full[l])) begin
+        if ((m < l) && live_q[m] && (add_ge[l][m] || add_full[l])) begin
           add_least[l] = 1'b0;
         end
-        if ((m > l) && live_q[m] && (add_total[m] < add_total[l]) && !add_full[m]) begin
+        if ((m > l) && live_q[m] && !add_ge[m][l] && !add_full[m]) begin
           add_least[l] = 1'b0;
         end
       end
       if (add_least[l]) begin
-        add_min = add_min | (add_full[l] ? metric_t'(METRIC_MAX) : add_total[l][METRIC_W-1:0]);
+        add_min = add_min | (add_full[l] ? metric_t'(METRIC_MAX) : ~add_room[l]);
       end
     end
     for (int l = 0; l < LIST_SIZE; l++) begin
       add_metric[l] = '0;
       for (int m = 0; m < LIST_SIZE; m++) begin
         if (add_least[m] && !add_full[m] && (m != l)) begin
-          add_metric[l] = add_metric[l] |
-              (add_full[l] ? metric_t'(METRIC_MAX) - add_total[m][METRIC_W-1:0] : diff[l][m][METRIC_W-1:0]);
+          add_metric[l] = add_metric[l] | (add_full[l] ? add_room[m] : diff[l][m][METRIC_W-1:0]);
         end
       end
       if (!live_q[l]) add_metric[l] = '0;
+    end
+  end
+
+  // Headroom copy of the metrics. It is left out of the reset, so that synthesis keeps it apart
+  // from metric_q instead of joining the two as complements.
+  always_ff @(posedge clk) begin
+    if (ctl.init) begin
+      room_q <= '1;
+    end else if (commit) begin
+      room_q <= ~new_metric;
+    end else if (add_now) begin
+      room_q <= ~add_metric;
     end
   end
 
