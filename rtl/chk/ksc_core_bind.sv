@@ -32,6 +32,7 @@ bind ksc_path_mgr ksc_core_path_chk u_path_chk (
     .stage_a    (a_valid_q),
     .live       (live_q),
     .metric     (metric_q),
+    .room       (room_q),
     .penalty0   (pen0_q),
     .penalty1   (c1_sched_q ? pen1_q : first_pen1),
     .new_live   (new_live),

@@ -19,6 +19,7 @@ module ksc_core_path_chk
     input logic                                    stage_a,
     input logic        [LIST_SIZE-1:0]             live,
     input metric_t     [LIST_SIZE-1:0]             metric,
+    input metric_t     [LIST_SIZE-1:0]             room,
     input metric_t     [LIST_SIZE-1:0]             penalty0,
     input metric_t     [LIST_SIZE-1:0]             penalty1,
     input logic        [LIST_SIZE-1:0]             new_live,
@@ -31,6 +32,23 @@ module ksc_core_path_chk
   endclocking
 
   default disable iff (!rst_n);
+
+  // ==========================================================================
+  // Metric headroom
+  // ==========================================================================
+
+  // The headroom register has no reset, so it is compared only once a decode has loaded it
+  logic loaded_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) loaded_q <= 1'b0;
+    else if (init) loaded_q <= 1'b1;
+  end
+
+  for (genvar l = 0; l < LIST_SIZE; l++) begin : g_room
+    a_room_complement :
+    assert property (loaded_q |-> (room[l] == metric_t'(METRIC_MAX) - metric[l]));
+  end
 
   // ==========================================================================
   // Distinct survivors
