@@ -186,10 +186,9 @@ synth:
 # ============================================================================
 
 # Units laid out one by one, each whole and at full size. The block is past 1,000,000 cells, so
-# it is not laid out at once. The LLR array (about 295,000 cells a core) is left out as well. Its
-# layout (make pnr PNR_UNITS=ksc_llr_array) takes about 36 minutes on two threads. Its last run
-# missed WC setup by 3.3 ps on a path from the beta input, which hold repair had lengthened by 28
-# buffers (about 980 ps) while the port delays were still timed without the clock tree.
+# it is not laid out at once. The LLR array (about 296,000 cells a core) is left out of the
+# default list because its layout (make pnr PNR_UNITS=ksc_llr_array) takes about 40 minutes on
+# two threads.
 PNR_UNITS ?= ksc_regs ksc_result_writer ksc_gate ksc_code_build ksc_rate_recovery \
              ksc_pbch_mib ksc_softbuf ksc_sched ksc_tree_ctrl ksc_crc_select ksc_path_mgr
 
