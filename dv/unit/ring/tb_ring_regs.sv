@@ -1,10 +1,10 @@
 // ----------------------------------------------------------------------------
-// tb_ring_size.sv : RING_SIZE writes in flight and rings of size 0
+// tb_ring_regs.sv : ring sizes and register visibility on the top level
 // ----------------------------------------------------------------------------
 
 `timescale 1ns / 1ps
 
-module tb_ring_size;
+module tb_ring_regs;
   import ksc_pkg::*;
   import ksc_unit_tb_pkg::*;
 
@@ -12,10 +12,14 @@ module tb_ring_size;
   // Settings
   // ==========================================================================
 
+  // The ring cases keep a burst outstanding across several register accesses, so their reads
+  // answer late.
   localparam int READ_LATENCY = 200;
+  localparam int VISIBLE_READ_LATENCY = 20;
   localparam int RING_LOG = 4;
   localparam int RES_LOG = 6;
   localparam int POSTED = 8;
+  localparam int VISIBLE_POSTED = 2;
   localparam int SETTLE_CYCLES = 300;
   localparam int FETCH_CYCLES = 2000;
   localparam int STATUS_IDLE = 0;
@@ -26,13 +30,20 @@ module tb_ring_size;
   // register offsets of the Interface Specification, section 5
   localparam logic [11:0] OFS_CTRL = 12'h008;
   localparam logic [11:0] OFS_STATUS = 12'h00C;
+  localparam logic [11:0] OFS_ERR_STATUS = 12'h018;
   localparam logic [11:0] OFS_ABORT = 12'h028;
   localparam logic [11:0] OFS_ABORT_DONE = 12'h030;
-  localparam logic [11:0] OFS_ERR_STATUS = 12'h018;
   localparam logic [11:0] OFS_PROD_OVF = 12'h034;
   localparam logic [11:0] OFS_RES_BASE_LO = 12'h040;
   localparam logic [11:0] OFS_RES_SIZE = 12'h048;
+  localparam logic [11:0] OFS_RES_PROD = 12'h04C;
   localparam logic [11:0] OFS_RING0 = 12'h100;
+  localparam logic [11:0] OFS_SLOT_NUM = 12'h200;
+  localparam logic [11:0] OFS_COMMIT = 12'h214;
+  localparam logic [11:0] OFS_CTX_STATUS = 12'h218;
+  localparam logic [11:0] OFS_DEADLINE = 12'h260;
+
+  // offsets within a ring's registers
   localparam logic [11:0] OFS_RING_BASE_LO = 12'h00;
   localparam logic [11:0] OFS_RING_SIZE = 12'h08;
   localparam logic [11:0] OFS_RING_PROD = 12'h0C;
@@ -147,10 +158,10 @@ module tb_ring_size;
       .s_axis_tuser ('0)
   );
 
-  ksc_unit_report report = new("ring_size");
+  ksc_unit_report report = new("ring_regs");
 
   // ==========================================================================
-  // Memory: reads answer after READ_LATENCY cycles with all-zero descriptors
+  // Memory: reads answer after read_latency cycles with all-zero descriptors
   // ==========================================================================
 
   typedef struct {
@@ -160,6 +171,7 @@ module tb_ring_size;
   } burst_t;
 
   burst_t read_queue     [$];
+  int     read_latency;
   int     read_bursts;
   int     beats_returned;
   int     beat_index;
@@ -179,7 +191,7 @@ module tb_ring_size;
       beats_returned <= 0;
     end else begin
       if (arvalid && arready) begin
-        read_queue.push_back('{due: cycle + READ_LATENCY, id: arid, beats: int'(arlen) + 1});
+        read_queue.push_back('{due: cycle + read_latency, id: arid, beats: int'(arlen) + 1});
         read_bursts <= read_bursts + 1;
       end
       if (rvalid && rready) begin
@@ -257,13 +269,37 @@ module tb_ring_size;
     apb(1'b0, addr, '0, value);
   endtask
 
+  // A write and a read whose setup phase is the cycle after the write's access phase
+  task automatic wr_then_rd(input logic [11:0] write_addr, input logic [31:0] value,
+                            input logic [11:0] read_addr, output logic [31:0] result);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = write_addr;
+    pwdata  = value;
+    @(negedge clk);
+    penable = 1'b1;
+    @(posedge clk);
+    report.check(pready, "write not completed in its first access cycle", cycle);
+    @(negedge clk);
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = read_addr;
+    pwdata  = '0;
+    @(negedge clk);
+    penable = 1'b1;
+    @(posedge clk);
+    report.check(pready, "read not completed in its first access cycle", cycle);
+    result = prdata;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
   task automatic wait_cycles(input int count);
     repeat (count) @(negedge clk);
   endtask
-
-  // ==========================================================================
-  // Test
-  // ==========================================================================
 
   // ==========================================================================
   // RING_SIZE write with a burst of the ring outstanding
@@ -386,6 +422,59 @@ module tb_ring_size;
   endtask
 
   // ==========================================================================
+  // Register reads straight after a write
+  // ==========================================================================
+
+  // The Interface Specification, section 5.1: a write takes effect at the end of its access
+  // phase and a read returns the value of its setup phase, so a read that starts right after a
+  // write sees it. Sections 5.4, 5.5 and 6 give the effects checked here.
+  task automatic write_visible();
+    logic [31:0] value;
+
+    // COMMIT opens context 0, with deadlines far enough away to keep it open
+    for (int c = 0; c < NUM_CARRIERS; c++) wr(OFS_DEADLINE + 12'(4 * c), 32'hFF_FFFF);
+    wr(OFS_SLOT_NUM, 32'd7);
+    wr_then_rd(OFS_COMMIT, 32'h1, OFS_CTX_STATUS, value);
+    report.check_eq(value[1:0], 2'b01, "CTX_STATUS open bits read straight after COMMIT", cycle);
+    report.check_eq(value[15:8], 8'd7, "CTX_STATUS slot of context 0 straight after COMMIT", cycle);
+    wr(OFS_SLOT_NUM, 32'd8);
+    wr_then_rd(OFS_COMMIT, 32'h1, OFS_STATUS, value);
+    report.check_eq(value[3:2], 2'b11, "STATUS context open bits read straight after COMMIT",
+                    cycle);
+    wait_cycles(4);
+    rd(OFS_CTX_STATUS, value);
+    report.check_eq(value[1:0], 2'b11, "CTX_STATUS open bits a few cycles after COMMIT", cycle);
+
+    // two descriptors that fail the descriptor checks give two records and RING_CONS 2
+    wr(OFS_RES_BASE_LO, RES_BASE_ADDR);
+    wr(OFS_RES_SIZE, RES_LOG);
+    wr(OFS_RING0 + OFS_RING_BASE_LO, RING_BASE_ADDR);
+    wr(OFS_RING0 + OFS_RING_SIZE, RING_LOG);
+    wr(OFS_CTRL, 32'h1);
+    wr(OFS_RING0 + OFS_RING_PROD, VISIBLE_POSTED);
+    while (b_count < VISIBLE_POSTED) @(negedge clk);
+    wait_cycles(SETTLE_CYCLES);
+    wr(OFS_CTRL, 32'h0);
+    rd(OFS_STATUS, value);
+    report.check_eq(value[0], 1'b1, "STATUS.IDLE before the size writes", cycle);
+    rd(OFS_RES_PROD, value);
+    report.check_eq(value, VISIBLE_POSTED, "RES_PROD after the records", cycle);
+    rd(OFS_RING0 + OFS_RING_CONS, value);
+    report.check_eq(value, VISIBLE_POSTED, "RING_CONS after the descriptors", cycle);
+
+    // size writes reset the indices
+    wr_then_rd(OFS_RES_SIZE, RES_LOG, OFS_RES_PROD, value);
+    report.check_eq(value, 0, "RES_PROD read straight after RES_SIZE", cycle);
+    wr_then_rd(OFS_RING0 + OFS_RING_SIZE, RING_LOG, OFS_RING0 + OFS_RING_CONS, value);
+    report.check_eq(value, 0, "RING_CONS read straight after RING_SIZE", cycle);
+    wait_cycles(4);
+    rd(OFS_RES_PROD, value);
+    report.check_eq(value, 0, "RES_PROD a few cycles after RES_SIZE", cycle);
+    rd(OFS_RING0 + OFS_RING_CONS, value);
+    report.check_eq(value, 0, "RING_CONS a few cycles after RING_SIZE", cycle);
+  endtask
+
+  // ==========================================================================
   // Test
   // ==========================================================================
 
@@ -396,11 +485,13 @@ module tb_ring_size;
     paddr   = '0;
     pwdata  = '0;
     rst_n   = 1'b0;
+    read_latency = $test$plusargs("visible") ? VISIBLE_READ_LATENCY : READ_LATENCY;
     wait_cycles(5);
     rst_n = 1'b1;
     wait_cycles(2);
 
-    if ($test$plusargs("size_zero")) size_zero();
+    if ($test$plusargs("visible")) write_visible();
+    else if ($test$plusargs("size_zero")) size_zero();
     else size_in_flight();
 
     report.finish();

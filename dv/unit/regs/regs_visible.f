@@ -1,4 +1,0 @@
--f rtl/ksc_default.f
--f dv/unit/common/common.f
--f rtl/chk/chk.f
-dv/unit/regs/tb_regs_visible.sv
