@@ -437,7 +437,7 @@ cycle of a write that clears it leaves the bit set.
 5.2 Global registers
 --------------------
 
-The global registers are listed below.
+The global registers are listed below. The release fields of ID read 1 and 0 in release 1.0.
 
 .. list-table:: Global registers
    :header-rows: 1
@@ -450,8 +450,8 @@ The global registers are listed below.
    * - 0x000
      - ID
      - RO
-     - 0x4B534C01
-     - Block identifier
+     - 0x4B534C10
+     - [31:8] block identifier 0x4B534C, [7:4] major release, [3:0] minor release
    * - 0x004
      - BUILD
      - RO

@@ -86,7 +86,7 @@
 #define KSC_RING_LOG_MAX        12u
 #define KSC_CARRIER_CAP_MAX     8u
 
-#define KSC_ID_VALUE            0x4B534C01u
+#define KSC_ID_VALUE            0x4B534C10u
 #define KSC_CARRIER_CAP_RESET   8u
 #define KSC_COAL_COUNT_RESET    1u
 #define KSC_SLOT_CTRL_RESET     3u
@@ -94,6 +94,17 @@
 /* ============================================================================
  * Register fields
  * ============================================================================ */
+
+/* ID: block identifier, major and minor release */
+#define KSC_ID_BLOCK_SHIFT          8u
+#define KSC_ID_BLOCK_MASK           0xFFFFFF00u
+#define KSC_ID_MAJOR_SHIFT          4u
+#define KSC_ID_MAJOR_MASK           0x000000F0u
+#define KSC_ID_MINOR_SHIFT          0u
+#define KSC_ID_MINOR_MASK           0x0000000Fu
+#define KSC_ID_BLOCK                0x4B534Cu
+#define KSC_ID_MAJOR                1u
+#define KSC_ID_MINOR                0u
 
 /* BUILD */
 #define KSC_BUILD_NUM_CORES_SHIFT   0u

@@ -680,7 +680,11 @@ module ksc_regs
     read_base          = {ring_base_q[read_ring], RING_BASE_LSB'(0)};
     read_value         = '0;
     unique case (setup_hit.sel)
-      SEL_ID:           read_value = KSC_ID_VALUE;
+      SEL_ID: begin
+        read_value[ID_BLOCK_LSB+:ID_BLOCK_W]   = ID_BLOCK;
+        read_value[ID_MAJOR_LSB+:ID_RELEASE_W] = ID_MAJOR;
+        read_value[ID_MINOR_LSB+:ID_RELEASE_W] = ID_MINOR;
+      end
       SEL_BUILD: begin
         read_value[BUILD_CORES_LSB+:BUILD_CORES_W] = BUILD_CORES_W'(NUM_CORES);
         read_value[BUILD_PBCH_BIT]                 = PBCH_EN;

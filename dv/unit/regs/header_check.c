@@ -28,7 +28,11 @@ _Static_assert(KSC_REG_RNTI(15) == 0x2BCu, "RNTI[15]");
 _Static_assert(KSC_REG_CNT(KSC_CNT_DROPPED) == 0x31Cu, "CNT_DROPPED");
 _Static_assert(KSC_REG_GATE_AL_LO(0) == 0x2C0u, "GATE_AL[0] LO");
 _Static_assert(KSC_REG_GATE_AL_HI(4) == 0x2E4u, "GATE_AL[4] HI");
-_Static_assert(KSC_ID_VALUE == 0x4B534C01u, "ID value");
+_Static_assert(KSC_ID_VALUE == 0x4B534C10u, "ID value");
+_Static_assert(((KSC_ID_VALUE & KSC_ID_BLOCK_MASK) >> KSC_ID_BLOCK_SHIFT) == KSC_ID_BLOCK, "ID block");
+_Static_assert(((KSC_ID_VALUE & KSC_ID_MAJOR_MASK) >> KSC_ID_MAJOR_SHIFT) == 1u, "ID major release");
+_Static_assert(((KSC_ID_VALUE & KSC_ID_MINOR_MASK) >> KSC_ID_MINOR_SHIFT) == 0u, "ID minor release");
+_Static_assert(KSC_ID_BLOCK == 0x4B534Cu && KSC_ID_MAJOR == 1u && KSC_ID_MINOR == 0u, "ID fields");
 _Static_assert(KSC_IRQ_ERROR == 0x8u, "IRQ ERROR bit");
 _Static_assert(KSC_ERR_DESC_INVALID == 0x80u, "ERR DESC_INVALID bit");
 _Static_assert(KSC_REGION(1, 512) == 0x02000001u, "REGION fields");
@@ -91,7 +95,14 @@ static const struct named_value values[] = {
     {"REG_GATE_AL", KSC_REG_GATE_AL_BASE},
     {"REG_GATE_AL_STRIDE", KSC_REG_GATE_AL_STRIDE},
     {"GATE_AL_NUM", KSC_GATE_AL_NUM},
-    {"KSC_ID_VALUE", KSC_ID_VALUE},
+    {"ID_BLOCK", KSC_ID_BLOCK},
+    {"ID_MAJOR", KSC_ID_MAJOR},
+    {"ID_MINOR", KSC_ID_MINOR},
+    {"ID_BLOCK_LSB", KSC_ID_BLOCK_SHIFT},
+    {"ID_MAJOR_LSB", KSC_ID_MAJOR_SHIFT},
+    {"ID_MINOR_LSB", KSC_ID_MINOR_SHIFT},
+    {"ID_BLOCK_W", __builtin_popcount(KSC_ID_BLOCK_MASK)},
+    {"ID_RELEASE_W", __builtin_popcount(KSC_ID_MAJOR_MASK)},
     {"NUM_CARRIERS", KSC_NUM_CARRIERS},
     {"NUM_CTX", KSC_NUM_CTX},
     {"NUM_RNTI", KSC_NUM_RNTI},
