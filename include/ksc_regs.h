@@ -138,6 +138,7 @@
 #define KSC_ERR_STREAM_TRUNC        (1u << 5)
 #define KSC_ERR_DESC_BUS            (1u << 6)
 #define KSC_ERR_DESC_INVALID        (1u << 7)
+#define KSC_ERR_SIZE_IGNORED        (1u << 8)
 
 /* ERR_ADDR_HI */
 #define KSC_ERR_ADDR_HI_MASK        0x000000FFu

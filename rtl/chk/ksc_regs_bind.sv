@@ -22,10 +22,13 @@ bind ksc_regs ksc_regs_chk u_ksc_regs_chk (
     .ring_cons    (ring.cons),
     .abort_req    (ring.abort_req),
     .abort_pending(ring.abort_pending),
+    .fetch_busy   (ring.fetch_busy),
+    .enable       (enable_q),
     .carrier_cap  (ring.carrier_cap),
     .irq_status   (irq_status_q),
     .irq_enable   (irq_enable_q),
     .err_status   (err_status_q),
+    .unit_err     (evt_sched.err | evt_softbuf.err | evt_writer.err),
     .irq          (irq)
 );
 

@@ -27,11 +27,14 @@ module ksc_regs_chk
     input logic     [NUM_CARRIERS-1:0][RING_IDX_W-1:0] ring_cons,
     input logic     [NUM_CARRIERS-1:0]                 abort_req,
     input logic     [NUM_CARRIERS-1:0]                 abort_pending,
+    input logic     [NUM_CARRIERS-1:0]                 fetch_busy,
+    input logic                                        enable,
     input logic     [       CAP_W-1:0]                 carrier_cap,
     // status and interrupt
     input logic     [       IRQ_W-1:0]                 irq_status,
     input logic     [       IRQ_W-1:0]                 irq_enable,
     input logic     [       ERR_W-1:0]                 err_status,
+    input logic     [       ERR_W-1:0]                 unit_err,
     input logic                                        irq
 );
 
@@ -117,6 +120,43 @@ module ksc_regs_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         SPACE_W'(RING_IDX_W'(ring_prod[c] - ring_cons[c])) <=
         ((ring_size_log[c] == '0) ? '0 : (SPACE_W'(1) << ring_size_log[c])));
+  end
+
+  // ==========================================================================
+  // Ignored RING_SIZE writes
+  // ==========================================================================
+
+  logic                    size_value_ok;
+  logic [NUM_CARRIERS-1:0] size_write;
+  logic [NUM_CARRIERS-1:0] size_refused;
+
+  always_comb begin
+    size_value_ok = pwdata[RING_LOG_W-1:0] <= RING_LOG_W'(RING_LOG_MAX);
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      size_write[c] = apb_access && pwrite && !enable && size_value_ok &&
+          (paddr == REG_RING_BASE + APB_ADDR_W'(c * REG_RING_STRIDE) + RING_SIZE);
+      size_refused[c] = size_write[c] && (abort_req[c] || abort_pending[c] || fetch_busy[c]);
+    end
+  end
+
+  a_size_ignored_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      size_refused != '0 |=> err_status[ERR_SIZE_IGNORED]);
+
+  a_size_ignored_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) err_status[ERR_SIZE_IGNORED] && !$past(
+      err_status[ERR_SIZE_IGNORED]
+  ) |-> $past(
+      size_refused != '0 || unit_err[ERR_SIZE_IGNORED]
+  ));
+
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_size_refused
+    a_size_ignored_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) size_refused[c] |=> $stable(
+        ring_size_log[c]
+    ) && $stable(
+        ring_prod[c]
+    ));
   end
 
   // ==========================================================================

@@ -339,9 +339,10 @@ package ksc_pkg;
     ERR_STREAM_OVERRUN = 4,
     ERR_STREAM_TRUNC   = 5,
     ERR_DESC_BUS       = 6,
-    ERR_DESC_INVALID   = 7
+    ERR_DESC_INVALID   = 7,
+    ERR_SIZE_IGNORED   = 8
   } err_bit_e;
-  localparam int ERR_W = 8;
+  localparam int ERR_W = 9;
 
   // SLOT_CTRL
   localparam int SLOT_CTRL_ET_BIT = 0;

@@ -474,6 +474,7 @@ module ksc_regs
   logic [NUM_CARRIERS-1:0] abort_locked;
   logic [NUM_CARRIERS-1:0] size_locked;
   logic [NUM_CARRIERS-1:0] ring_reset;
+  logic                    size_ignored;
 
   // A RING_SIZE write is ignored from the ring's ABORT write until its abort is done, and while
   // a read burst of the ring is outstanding, because its late beats would count against the new
@@ -483,6 +484,7 @@ module ksc_regs
     abort_locked = abort_req_q | ring.abort_pending;
     size_locked  = abort_locked | ring.fetch_busy;
     ring_reset   = ring_size_write ? (ring_sel & ~size_locked) : '0;
+    size_ignored = ring_size_write && ((ring_sel & size_locked) != '0);
     abort_start  = '0;
     if (wr_sel(SEL_ABORT)) begin
       abort_start = wdata[NUM_CARRIERS-1:0] & ~ring.abort_pending & ~abort_req_q;
@@ -563,6 +565,7 @@ module ksc_regs
     err_event[ERR_REC_WRITE]     = err_event[ERR_REC_WRITE] || res.wr_error;
     err_event[ERR_COMMIT_REJECT] = err_event[ERR_COMMIT_REJECT] || commit_reject;
     err_event[ERR_PROD_OVERFLOW] = err_event[ERR_PROD_OVERFLOW] || (prod_reject != '0);
+    err_event[ERR_SIZE_IGNORED]  = err_event[ERR_SIZE_IGNORED] || size_ignored;
 
     // a bit rises when it is clear after this cycle's W1C
     err_clear                    = wr_sel(SEL_ERR_STATUS) ? wdata[ERR_W-1:0] : '0;

@@ -35,6 +35,7 @@ _Static_assert(((KSC_ID_VALUE & KSC_ID_MINOR_MASK) >> KSC_ID_MINOR_SHIFT) == 0u,
 _Static_assert(KSC_ID_BLOCK == 0x4B534Cu && KSC_ID_MAJOR == 1u && KSC_ID_MINOR == 0u, "ID fields");
 _Static_assert(KSC_IRQ_ERROR == 0x8u, "IRQ ERROR bit");
 _Static_assert(KSC_ERR_DESC_INVALID == 0x80u, "ERR DESC_INVALID bit");
+_Static_assert(KSC_ERR_SIZE_IGNORED == 0x100u, "ERR SIZE_IGNORED bit");
 _Static_assert(KSC_REGION(1, 512) == 0x02000001u, "REGION fields");
 _Static_assert(KSC_RES_UNSUPPORTED == 0x0Fu, "UNSUPPORTED code");
 _Static_assert(KSC_DESC_RNTI_MASK_WORD * 32u + KSC_DESC_RNTI_MASK_SHIFT == 80u, "RNTI_MASK bits 95:80");
@@ -127,6 +128,7 @@ static const struct named_value values[] = {
     {"ERR_STREAM_TRUNC", __builtin_ctz(KSC_ERR_STREAM_TRUNC)},
     {"ERR_DESC_BUS", __builtin_ctz(KSC_ERR_DESC_BUS)},
     {"ERR_DESC_INVALID", __builtin_ctz(KSC_ERR_DESC_INVALID)},
+    {"ERR_SIZE_IGNORED", __builtin_ctz(KSC_ERR_SIZE_IGNORED)},
     {"SLOT_CTRL_ET_BIT", __builtin_ctz(KSC_SLOT_CTRL_ET_EN)},
     {"SLOT_CTRL_GATE_BIT", __builtin_ctz(KSC_SLOT_CTRL_GATE_EN)},
     {"REGION_BASE_LSB", KSC_REGION_BASE_SHIFT},

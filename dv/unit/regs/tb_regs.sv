@@ -28,6 +28,8 @@ module tb_regs #(
   localparam logic [31:0] CARRIER_CAP_RST = 32'd8;
   localparam logic [31:0] COAL_COUNT_RST = 32'd1;
   localparam logic [31:0] SLOT_CTRL_RST = 32'd3;
+  localparam logic [31:0] ERR_ALL = 32'h0000_01FF;
+  localparam logic [31:0] ERR_SIZE = 32'h0000_0100;
 
   // GATE_AL[a] holds gate_al_cfg_t from bit 0 up, whatever its fields
   localparam int GATE_AL_W = $bits(gate_al_cfg_t);
@@ -264,7 +266,7 @@ module tb_regs #(
     add_reg(12'h00C, "STATUS", ACC_RO, '1, STATUS_RESET);
     add_reg(12'h010, "IRQ_STATUS", ACC_W1C, 32'h0000_000F, '0);
     add_reg(12'h014, "IRQ_ENABLE", ACC_RW, 32'h0000_000F, '0);
-    add_reg(12'h018, "ERR_STATUS", ACC_W1C, 32'h0000_00FF, '0);
+    add_reg(12'h018, "ERR_STATUS", ACC_W1C, ERR_ALL, '0);
     add_reg(12'h01C, "ERR_ADDR_LO", ACC_RO, '1, '0);
     add_reg(12'h020, "ERR_ADDR_HI", ACC_RO, 32'h0000_00FF, '0);
     add_reg(12'h02C, "SLOT_DONE", ACC_W1C, 32'h0000_0003, '0);
@@ -619,6 +621,41 @@ module tb_regs #(
     check_eq(data, 32'h0, "RESULT cleared");
   endtask
 
+  // One error event from a unit in the access cycle of the ERR_STATUS write that clears it
+  task automatic error_in_clear(input int bit_index, input int source);
+    logic [ERR_W-1:0] event_bits;
+    event_bits = ERR_W'(1) << bit_index;
+    @(negedge clk);
+    evt_sched.err   = (source == 0) ? event_bits : '0;
+    evt_softbuf.err = (source == 1) ? event_bits : '0;
+    @(negedge clk);
+    evt_sched.err   = '0;
+    evt_softbuf.err = '0;
+    wr(12'h010, 32'h8);
+    @(negedge clk);
+    apb.psel    = 1'b1;
+    apb.penable = 1'b0;
+    apb.pwrite  = 1'b1;
+    apb.paddr   = 12'h018;
+    apb.pwdata  = 32'(event_bits);
+    @(negedge clk);
+    apb.penable     = 1'b1;
+    evt_sched.err   = (source == 0) ? event_bits : '0;
+    evt_softbuf.err = (source == 1) ? event_bits : '0;
+    @(negedge clk);
+    evt_sched.err   = '0;
+    evt_softbuf.err = '0;
+    apb.psel        = 1'b0;
+    apb.penable     = 1'b0;
+    bus_free_at     = $time;
+    rd_check(12'h018, 32'(event_bits), $sformatf(
+             "error bit %0d set in the cycle of its clear stays set", bit_index));
+    rd_check(12'h010, 32'h8, $sformatf(
+             "ERROR raised by bit %0d in the cycle of its clear", bit_index));
+    wr(12'h018, ERR_ALL);
+    wr(12'h010, 32'hF);
+  endtask
+
   // ERR_STATUS from every source, ERR_ADDR capture and IRQ ERROR
   task automatic test_errors();
     logic [31:0] data;
@@ -662,33 +699,14 @@ module tb_regs #(
     evt_softbuf.err = '0;
     rd_check(12'h010, 32'h8, "ERROR for a second bit");
     rd_check(12'h018, 32'h48, "two bits held");
-    wr(12'h018, 32'hFF);
+    wr(12'h018, ERR_ALL);
     wr(12'h010, 32'hF);
 
-    // an event in the cycle of its own W1C clear leaves the bit set and counts as new
-    @(negedge clk);
-    evt_softbuf.err = 8'h10;
-    @(negedge clk);
-    evt_softbuf.err = '0;
-    wr(12'h010, 32'h8);
-    @(negedge clk);
-    apb.psel    = 1'b1;
-    apb.penable = 1'b0;
-    apb.pwrite  = 1'b1;
-    apb.paddr   = 12'h018;
-    apb.pwdata  = 32'h10;
-    @(negedge clk);
-    apb.penable     = 1'b1;
-    evt_softbuf.err = 8'h10;
-    @(negedge clk);
-    evt_softbuf.err = '0;
-    apb.psel        = 1'b0;
-    apb.penable     = 1'b0;
-    bus_free_at     = $time;
-    rd_check(12'h018, 32'h10, "error bit set in the cycle of its clear stays set");
-    rd_check(12'h010, 32'h8, "ERROR raised by an event in the cycle of its clear");
-    wr(12'h018, 32'hFF);
-    wr(12'h010, 32'hF);
+    // An event in the cycle of its own W1C clear leaves the bit set and counts as new. A
+    // refused RING_SIZE write can never share a cycle with the clearing write, so SIZE_IGNORED
+    // takes its event from the scheduler's input here.
+    error_in_clear(ERR_STREAM_OVERRUN, 1);
+    error_in_clear(ERR_SIZE_IGNORED, 0);
 
     // record write error captures the address
     addr = {8'($urandom), 32'($urandom)};
@@ -873,7 +891,7 @@ module tb_regs #(
     rd(12'h018, err);
     check(err[ERR_COMMIT_REJECT], "ERR_STATUS.COMMIT_REJECT set");
     rd_check(12'h010, 32'h8, "IRQ ERROR from COMMIT_REJECT");
-    wr(12'h018, 32'hFF);
+    wr(12'h018, ERR_ALL);
     wr(12'h010, 32'hF);
 
     // COMMIT with bit 0 clear does nothing
@@ -898,7 +916,7 @@ module tb_regs #(
     check(opened == -1, "commit with no free context rejected");
     rd(12'h018, err);
     check(err[ERR_COMMIT_REJECT], "COMMIT_REJECT with no free context");
-    wr(12'h018, 32'hFF);
+    wr(12'h018, ERR_ALL);
     wr(12'h010, 32'hF);
 
     // close context 0
@@ -940,7 +958,7 @@ module tb_regs #(
     rd(12'h018, err);
     check(err[ERR_COMMIT_REJECT], "commit in the close cycle rejected");
     rd_check(12'h02C, 32'h2, "SLOT_DONE[1]");
-    wr(12'h018, 32'hFF);
+    wr(12'h018, ERR_ALL);
     wr(12'h02C, 32'hFF);
     wr(12'h010, 32'hF);
 
@@ -973,9 +991,11 @@ module tb_regs #(
 
   // RING_SIZE and RES_SIZE are taken only while ENABLE is 0.
   task automatic test_size_gating();
-    int reset_before;
-    int res_before;
+    int          reset_before;
+    int          res_before;
+    logic [31:0] err;
     $display("test: RING_SIZE and RES_SIZE gating");
+    wr(12'h018, ERR_ALL);
 
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       reset_before = ring_reset_pulses[c];
@@ -992,6 +1012,7 @@ module tb_regs #(
       rd_check(ring_reg(c, 12'h0C), 32'h0, "RING_SIZE write clears RING_PROD");
       check(ring_reset_pulses[c] == reset_before + 2, "second reset pulse");
     end
+    rd_check(12'h018, 32'h0, "no SIZE_IGNORED for RING_SIZE writes that are taken");
 
     // A RING_PROD write straight after RING_SIZE, while the consumer index
     // still shows its old value, sees the whole ring free.
@@ -1014,6 +1035,8 @@ module tb_regs #(
     idle(2);
     rd_check(ring_reg(2, 12'h08), 32'h4, "RING_SIZE of 13 ignored");
     check(ring_reset_pulses[2] == reset_before, "no reset pulse for an ignored size");
+    rd(12'h018, err);
+    check(!err[ERR_SIZE_IGNORED], "no SIZE_IGNORED for a RING_SIZE of 13");
     res_before = res_reset_pulses;
     wr(12'h048, 32'hF);
     idle(2);
@@ -1046,6 +1069,8 @@ module tb_regs #(
     rd_check(ring_reg(1, 12'h08), 32'h4, "RING_SIZE ignored while enabled");
     rd_check(ring_reg(1, 12'h0C), 32'h7, "RING_PROD kept while enabled");
     check(ring_reset_pulses[1] == reset_before, "no ring reset while enabled");
+    rd(12'h018, err);
+    check(!err[ERR_SIZE_IGNORED], "no SIZE_IGNORED for a RING_SIZE write while enabled");
     res_before = res_reset_pulses;
     wr(12'h048, 32'h2);
     idle(2);
@@ -1087,7 +1112,7 @@ module tb_regs #(
     check(err[ERR_PROD_OVERFLOW], "ERR_STATUS.PROD_OVERFLOW");
     rd_check(12'h010, 32'h8, "IRQ ERROR from PROD_OVERFLOW");
     wr(12'h034, 32'hFF);
-    wr(12'h018, 32'hFF);
+    wr(12'h018, ERR_ALL);
     wr(12'h010, 32'hF);
     set_cons(3, 16'd3);
     wr(ring_reg(3, 12'h0C), 32'd11);
@@ -1100,7 +1125,7 @@ module tb_regs #(
     wr(12'h034, 32'h08);
     wr(ring_reg(3, 12'h0C), 32'd11);
     rd_check(12'h034, 32'h0, "rewriting the same index is accepted");
-    wr(12'h018, 32'hFF);
+    wr(12'h018, ERR_ALL);
     wr(12'h010, 32'hF);
 
     // back-to-back writes to one ring, where the second sees the first's index
@@ -1114,7 +1139,7 @@ module tb_regs #(
     wr(ring_reg(5, 12'h0C), 32'd8);
     rd_check(ring_reg(5, 12'h0C), 32'd8, "back-to-back fill to capacity accepted");
     wr(12'h034, 32'hFF);
-    wr(12'h018, 32'hFF);
+    wr(12'h018, ERR_ALL);
     wr(12'h010, 32'hF);
 
     // random over all rings and sizes, across the 16-bit wrap
@@ -1171,7 +1196,7 @@ module tb_regs #(
         rd_check(ring_reg(c, 12'h0C), 32'(prod), "RING_PROD after capacity check");
         if (err != 0) begin
           wr(12'h034, err);
-          wr(12'h018, 32'hFF);
+          wr(12'h018, ERR_ALL);
         end
 
         // the largest ring is driven across the index wrap, then tested there
@@ -1194,12 +1219,65 @@ module tb_regs #(
     for (c = 0; c < NUM_CARRIERS; c++) wr(ring_reg(c, 12'h08), 32'h0);
   endtask
 
+  // A RING_SIZE write refused because a burst of its ring is outstanding sets SIZE_IGNORED and
+  // raises ERROR when the bit rises.
+  task automatic test_size_ignored();
+    int resets[NUM_CARRIERS];
+    $display("test: SIZE_IGNORED with a burst outstanding");
+    wr(12'h018, ERR_ALL);
+    wr(12'h010, 32'hF);
+    foreach (resets[c]) resets[c] = ring_reset_pulses[c];
+
+    @(negedge clk);
+    ring.fetch_busy[4] = 1'b1;
+    wr(ring_reg(4, 12'h08), 32'h5);
+    idle(2);
+    rd_check(ring_reg(4, 12'h08), 32'h0, "RING_SIZE refused with a burst outstanding");
+    check(ring_reset_pulses[4] == resets[4], "no ring reset with a burst outstanding");
+    rd_check(12'h018, ERR_SIZE, "SIZE_IGNORED after a refused RING_SIZE write");
+    rd_check(12'h010, 32'h8, "IRQ_STATUS.ERROR from SIZE_IGNORED");
+    wr(12'h018, ERR_SIZE);
+    rd_check(12'h018, 32'h0, "SIZE_IGNORED cleared");
+    wr(12'h010, 32'h8);
+
+    // another ring is not held by the burst
+    wr(ring_reg(3, 12'h08), 32'h5);
+    idle(2);
+    rd_check(ring_reg(3, 12'h08), 32'h5, "RING_SIZE of a ring without a burst taken");
+    check(ring_reset_pulses[3] == resets[3] + 1, "ring reset of a ring without a burst");
+    rd_check(12'h018, 32'h0, "no SIZE_IGNORED for a RING_SIZE write that is taken");
+    rd_check(12'h010, 32'h0, "no ERROR for a RING_SIZE write that is taken");
+
+    // a second refusal while the bit is set raises no new ERROR
+    wr(ring_reg(4, 12'h08), 32'h6);
+    rd_check(12'h018, ERR_SIZE, "SIZE_IGNORED after a second refusal");
+    wr(12'h010, 32'h8);
+    wr(ring_reg(4, 12'h08), 32'h7);
+    rd_check(12'h018, ERR_SIZE, "SIZE_IGNORED held");
+    rd_check(12'h010, 32'h0, "no ERROR for a refusal while SIZE_IGNORED is set");
+    wr(12'h018, ERR_SIZE);
+
+    // the ring takes its size once the burst is over
+    @(negedge clk);
+    ring.fetch_busy[4] = 1'b0;
+    wr(ring_reg(4, 12'h08), 32'h5);
+    idle(2);
+    rd_check(ring_reg(4, 12'h08), 32'h5, "RING_SIZE taken after the burst");
+    check(ring_reset_pulses[4] == resets[4] + 1, "ring reset after the burst");
+    rd_check(12'h018, 32'h0, "no SIZE_IGNORED once the burst is over");
+    rd_check(12'h010, 32'h0, "no ERROR once the burst is over");
+    wr(ring_reg(3, 12'h08), 32'h0);
+    wr(ring_reg(4, 12'h08), 32'h0);
+  endtask
+
   // ABORT requests go out for carriers without an abort pending. RING_SIZE of a
   // ring is ignored from its ABORT write until ABORT_DONE.
   task automatic test_abort();
     int previous[NUM_CARRIERS];
     int resets  [NUM_CARRIERS];
     $display("test: ABORT");
+    wr(12'h018, ERR_ALL);
+    wr(12'h010, 32'hF);
     for (int c = 0; c < 4; c++) wr(ring_reg(c, 12'h08), 32'h3);
     idle(2);
     foreach (previous[c]) previous[c] = abort_req_pulses[c];
@@ -1218,8 +1296,18 @@ module tb_regs #(
             "abort pulse %0d", c));
     end
     rd_check(12'h00C, 32'h0000_0500, "STATUS abort pending, not idle");
+    rd_check(12'h018, ERR_SIZE, "SIZE_IGNORED after RING_SIZE straight after ABORT");
+    rd_check(12'h010, 32'h8, "IRQ_STATUS.ERROR from SIZE_IGNORED after ABORT");
+    wr(12'h018, ERR_SIZE);
+    wr(12'h010, 32'h8);
+    rd_check(12'h018, 32'h0, "SIZE_IGNORED cleared while the abort is pending");
     wr(ring_reg(2, 12'h08), 32'h6);
+    rd_check(12'h018, ERR_SIZE, "SIZE_IGNORED while its abort is pending");
+    rd_check(12'h010, 32'h8, "IRQ_STATUS.ERROR from SIZE_IGNORED while the abort is pending");
+    wr(12'h018, ERR_SIZE);
+    wr(12'h010, 32'h8);
     wr(ring_reg(3, 12'h08), 32'h6);
+    rd_check(12'h018, 32'h0, "no SIZE_IGNORED for a ring without abort");
     idle(2);
     rd_check(ring_reg(0, 12'h08), 32'h3, "RING_SIZE ignored straight after ABORT");
     rd_check(ring_reg(2, 12'h08), 32'h3, "RING_SIZE ignored while its abort is pending");
@@ -1248,6 +1336,7 @@ module tb_regs #(
     wr(ring_reg(0, 12'h08), 32'h6);
     idle(2);
     rd_check(ring_reg(0, 12'h08), 32'h6, "RING_SIZE taken after ABORT_DONE");
+    rd_check(12'h018, 32'h0, "no SIZE_IGNORED after ABORT_DONE");
     check(ring_reset_pulses[0] == resets[0] + 1, "ring reset after ABORT_DONE");
     for (int c = 0; c < 4; c++) wr(ring_reg(c, 12'h08), 32'h0);
     wr(12'h030, 32'hFF);
@@ -1311,6 +1400,7 @@ module tb_regs #(
     test_commit();
     test_size_gating();
     test_prod_capacity();
+    test_size_ignored();
     test_abort();
     test_outputs();
 

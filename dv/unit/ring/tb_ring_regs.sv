@@ -24,12 +24,16 @@ module tb_ring_regs;
   localparam int FETCH_CYCLES = 2000;
   localparam int STATUS_IDLE = 0;
   localparam int ERR_PROD_OVERFLOW = 2;
+  localparam int ERR_SIZE_IGNORED = 8;
+  localparam logic [31:0] ERR_ALL = 32'h0000_01FF;
+  localparam int IRQ_ERROR = 3;
   localparam logic [31:0] RING_BASE_ADDR = 32'h0000_1000;
   localparam logic [31:0] RES_BASE_ADDR = 32'h0001_0000;
 
   // register offsets of the Interface Specification, section 5
   localparam logic [11:0] OFS_CTRL = 12'h008;
   localparam logic [11:0] OFS_STATUS = 12'h00C;
+  localparam logic [11:0] OFS_IRQ_STATUS = 12'h010;
   localparam logic [11:0] OFS_ERR_STATUS = 12'h018;
   localparam logic [11:0] OFS_ABORT = 12'h028;
   localparam logic [11:0] OFS_ABORT_DONE = 12'h030;
@@ -269,9 +273,10 @@ module tb_ring_regs;
     apb(1'b0, addr, '0, value);
   endtask
 
-  // A write and a read whose setup phase is the cycle after the write's access phase
-  task automatic wr_then_rd(input logic [11:0] write_addr, input logic [31:0] value,
-                            input logic [11:0] read_addr, output logic [31:0] result);
+  // A write and a second transfer whose setup phase is the cycle after the write's access phase
+  task automatic wr_then_access(input logic [11:0] write_addr, input logic [31:0] value,
+                                input bit second_write, input logic [11:0] second_addr,
+                                input logic [31:0] second_value, output logic [31:0] result);
     @(negedge clk);
     psel    = 1'b1;
     penable = 1'b0;
@@ -284,17 +289,22 @@ module tb_ring_regs;
     report.check(pready, "write not completed in its first access cycle", cycle);
     @(negedge clk);
     penable = 1'b0;
-    pwrite  = 1'b0;
-    paddr   = read_addr;
-    pwdata  = '0;
+    pwrite  = second_write;
+    paddr   = second_addr;
+    pwdata  = second_value;
     @(negedge clk);
     penable = 1'b1;
     @(posedge clk);
-    report.check(pready, "read not completed in its first access cycle", cycle);
+    report.check(pready, "second transfer not completed in its first access cycle", cycle);
     result = prdata;
     @(negedge clk);
     psel    = 1'b0;
     penable = 1'b0;
+  endtask
+
+  task automatic wr_then_rd(input logic [11:0] write_addr, input logic [31:0] value,
+                            input logic [11:0] read_addr, output logic [31:0] result);
+    wr_then_access(write_addr, value, 1'b0, read_addr, '0, result);
   endtask
 
   task automatic wait_cycles(input int count);
@@ -326,12 +336,24 @@ module tb_ring_regs;
     // disable, then try to resize the ring while its burst is outstanding
     while (read_bursts == 0) @(negedge clk);
     wr(OFS_CTRL, 32'h0);
+    wr(OFS_ERR_STATUS, ERR_ALL);
+    wr(OFS_IRQ_STATUS, 32'hF);
     report.check(beats_returned == 0, "the burst returned before the RING_SIZE write", cycle);
     wr(OFS_RING0 + OFS_RING_SIZE, RING_LOG + 1);
     rd(OFS_RING0 + OFS_RING_SIZE, value);
     report.check_eq(value, RING_LOG, "RING_SIZE written with a burst outstanding", cycle);
     rd(OFS_RING0 + OFS_RING_PROD, value);
     report.check_eq(value, POSTED, "RING_PROD after the ignored RING_SIZE write", cycle);
+    rd(OFS_ERR_STATUS, value);
+    report.check(value[ERR_SIZE_IGNORED],
+                 "ERR_STATUS.SIZE_IGNORED after the ignored RING_SIZE write", cycle);
+    rd(OFS_IRQ_STATUS, value);
+    report.check(value[IRQ_ERROR], "IRQ_STATUS.ERROR after the ignored RING_SIZE write", cycle);
+    wr(OFS_ERR_STATUS, 32'(1) << ERR_SIZE_IGNORED);
+    rd(OFS_ERR_STATUS, value);
+    report.check(!value[ERR_SIZE_IGNORED], "ERR_STATUS.SIZE_IGNORED cleared by its W1C write",
+                 cycle);
+    wr(OFS_IRQ_STATUS, 32'(1) << IRQ_ERROR);
 
     // the burst returns into the unchanged ring
     while (beats_returned < POSTED) @(negedge clk);
@@ -356,10 +378,13 @@ module tb_ring_regs;
     report.check_eq(value, 0, "RING_PROD after the RING_SIZE write", cycle);
     rd(OFS_RING0 + OFS_RING_SIZE, value);
     report.check_eq(value, RING_LOG + 1, "RING_SIZE written while idle", cycle);
+    rd(OFS_ERR_STATUS, value);
+    report.check(!value[ERR_SIZE_IGNORED], "ERR_STATUS.SIZE_IGNORED after a RING_SIZE write taken",
+                 cycle);
 
     // one new descriptor in the empty ring
     wr(OFS_PROD_OVF, 32'hFF);
-    wr(OFS_ERR_STATUS, 32'hFF);
+    wr(OFS_ERR_STATUS, ERR_ALL);
     wr(OFS_CTRL, 32'h1);
     bursts_before = read_bursts;
     wr(OFS_RING0 + OFS_RING_PROD, 1);
@@ -414,10 +439,36 @@ module tb_ring_regs;
     end while (!value[STATUS_IDLE] && wait_count < FETCH_CYCLES);
     report.check(value[STATUS_IDLE], "STATUS.IDLE after the abort", cycle);
 
+    // Section 8.4 ignores a RING_SIZE write from the cycle after the ABORT write until the abort
+    // completes, and section 5.5 flags it, also with ENABLE 0.
+    wr(OFS_ABORT_DONE, 32'hFF);
+    wr(OFS_ERR_STATUS, ERR_ALL);
+    wr(OFS_IRQ_STATUS, 32'hF);
+    wr_then_access(OFS_ABORT, 32'h1, 1'b1, OFS_RING0 + OFS_RING_SIZE, RING_LOG, value);
+    wait_count = 0;
+    do begin
+      rd(OFS_ABORT_DONE, value);
+      wait_count++;
+    end while (!value[0] && wait_count < FETCH_CYCLES);
+    report.check(value[0], "ABORT_DONE of the second abort", cycle);
+    rd(OFS_RING0 + OFS_RING_SIZE, value);
+    report.check_eq(value, 0, "RING_SIZE written straight after ABORT", cycle);
+    rd(OFS_ERR_STATUS, value);
+    report.check_eq(value, 32'(1) << ERR_SIZE_IGNORED,
+                    "ERR_STATUS after a RING_SIZE write straight after ABORT", cycle);
+    rd(OFS_IRQ_STATUS, value);
+    report.check(value[IRQ_ERROR], "IRQ_STATUS.ERROR after a RING_SIZE write straight after ABORT",
+                 cycle);
+    wr(OFS_ERR_STATUS, 32'(1) << ERR_SIZE_IGNORED);
+    rd(OFS_ERR_STATUS, value);
+    report.check_eq(value, 0, "ERR_STATUS after clearing SIZE_IGNORED", cycle);
+
     // the ring takes a size again
     wr(OFS_RING0 + OFS_RING_SIZE, RING_LOG);
     rd(OFS_RING0 + OFS_RING_SIZE, value);
     report.check_eq(value, RING_LOG, "RING_SIZE after the abort", cycle);
+    rd(OFS_ERR_STATUS, value);
+    report.check_eq(value, 0, "ERR_STATUS after a RING_SIZE write taken", cycle);
     report.check(read_bursts == 0, "a ring of size 0 was fetched", cycle);
   endtask
 
