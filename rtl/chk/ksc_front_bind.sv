@@ -2,7 +2,9 @@
 // ksc_front_bind.sv : checker binding of the front end
 // ----------------------------------------------------------------------------
 
-bind ksc_softbuf ksc_softbuf_chk u_softbuf_chk (
+bind ksc_softbuf ksc_softbuf_chk #(
+    .SEG_ADDR_W(SEG_ADDR_W)
+) u_softbuf_chk (
     .clk        (clk),
     .rst_n      (rst_n),
     .tready     (axis.tready),

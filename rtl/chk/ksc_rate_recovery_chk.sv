@@ -24,7 +24,7 @@ module ksc_rate_recovery_chk
     input logic [           E_W-1:0] j1_e,
     input logic [ROW_FIFO_CNT_W-1:0] outstanding,
     input logic [ROW_FIFO_CNT_W-1:0] fifo_count,
-    input logic [               1:0] stage_wr_en,
+    input logic [         SLOTS-1:0] stage_wr_en,
     input logic                      stage_wr_buf,
     input logic                      drain_active,
     input logic                      drain_buf,
@@ -41,14 +41,17 @@ module ksc_rate_recovery_chk
   // section 8.5)
   localparam int DROP_LIMIT = 96;
 
-  logic                  accept;
-  logic                  req_fire;
-  logic [           2:0] in_flight;
-  logic [CHAN_ROW_W-1:0] expect_row;
+  // One bit above the largest legal count, so that an excess shows instead of wrapping
+  localparam int IN_FLIGHT_W = $clog2(NUM_BUFS + 2) + 1;
+
+  logic                   accept;
+  logic                   req_fire;
+  logic [IN_FLIGHT_W-1:0] in_flight;
+  logic [ CHAN_ROW_W-1:0] expect_row;
 
   // Read by an assertion only, which lint without --assert does not see.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [   N_LOG_W-1:0] job_n_log;
+  logic [    N_LOG_W-1:0] job_n_log;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign accept    = job_valid && rr_ready && cb_ready;
@@ -60,7 +63,7 @@ module ksc_rate_recovery_chk
       in_flight  <= '0;
       expect_row <= '0;
     end else begin
-      in_flight <= in_flight + 3'(accept) - 3'(chan_valid && chan_last);
+      in_flight <= in_flight + IN_FLIGHT_W'(accept) - IN_FLIGHT_W'(chan_valid && chan_last);
       if (chan_valid) expect_row <= chan_last ? '0 : chan_row + 1'b1;
     end
   end
@@ -72,7 +75,7 @@ module ksc_rate_recovery_chk
   a_ready_reset :
   assert property (@(posedge clk) !rst_n |-> !rr_ready);
   a_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) in_flight <= 3'(NUM_BUFS + 1));
+  assert property (@(posedge clk) disable iff (!rst_n) in_flight <= IN_FLIGHT_W'(NUM_BUFS + 1));
   a_last_owned :
   assert property (@(posedge clk) disable iff (!rst_n) chan_valid && chan_last |-> in_flight != '0);
   a_job_code_length :

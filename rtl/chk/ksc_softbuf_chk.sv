@@ -4,7 +4,9 @@
 
 module ksc_softbuf_chk
   import ksc_pkg::*;
-(
+#(
+    parameter int SEG_ADDR_W
+) (
     input logic                                                        clk,
     input logic                                                        rst_n,
     input logic                                                        tready,
@@ -34,7 +36,6 @@ module ksc_softbuf_chk
 );
 
   localparam int SUM_W = ROW_ADDR_W + 6;
-  localparam int SEG_ADDR_W = 8;
   localparam int MAX_READ_WAIT = 4;
 
   // Region fields only

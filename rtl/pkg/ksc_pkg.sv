@@ -91,20 +91,25 @@ package ksc_pkg;
   localparam int AXI_STRB_W = AXI_DATA_W / 8;
   localparam int AXI_ID_W = 4;
   localparam int AXI_LEN_W = 8;
+  localparam int AXI_SIZE_W = 3;
+  localparam int AXI_BURST_W = 2;
+  localparam int AXI_RESP_W = 2;
   localparam int APB_ADDR_W = 12;
   localparam int APB_DATA_W = 32;
+  localparam int APB_STRB_W = APB_DATA_W / 8;
+  localparam int APB_PROT_W = 3;
   localparam int AXIS_DATA_W = LANES * 8;
   localparam int AXIS_KEEP_W = LANES;
   localparam int AXIS_USER_W = 12;
 
   typedef logic [AXI_ADDR_W-1:0] axi_addr_t;
 
-  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
-  localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
-  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
-  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
-  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
-  localparam logic [2:0] AXI_SIZE_16B = 3'd4;
+  localparam logic [AXI_RESP_W-1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [AXI_RESP_W-1:0] AXI_RESP_EXOKAY = 2'b01;
+  localparam logic [AXI_RESP_W-1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [AXI_RESP_W-1:0] AXI_RESP_DECERR = 2'b11;
+  localparam logic [AXI_BURST_W-1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [AXI_SIZE_W-1:0] AXI_SIZE_16B = 3'd4;
 
   localparam int DESC_BURST_MAX = 8;
   localparam int DESC_BURSTS_OUT = 4;
