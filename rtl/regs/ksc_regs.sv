@@ -57,7 +57,7 @@ module ksc_regs
     SEL_SLOT_CTRL
   } reg_sel_e;
 
-  // Second decode group, kept apart so that each enum fits five bits
+  // Array registers, a second enum so that each fits five bits
   typedef enum logic [2:0] {
     ARR_NONE,
     ARR_COMMIT,
@@ -289,7 +289,7 @@ module ksc_regs
   // Gate settings per aggregation level
   // ==========================================================================
 
-  // GATE_AL[a] holds gate_al_cfg_t from bit 0 up, and bits past it read 0.
+  // GATE_AL words, unused upper bits read 0
   localparam int GATE_AL_W = $bits(gate_al_cfg_t);
   localparam int GATE_AL_WORDS = REG_GATE_AL_STRIDE / REG_BYTES;
   localparam int GATE_AL_WORD_W = $clog2(GATE_AL_WORDS);
@@ -365,7 +365,7 @@ module ksc_regs
     end
   end
 
-  // A ring of size 0 is never fetched, so it holds no entry at all.
+  // Ring capacity, none at size 0
   ring_space_t [NUM_CARRIERS-1:0] ring_capacity;
   ring_space_t [NUM_CARRIERS-1:0] ring_used;
 
@@ -567,7 +567,7 @@ module ksc_regs
     err_event[ERR_PROD_OVERFLOW] = err_event[ERR_PROD_OVERFLOW] || (prod_reject != '0);
     err_event[ERR_SIZE_IGNORED]  = err_event[ERR_SIZE_IGNORED] || size_ignored;
 
-    // a bit rises when it is clear after this cycle's W1C
+    // rising bits, after this cycle's W1C
     err_clear                    = wr_sel(SEL_ERR_STATUS) ? wdata[ERR_W-1:0] : '0;
     err_rise                     = err_event & ~(err_status_q & ~err_clear);
 
@@ -615,7 +615,7 @@ module ksc_regs
       if (res.wr_error) err_addr_q <= res.wr_error_addr;
       if (cap_write) carrier_cap_q <= cap_value;
 
-      // W1C flags, where a new event wins over the clear
+      // W1C flags, event wins over clear
       slot_done_q  <= (slot_done_q & ~slot_done_clear) | ctx.close;
       abort_done_q <= (abort_done_q & ~abort_done_clear) | ring.abort_done;
       prod_ovf_q   <= (prod_ovf_q & ~prod_ovf_clear) | prod_reject;
@@ -796,7 +796,7 @@ module ksc_regs
     irq            = irq_q;
   end
 
-  // strobes and protection are ignored, every write is a full word
+  // PSTRB and PPROT unused, full-word writes
   logic unused_apb;
   assign unused_apb = ^{apb.pstrb, apb.pprot};
 
