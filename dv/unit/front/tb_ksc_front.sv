@@ -6,6 +6,7 @@ module tb_ksc_front;
   import ksc_pkg::*;
   import ksc_front_ref_pkg::*;
   import ksc_unit_tb_pkg::*;
+  import ksc_unit_bus_pkg::*;
 
   // ==========================================================================
   // Clock, reset and units
@@ -105,22 +106,17 @@ module tb_ksc_front;
   // One complete packet of a region, LLRs of the whole 8-bit range
   task automatic stream_region(input int x, input int c, input int max_gap);
     int rows, first, lane_value;
+    logic [AXIS_DATA_W-1:0] data;
     rows  = (region_cces[x][c] * CCE_LLRS + LANES - 1) / LANES;
     first = int'(ctx.cfg[x].region_base[c]) * REGION_UNIT_ROWS * LANES;
     for (int r = 0; r < rows; r++) begin
       if (max_gap > 0) repeat ($urandom_range(max_gap)) tick();
-      axis.tvalid = 1'b1;
-      axis.tkeep = '1;
-      axis.tlast = (r == rows - 1);
-      axis.tuser = '0;
-      axis.tuser[TUSER_FIRST_BIT] = (r == 0);
-      axis.tuser[TUSER_CARRIER_LSB+:CARRIER_W] = CARRIER_W'(c);
-      axis.tuser[TUSER_SLOT_LSB+:SLOT_W] = ctx.cfg[x].slot;
       for (int lane = 0; lane < LANES; lane++) begin
         lane_value = $signed(8'($urandom()));
-        axis.tdata[lane*8+:8] = 8'(lane_value);
+        data[lane*8+:8] = 8'(lane_value);
         shadow[x][first+r*LANES+lane] = clamp31(lane_value);
       end
+      axis_beat(axis, r == 0, r == rows - 1, c, int'(ctx.cfg[x].slot), data);
       forever begin
         @(negedge clk);
         if (axis.tready) break;
@@ -248,17 +244,13 @@ module tb_ksc_front;
     out_row        = 0;
     codewords_done = 0;
     rst_n          = 1'b0;
-    axis.tvalid    = 1'b0;
-    axis.tdata     = '0;
-    axis.tkeep     = '0;
-    axis.tlast     = 1'b0;
-    axis.tuser     = '0;
-    ctx.open       = '0;
-    ctx.valid      = '0;
-    ctx.cfg        = '0;
-    ctx.close      = '0;
-    job.cb_ready   = 1'b1;
-    job.cancel     = '0;
+    axis_idle(axis);
+    ctx.open     = '0;
+    ctx.valid    = '0;
+    ctx.cfg      = '0;
+    ctx.close    = '0;
+    job.cb_ready = 1'b1;
+    job.cancel   = '0;
     job_idle(job);
 
     // Two contexts, eight regions each, sizes not multiples of 4 CCEs. Region 6 starts between

@@ -5,6 +5,7 @@
 module tb_ksc_softbuf;
   import ksc_pkg::*;
   import ksc_unit_tb_pkg::*;
+  import ksc_unit_bus_pkg::*;
 
   // ==========================================================================
   // Clock, reset and interfaces
@@ -519,14 +520,7 @@ module tb_ksc_softbuf;
   task automatic send_beat(input bit first, input bit last, input int carrier, input int slot,
                            input int gap = 0);
     repeat (gap) tick();
-    axis.tvalid                              = 1'b1;
-    axis.tdata                               = random_beat();
-    axis.tkeep                               = '1;
-    axis.tlast                               = last;
-    axis.tuser                               = '0;
-    axis.tuser[TUSER_FIRST_BIT]              = first;
-    axis.tuser[TUSER_CARRIER_LSB+:CARRIER_W] = CARRIER_W'(carrier);
-    axis.tuser[TUSER_SLOT_LSB+:SLOT_W]       = SLOT_W'(slot);
+    axis_beat(axis, first, last, carrier, slot, random_beat());
     forever begin
       @(negedge clk);
       if (axis.tready) break;
@@ -1350,13 +1344,9 @@ module tb_ksc_softbuf;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    rst_n            = 1'b0;
-    rst_past         = 1'b0;
-    axis.tvalid      = 1'b0;
-    axis.tdata       = '0;
-    axis.tkeep       = '0;
-    axis.tlast       = 1'b0;
-    axis.tuser       = '0;
+    rst_n    = 1'b0;
+    rst_past = 1'b0;
+    axis_idle(axis);
     ctx.open         = '0;
     ctx.valid        = '0;
     ctx.cfg          = '0;

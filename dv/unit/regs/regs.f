@@ -7,6 +7,8 @@ rtl/if/ksc_res_if.sv
 rtl/if/ksc_evt_if.sv
 rtl/if/ksc_rec_if.sv
 rtl/if/ksc_axi_wr_if.sv
+rtl/if/ksc_axis_if.sv
+dv/unit/common/ksc_unit_bus_pkg.sv
 -f rtl/regs/regs.f
 -f rtl/result/result.f
 rtl/chk/ksc_regs_chk.sv

@@ -11,6 +11,7 @@ module tb_regs #(
 );
   import ksc_pkg::*;
   import ksc_unit_tb_pkg::*;
+  import ksc_unit_bus_pkg::*;
 
   // ==========================================================================
   // Settings
@@ -222,9 +223,8 @@ module tb_regs #(
 
   task automatic apply_reset(input int cycles);
     @(negedge clk);
-    rst_n       = 1'b0;
-    apb.psel    = 1'b0;
-    apb.penable = 1'b0;
+    rst_n = 1'b0;
+    apb_idle(apb);
     env_defaults();
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
@@ -1374,14 +1374,8 @@ module tb_regs #(
   // ==========================================================================
 
   initial begin
-    rst_n  = 1'b0;
-    apb.psel    = 1'b0;
-    apb.penable = 1'b0;
-    apb.pwrite  = 1'b0;
-    apb.paddr   = '0;
-    apb.pwdata  = '0;
-    apb.pstrb   = '0;
-    apb.pprot   = '0;
+    rst_n = 1'b0;
+    apb_idle(apb);
     env_defaults();
     build_table();
     bus_free_at = -1;

@@ -7,6 +7,7 @@
 module tb_event_timing;
   import ksc_pkg::*;
   import ksc_unit_tb_pkg::*;
+  import ksc_unit_bus_pkg::*;
 
   // ==========================================================================
   // Settings
@@ -351,14 +352,7 @@ module tb_event_timing;
 
   task automatic send_first_beat(input int slot, input longint at);
     wait_until(at);
-    axis.tvalid                              = 1'b1;
-    axis.tdata                               = '0;
-    axis.tkeep                               = '1;
-    axis.tlast                               = 1'b0;
-    axis.tuser                               = '0;
-    axis.tuser[TUSER_FIRST_BIT]              = 1'b1;
-    axis.tuser[TUSER_SLOT_LSB+:SLOT_W]       = SLOT_W'(slot);
-    axis.tuser[TUSER_CARRIER_LSB+:CARRIER_W] = '0;
+    axis_beat(axis, 1'b1, 1'b0, 0, slot, '0);
     @(negedge clk);
     check(axis.tready, "first beat not taken in its cycle");
     tick();
@@ -451,14 +445,9 @@ module tb_event_timing;
   // ==========================================================================
 
   initial begin
-    rst_n              = 1'b0;
-    apb.psel           = 1'b0;
-    apb.penable        = 1'b0;
-    apb.pwrite         = 1'b0;
-    apb.paddr          = '0;
-    apb.pwdata         = '0;
-    apb.pstrb          = '1;
-    apb.pprot          = '0;
+    rst_n = 1'b0;
+    apb_idle(apb);
+    axis_idle(axis);
     ctx.close          = '0;
     ring.cons          = '0;
     ring.abort_pending = '0;
@@ -467,11 +456,6 @@ module tb_event_timing;
     ring.idle          = 1'b1;
     evt_sched.err      = '0;
     evt_sched.cnt      = '0;
-    axis.tvalid        = 1'b0;
-    axis.tdata         = '0;
-    axis.tkeep         = '0;
-    axis.tlast         = 1'b0;
-    axis.tuser         = '0;
     rd.req_valid       = 1'b0;
     rd.req_bank        = '0;
     rd.req_row         = '0;
