@@ -309,7 +309,7 @@ package ksc_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_GATE_AL = 12'h2C0;
   localparam int REG_GATE_AL_STRIDE = 'h8;
 
-  // ID: block identifier and release 1.0
+  // ID fields, release 1.0
   localparam int ID_MINOR_LSB = 0;
   localparam int ID_MAJOR_LSB = 4;
   localparam int ID_BLOCK_LSB = 8;
