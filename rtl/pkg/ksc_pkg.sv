@@ -91,20 +91,25 @@ package ksc_pkg;
   localparam int AXI_STRB_W = AXI_DATA_W / 8;
   localparam int AXI_ID_W = 4;
   localparam int AXI_LEN_W = 8;
+  localparam int AXI_SIZE_W = 3;
+  localparam int AXI_BURST_W = 2;
+  localparam int AXI_RESP_W = 2;
   localparam int APB_ADDR_W = 12;
   localparam int APB_DATA_W = 32;
+  localparam int APB_STRB_W = APB_DATA_W / 8;
+  localparam int APB_PROT_W = 3;
   localparam int AXIS_DATA_W = LANES * 8;
   localparam int AXIS_KEEP_W = LANES;
   localparam int AXIS_USER_W = 12;
 
   typedef logic [AXI_ADDR_W-1:0] axi_addr_t;
 
-  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
-  localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
-  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
-  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
-  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
-  localparam logic [2:0] AXI_SIZE_16B = 3'd4;
+  localparam logic [AXI_RESP_W-1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [AXI_RESP_W-1:0] AXI_RESP_EXOKAY = 2'b01;
+  localparam logic [AXI_RESP_W-1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [AXI_RESP_W-1:0] AXI_RESP_DECERR = 2'b11;
+  localparam logic [AXI_BURST_W-1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [AXI_SIZE_W-1:0] AXI_SIZE_16B = 3'd4;
 
   localparam int DESC_BURST_MAX = 8;
   localparam int DESC_BURSTS_OUT = 4;
@@ -304,7 +309,15 @@ package ksc_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_GATE_AL = 12'h2C0;
   localparam int REG_GATE_AL_STRIDE = 'h8;
 
-  localparam logic [31:0] KSC_ID_VALUE = 32'h4B53_4C01;
+  // ID fields, release 1.0
+  localparam int ID_MINOR_LSB = 0;
+  localparam int ID_MAJOR_LSB = 4;
+  localparam int ID_BLOCK_LSB = 8;
+  localparam int ID_RELEASE_W = 4;
+  localparam int ID_BLOCK_W = 24;
+  localparam logic [ID_BLOCK_W-1:0] ID_BLOCK = 24'h4B_534C;
+  localparam logic [ID_RELEASE_W-1:0] ID_MAJOR = 4'd1;
+  localparam logic [ID_RELEASE_W-1:0] ID_MINOR = 4'd0;
 
   // CTRL
   localparam int CTRL_ENABLE_BIT = 0;
@@ -331,9 +344,10 @@ package ksc_pkg;
     ERR_STREAM_OVERRUN = 4,
     ERR_STREAM_TRUNC   = 5,
     ERR_DESC_BUS       = 6,
-    ERR_DESC_INVALID   = 7
+    ERR_DESC_INVALID   = 7,
+    ERR_SIZE_IGNORED   = 8
   } err_bit_e;
-  localparam int ERR_W = 8;
+  localparam int ERR_W = 9;
 
   // SLOT_CTRL
   localparam int SLOT_CTRL_ET_BIT = 0;
