@@ -130,6 +130,10 @@ module ksc_core
 
   core_state_e                   state_q;
   logic                          start;
+  logic                          drop;
+  logic                          next_full;
+  logic                          next_cancel_q;
+  logic                          chan_stale_q;
   logic                          chan_full;
   logic                          walk_done;
   logic        [    GROUP_W-1:0] group_q;
@@ -139,8 +143,35 @@ module ksc_core
   logic                          gate_reject;
   logic        [DEC_CYCLE_W-1:0] cycles_q;
 
-  assign start      = (state_q == CORE_IDLE) && code_full_q && chan_full;
+  // Input buffer
+  assign next_full  = code_full_q && chan_full && !chan_stale_q;
+  assign start      = (state_q == CORE_IDLE) && next_full && !next_cancel_q;
+  assign drop       = next_full && next_cancel_q;
   assign cancel_now = dec.cancel[group_q];
+
+  // A cancelled group in the input buffer is dropped at once, also behind a running decode, so a
+  // cancel never waits for another group's decode. The cancel lookup is registered. This is safe
+  // because a flag stays set until its group retires, and the parameter word that sets
+  // group_next_q is never the last code word.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_cancel_q <= 1'b0;
+    end else begin
+      next_cancel_q <= dec.cancel[group_next_q];
+    end
+  end
+
+  // The LLR array clears chan_full only on a swap, which would replace the running decode's
+  // channel, so a dropped buffer is masked here until the next codeword's last row.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chan_stale_q <= 1'b0;
+    end else if (chan.valid && (chan.core == CORE_W'(CORE_ID)) && chan.last) begin
+      chan_stale_q <= 1'b0;
+    end else if (drop) begin
+      chan_stale_q <= 1'b1;
+    end
+  end
 
   // The walk stops on a registered cancel to keep the cancel select off the issue path.
   always_ff @(posedge clk) begin
@@ -156,7 +187,7 @@ module ksc_core
       code_full_q <= 1'b0;
     end else if (code_valid_q && code_last_q) begin
       code_full_q <= 1'b1;
-    end else if (start) begin
+    end else if (start || drop) begin
       code_full_q <= 1'b0;
     end
   end
@@ -188,8 +219,8 @@ module ksc_core
           if (start) begin
             group_q     <= group_next_q;
             cycles_q    <= DEC_CYCLE_W'(1);
-            cancelled_q <= dec.cancel[group_next_q];
-            state_q     <= dec.cancel[group_next_q] ? CORE_RESULT : CORE_INIT;
+            cancelled_q <= 1'b0;
+            state_q     <= CORE_INIT;
           end
         end
         CORE_INIT: state_q <= CORE_RUN;
@@ -282,6 +313,7 @@ module ksc_core
 
   assign dec.res_valid   = res_valid_q;
   assign dec.start       = start;
+  assign dec.drop        = drop;
   assign dec.start_group = group_next_q;
   assign dec.busy        = (state_q != CORE_IDLE) || res_valid_q;
 
@@ -349,6 +381,7 @@ module ksc_core
         .param      (code_param),
         .settings   (ctx.cfg[ctx_next_q].gate_al),
         .start      (start),
+        .drop       (drop),
         .enable     (ctx.cfg[ctx_next_q].gate_en && (dtype_next_q == DTYPE_W'(DESC_DCI))),
         .node_done  (node.done),
         .best_metric(node.best),

@@ -15,6 +15,7 @@ module ksc_gate
     /* verilator lint_on UNUSEDSIGNAL */
     input  gate_al_cfg_t [  GATE_AL_NUM-1:0]            settings,
     input  logic                                        start,
+    input  logic                                        drop,
     input  logic                                        enable,
     input  logic                                        node_done,
     input  metric_abs_t                                 best_metric,
@@ -79,7 +80,8 @@ module ksc_gate
 
   // The row registered in the start cycle was written before the swap, so it still belongs to
   // the buffer that the new decode reads. At most 64 rows of 8 magnitudes below 127 fit one
-  // buffer, so the sum cannot overflow.
+  // buffer, so the sum cannot overflow. A dropped buffer's sum is discarded, because the next
+  // buffer's rows come only after the drop.
   logic [MASS_W-1:0] mass_sum;
   logic [MASS_W-1:0] mass_next_q;
   logic [MASS_W-1:0] mass_q;
@@ -89,7 +91,7 @@ module ksc_gate
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mass_next_q <= '0;
-    end else if (start) begin
+    end else if (start || drop) begin
       mass_next_q <= '0;
     end else begin
       mass_next_q <= mass_sum;

@@ -5,7 +5,10 @@
 interface ksc_dec_if;
   import ksc_pkg::*;
 
+  // start_group names the buffered group, which leaves the input buffer on a start or a drop.
+  // A drop frees the buffer without a decode or a result, because the group is cancelled.
   logic                                      start;
+  logic                                      drop;
   logic         [    GROUP_W-1:0]            start_group;
   logic                                      busy;
   logic         [TABLE_DEPTH-1:0]            cancel;
@@ -20,12 +23,12 @@ interface ksc_dec_if;
   logic         [DEC_CYCLE_W-1:0]            res_cycles;
 
   modport core(
-      output start, start_group, busy, res_valid, res_group, res_status, res_rnti, res_payload,
+      output start, drop, start_group, busy, res_valid, res_group, res_status, res_rnti, res_payload,
                res_cycles,
       input cancel, res_ready
   );
   modport sched(
-      input start, start_group, busy, res_valid, res_group, res_status, res_rnti, res_payload,
+      input start, drop, start_group, busy, res_valid, res_group, res_status, res_rnti, res_payload,
                 res_cycles,
       output cancel, res_ready
   );

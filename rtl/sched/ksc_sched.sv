@@ -41,6 +41,7 @@ module ksc_sched
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
     assign core.start[c]       = dec[c].start;
+    assign core.drop[c]        = dec[c].drop;
     assign core.busy[c]        = dec[c].busy;
     assign core.res_valid[c]   = dec[c].res_valid;
     assign core.res_status[c]  = dec[c].res_status;

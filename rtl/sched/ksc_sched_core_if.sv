@@ -10,6 +10,7 @@ interface ksc_sched_core_if #(
 
   // core ports
   logic         [NUM_CORES-1:0]                           start;
+  logic         [NUM_CORES-1:0]                           drop;
   logic         [NUM_CORES-1:0]                           busy;
   logic         [NUM_CORES-1:0]                           res_valid;
   logic         [NUM_CORES-1:0]                           res_ready;
@@ -22,8 +23,11 @@ interface ksc_sched_core_if #(
   entry_vec_t   [NUM_CORES-1:0]                           head_members;
   logic         [NUM_CORES-1:0]                           pop;
 
-  modport top(output start, busy, res_valid, res_status, res_rnti, res_payload, input res_ready);
-  modport dispatch(input start, busy, res_valid, pop, output head_valid, head_members);
+  modport top(
+      output start, drop, busy, res_valid, res_status, res_rnti, res_payload,
+      input res_ready
+  );
+  modport dispatch(input start, drop, busy, res_valid, pop, output head_valid, head_members);
   modport retire(
       input res_valid, res_status, res_rnti, res_payload, head_valid, head_members,
       output res_ready, pop

@@ -2,8 +2,7 @@
 // ksc_sched_disp_if.sv : oldest ready group from table to dispatch
 // ----------------------------------------------------------------------------
 
-// take commits the registered pick. One cycle later grp_valid says whether the group was still
-// ready, and grp_* describe it for that one cycle.
+// grp_* hold for the one cycle after take. grp_valid is low when the pick was no longer ready.
 interface ksc_sched_disp_if;
   import ksc_pkg::*;
   import ksc_sched_pkg::*;
@@ -15,13 +14,14 @@ interface ksc_sched_disp_if;
   cand_t      grp_cand;
   entry_vec_t grp_members;
   entry_vec_t cancel;
+  entry_vec_t drop;
 
   modport store(
       output pick_valid, grp_valid, grp_leader, grp_cand, grp_members, cancel,
-      input take
+      input take, drop
   );
   modport dispatch(
       input pick_valid, grp_valid, grp_leader, grp_cand, grp_members, cancel,
-      output take
+      output take, drop
   );
 endinterface

@@ -31,7 +31,7 @@ module ksc_sched_dispatch
   logic                                        avail_any;
   logic       [   CORE_W-1:0]                  choice;
 
-  // An idle core is preferred, then the lowest index
+  // Idle core first, then lowest index
   always_comb begin
     choice = '0;
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -47,7 +47,7 @@ module ksc_sched_dispatch
   end
 
   // ==========================================================================
-  // Take, then load the job one cycle later
+  // Take and job load
   // ==========================================================================
 
   logic                      busy_q;
@@ -64,6 +64,7 @@ module ksc_sched_dispatch
   assign job_move  = job_valid_q && job.rr_ready && job.cb_ready;
   assign load      = busy_q && disp.grp_valid;
 
+  // Control state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy_q      <= 1'b0;
@@ -77,6 +78,7 @@ module ksc_sched_dispatch
     end
   end
 
+  // Job fields
   always_ff @(posedge clk) begin
     if (load) begin
       job_group_q <= disp.grp_leader;
@@ -86,6 +88,7 @@ module ksc_sched_dispatch
     end
   end
 
+  // Job port
   assign job.valid     = job_valid_q;
   assign job.group     = job_group_q;
   assign job.core      = job_core_q;
@@ -102,6 +105,8 @@ module ksc_sched_dispatch
   // Next-buffer claims and dispatched groups per core
   // ==========================================================================
 
+  // A drop removes the claimed group at the queue tail and a pop the started group at the head,
+  // so both can act in one cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       claimed_q <= '0;
@@ -111,12 +116,24 @@ module ksc_sched_dispatch
         logic push;
         push = load && (sel_core_q == CORE_W'(c));
         if (push) claimed_q[c] <= 1'b1;
-        else if (core.start[c]) claimed_q[c] <= 1'b0;
-        qcnt_q[c] <= qcnt_q[c] + QUEUE_CNT_W'(push) - QUEUE_CNT_W'(core.pop[c]);
+        else if (core.start[c] || core.drop[c]) claimed_q[c] <= 1'b0;
+        qcnt_q[c] <= qcnt_q[c] + QUEUE_CNT_W'(push) - QUEUE_CNT_W'(core.pop[c]) -
+            QUEUE_CNT_W'(core.drop[c]);
       end
     end
   end
 
+  // Members of dropped groups
+  always_comb begin
+    disp.drop = '0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      for (int k = 0; k < QUEUE_DEPTH; k++) begin
+        if (core.drop[c] && (qcnt_q[c] == QUEUE_CNT_W'(k + 1))) disp.drop |= qmem_q[c][k];
+      end
+    end
+  end
+
+  // Group queues
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CORES; c++) begin
       logic push;
@@ -136,6 +153,7 @@ module ksc_sched_dispatch
     end
   end
 
+  // Queue heads
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
       core.head_valid[c]   = qcnt_q[c] != '0;
@@ -144,17 +162,18 @@ module ksc_sched_dispatch
   end
 
   // ==========================================================================
-  // Decode counter, one pulse per start even when both cores start together
+  // Decode counter
   // ==========================================================================
 
   logic [1:0] decode_pend_q;
   logic       decode_q;
   logic [1:0] decode_total;
 
+  // Starts and drops, one pulse each
   always_comb begin
     decode_total = decode_pend_q;
     for (int c = 0; c < NUM_CORES; c++) begin
-      decode_total = decode_total + 2'(core.start[c]);
+      decode_total = decode_total + 2'(core.start[c] || core.drop[c]);
     end
   end
 
@@ -170,6 +189,7 @@ module ksc_sched_dispatch
 
   assign event_out.decode = decode_q;
 
+  // Busy summary
   assign stat.dispatch_busy = busy_q || job_valid_q || (claimed_q != '0) || (core.busy != '0) ||
       (qcnt_q != '0);
 

@@ -43,6 +43,7 @@ module ksc_sched_table
   entry_vec_t                                        hit_abort;
   entry_vec_t                                        hit_expire;
 
+  // State decode and event hits
   always_comb begin
     for (int e = 0; e < TABLE_DEPTH; e++) begin
       is_free[e]    = state_q[e] == ENT_FREE;
@@ -81,7 +82,7 @@ module ksc_sched_table
   end
 
   // ==========================================================================
-  // Dedup compare, in the cycle before the insert
+  // Dedup compare before insert
   // ==========================================================================
 
   cand_t                          i_cand_q;
@@ -99,8 +100,8 @@ module ksc_sched_table
   entry_vec_t                     key_match;
   logic                           fwd_match;
 
-  // A candidate one stage ahead is not in the table yet, so its group is forwarded. The key
-  // holds the type, and a PBCH candidate never joins, so PBCH groups have one member.
+  // The candidate one stage ahead is not in the table yet, so its group is forwarded. PBCH
+  // candidates never join.
   always_comb begin
     for (int e = 0; e < TABLE_DEPTH; e++) begin
       key_match[e] = open_vec[e] && !ins.cand.pbch && (cand_key(cand_q[e]) == cand_key(ins.cand));
@@ -108,6 +109,7 @@ module ksc_sched_table
     fwd_match = i_valid_q && i_wait && !ins.cand.pbch && (cand_key(i_cand_q) == cand_key(ins.cand));
   end
 
+  // Insert stage valid
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       i_valid_q <= 1'b0;
@@ -116,6 +118,7 @@ module ksc_sched_table
     end
   end
 
+  // Insert stage fields
   always_ff @(posedge clk) begin
     if (ins.valid) begin
       i_cand_q    <= ins.cand;
@@ -142,9 +145,8 @@ module ksc_sched_table
   logic                            i_join;
   entry_vec_t                      commit_vec;
 
-  // A candidate that sat in the check stage's register while a cancel event pulsed passed the
-  // checks before the event and was not yet in the table, so the insert stage also takes the
-  // events of the previous cycle. Without them that candidate would escape the cancel.
+  // The insert also takes the previous cycle's events. A candidate held in the check stage's
+  // register during that pulse would otherwise escape the cancel.
   logic         [NUM_CARRIERS-1:0] abort_evt_q;
   ctx_carrier_t                    expire_evt_q;
 
@@ -158,7 +160,7 @@ module ksc_sched_table
     end
   end
 
-  // An event of the previous cycle came first, so it decides the code over one of this cycle
+  // Older event decides the code
   logic i_old_abort;
   logic i_old_expire;
   logic i_first_abort;
@@ -168,6 +170,7 @@ module ksc_sched_table
   assign i_first_abort = (i_old_abort || i_old_expire) ? i_old_abort :
       cancel.abort_evt[i_cand_q.carrier];
 
+  // Cancel and code at insert
   assign i_hit_abort = cancel.abort_evt[i_cand_q.carrier] || i_old_abort;
   assign i_hit_expire = i_old_expire ||
       (i_has_ctx_q && cancel.expire_evt[i_cand_q.ctx][i_cand_q.carrier]);
@@ -176,8 +179,7 @@ module ksc_sched_table
   assign i_wait = (i_code_q == RES_NONE) && !i_cancel;
   assign i_target_vec = i_fwd_q ? (entry_vec_t'(1) << i_fwd_gid_q) : i_match_q;
 
-  // A group closes when its dispatch commits, so a join in that cycle starts a new group. A
-  // group that retires as TRUNCATED in this cycle takes no member either.
+  // A join in the commit cycle, or in the cycle a group is truncated, starts a new group
   assign i_join = i_wait && ((i_target_vec & open_vec & ~commit_vec & ~(trunc_q & ~covered_q)) !=
       '0);
   assign i_gid = i_join ? onehot_index(i_target_vec) : alloc_idx_q;
@@ -198,17 +200,20 @@ module ksc_sched_table
   entry_idx_t grp_leader_q;
   entry_vec_t grp_members_q;
 
+  // Ready groups and commit
   assign ready_vec     = open_vec & covered_q;
   assign commit        = disp.take && ((dpick_q & ready_vec) != '0);
   assign commit_vec    = commit ? dpick_q : '0;
   assign commit_leader = onehot_index(dpick_q);
 
+  // Members of the committed group
   always_comb begin
     for (int e = 0; e < TABLE_DEPTH; e++) begin
       commit_members[e] = commit && is_wait[e] && (gid_q[e] == commit_leader);
     end
   end
 
+  // Registered picks
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       dpick_q       <= '0;
@@ -229,7 +234,7 @@ module ksc_sched_table
     end
   end
 
-  // The group's decode mask is the OR of its members' masks
+  // Decode mask of the group
   always_comb begin
     disp.grp_cand = '0;
     for (int e = 0; e < TABLE_DEPTH; e++) begin
@@ -241,6 +246,7 @@ module ksc_sched_table
     end
   end
 
+  // Dispatch port
   assign disp.pick_valid  = dpick_valid_q;
   assign disp.grp_valid   = grp_valid_q;
   assign disp.grp_leader  = grp_leader_q;
@@ -257,6 +263,7 @@ module ksc_sched_table
   logic       rpick_valid_q;
   entry_vec_t rpick_now;
 
+  // Retirable entries
   assign retirable = is_done | (is_disp & ret.members);
   assign rpick_now = ret.advance ? retire_pick : '0;
 
@@ -270,7 +277,7 @@ module ksc_sched_table
     end
   end
 
-  // rpick_q is one-hot or zero, so the fields are picked by an AND-OR tree
+  // AND-OR pick, rpick_q one-hot or zero
   always_comb begin
     logic [$bits(result_e)-1:0] code;
     code            = '0;
@@ -303,8 +310,8 @@ module ksc_sched_table
     ret.sel_code = result_e'(code);
   end
 
-  // The events of the current cycle are applied to every entry before the pick, so the retire
-  // stage does not index them by the picked entry's context and carrier after the wide mux.
+  // Current events per entry ahead of the pick, to keep the context and carrier select off the
+  // wide mux
   always_comb begin
     ret.sel_hit   = 1'b0;
     ret.sel_abort = 1'b0;
@@ -314,6 +321,7 @@ module ksc_sched_table
     end
   end
 
+  // Retire port
   assign ret.sel_valid = rpick_valid_q;
   assign ret.sel_idx   = onehot_index(rpick_q);
 
@@ -388,7 +396,13 @@ module ksc_sched_table
             end
             ENT_DISP: begin
               if (hit) cancel_q[e] <= 1'b1;
-              if (rpick_now[e]) state_q[e] <= ENT_RET;
+              // Dropped group to DONE
+              if (disp.drop[e]) begin
+                state_q[e]   <= ENT_DONE;
+                decoded_q[e] <= 1'b0;
+              end else if (rpick_now[e]) begin
+                state_q[e] <= ENT_RET;
+              end
             end
             ENT_DONE: begin
               if (rpick_now[e]) state_q[e] <= ENT_RET;
@@ -402,7 +416,7 @@ module ksc_sched_table
     end
   end
 
-  // Codes and candidate fields. The first cancel reason is kept.
+  // Codes and candidate fields
   always_ff @(posedge clk) begin
     for (int e = 0; e < TABLE_DEPTH; e++) begin
       if (i_alloc && alloc_vec_q[e]) begin
@@ -427,9 +441,8 @@ module ksc_sched_table
   // Fill level per entry
   // ==========================================================================
 
-  // A fresh entry samples the fill level in its insert cycle, as the entries already in the
-  // table do, rather than keep the check stage's older view. A member that joins in the cycle
-  // its region becomes truncated then leaves WAIT together with its leader.
+  // A new entry samples the fill level in its insert cycle, not the check stage's older view,
+  // so a member that joins as its region is truncated leaves WAIT with its leader.
   logic i_covered_now;
   logic i_trunc_now;
 
@@ -501,6 +514,7 @@ module ksc_sched_table
     end
   end
 
+  // Status port
   assign stat.carrier_marked  = marked_q;
   assign stat.ctx_in_use      = in_use_q;
   assign stat.records_pending = pending_q;
