@@ -16,6 +16,7 @@ module ksc_gate_chk
     input code_param_t                                 param,
     input gate_al_cfg_t [  GATE_AL_NUM-1:0]            settings,
     input logic                                        start,
+    input logic                                        drop,
     input logic                                        enable,
     input logic                                        node_done,
     input metric_abs_t                                 best_metric,
@@ -89,7 +90,10 @@ module ksc_gate_chk
         limit_q     <= limit(settings[code_q.al_log], code_q, mass_next);
         since_start <= 0;
       end else begin
-        if (chan_valid) begin
+        if (drop) begin
+          mass_next <= chan_valid ? row_mass(chan_data) : 0;
+          rows_next <= chan_valid ? 1 : 0;
+        end else if (chan_valid) begin
           mass_next <= mass_next + row_mass(chan_data);
           rows_next <= rows_next + 1;
         end

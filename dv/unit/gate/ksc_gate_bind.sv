@@ -11,6 +11,7 @@ bind ksc_gate ksc_gate_chk u_ksc_gate_chk (
     .param      (param),
     .settings   (settings),
     .start      (start),
+    .drop       (drop),
     .enable     (enable),
     .node_done  (node_done),
     .best_metric(best_metric),

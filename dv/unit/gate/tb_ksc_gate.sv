@@ -60,6 +60,7 @@ module tb_ksc_gate;
       .param      (param),
       .settings   (settings),
       .start      (start),
+      .drop       (1'b0),
       .enable     (enable),
       .node_done  (node_done),
       .best_metric(best_metric),
