@@ -8,6 +8,9 @@ module ksc_core_chk
     input logic                           clk,
     input logic                           rst_n,
     input logic                           start,
+    input logic                           drop,
+    input logic                           next_full,
+    input logic                           next_cancel,
     input logic                           busy,
     input logic                           running,
     input logic                           cancel_running,
@@ -32,13 +35,31 @@ module ksc_core_chk
   // ==========================================================================
 
   a_no_x :
-  assert property (!$isunknown({start, busy, res_valid}));
+  assert property (!$isunknown({start, drop, busy, res_valid}));
 
   a_start_busy :
   assert property (start |=> busy);
 
   a_start_idle :
   assert property (start |-> !running);
+
+  // ==========================================================================
+  // Drop of a cancelled input buffer
+  // ==========================================================================
+
+  // A complete buffer whose group is cancelled leaves within one cycle, whatever the core is
+  // doing. A cancel that rises in the cycle of the start is left to the running decode.
+  a_drop_time :
+  assert property (next_full && next_cancel && !start && !drop |=> drop);
+
+  a_drop_cancelled :
+  assert property (drop |-> next_full && next_cancel && !start);
+
+  a_drop_frees :
+  assert property (drop |=> !next_full);
+
+  c_drop_busy :
+  cover property (drop && running);
 
   // ==========================================================================
   // Result hold

@@ -55,6 +55,8 @@ bind ksc_sched ksc_sched_chk #(
     .job_mask(job.rnti_mask),
     .claimed(u_dispatch.claimed_q),
     .start(core.start),
+    .drop(core.drop),
+    .drop_members(disp.drop),
     .res_valid(core.res_valid),
     .res_ready(core.res_ready),
     .head_valid(core.head_valid),

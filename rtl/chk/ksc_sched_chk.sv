@@ -65,17 +65,19 @@ module ksc_sched_chk
     input logic                   rec_decoded,
 
     // dispatch and cores
-    input logic                 job_valid,
-    input logic                 job_move,
-    input logic [  GROUP_W-1:0] job_group,
-    input logic [          1:0] job_dtype,
-    input logic [ NUM_RNTI-1:0] job_mask,
-    input logic [NUM_CORES-1:0] claimed,
-    input logic [NUM_CORES-1:0] start,
-    input logic [NUM_CORES-1:0] res_valid,
-    input logic [NUM_CORES-1:0] res_ready,
-    input logic [NUM_CORES-1:0] head_valid,
-    input logic                 cancel_unexplained,
+    input logic                       job_valid,
+    input logic                       job_move,
+    input logic       [  GROUP_W-1:0] job_group,
+    input logic       [          1:0] job_dtype,
+    input logic       [ NUM_RNTI-1:0] job_mask,
+    input logic       [NUM_CORES-1:0] claimed,
+    input logic       [NUM_CORES-1:0] start,
+    input logic       [NUM_CORES-1:0] drop,
+    input entry_vec_t                 drop_members,
+    input logic       [NUM_CORES-1:0] res_valid,
+    input logic       [NUM_CORES-1:0] res_ready,
+    input logic       [NUM_CORES-1:0] head_valid,
+    input logic                       cancel_unexplained,
 
     // MIB unit of the retire stage
     input logic mib_in,
@@ -361,6 +363,9 @@ module ksc_sched_chk
     a_start_claimed :
     assert property (@(posedge clk) !rst_n || !start[c] || claimed[c]);
 
+    a_drop_claimed :
+    assert property (@(posedge clk) !rst_n || !drop[c] || (claimed[c] && !start[c]));
+
     a_result_has_group :
     assert property (@(posedge clk) !rst_n || !res_valid[c] || head_valid[c]);
 
@@ -368,6 +373,19 @@ module ksc_sched_chk
     assert property (@(posedge clk) !rst_n || !res_ready[c] || res_valid[c]);
   end
 
+
+  // A dropped group leaves DISP with every member cancelled
+  entry_vec_t disp_vec;
+
+  always_comb begin
+    for (int e = 0; e < TABLE_DEPTH; e++) disp_vec[e] = state[e] == ENT_DISP;
+  end
+
+  a_drop_members :
+  assert property (@(posedge clk) !rst_n || ((drop_members & ~(disp_vec & cancelled)) == '0));
+
+  a_drop_group :
+  assert property (@(posedge clk) !rst_n || (drop == '0) || (drop_members != '0));
 
   // ==========================================================================
   // Descriptor identity per entry
@@ -493,6 +511,51 @@ module ksc_sched_chk
                      ((rec.code == RES_UNDERRUN) && !decoded[free_idx]))));
 
   // ==========================================================================
+  // Cancel to hand-off
+  // ==========================================================================
+
+  // Cycles in which rec_ready is high, from the cycle after the ABORT write (one cycle before the
+  // abort event) or from the expiry event, up to and including the hand-off. An entry that enters
+  // the table already cancelled counts from its first cycle in the table.
+  localparam int CANCEL_BOUND = 300;
+  localparam int CANCEL_WAIT_W = 9;
+
+  logic rec_ready_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) rec_ready_q <= 1'b0;
+    else rec_ready_q <= rec_ready;
+  end
+
+  for (genvar e = 0; e < TABLE_DEPTH; e++) begin : g_cancel
+    logic                     armed_q;
+    logic [CANCEL_WAIT_W-1:0] wait_q;
+    logic                     abort_hit;
+    logic                     expire_hit;
+
+    assign abort_hit  = occ_q[e] && abort_evt[cand[e].carrier];
+    assign expire_hit = occ_q[e] && expire_evt[cand[e].ctx][cand[e].carrier];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || freed[e]) begin
+        armed_q <= 1'b0;
+        wait_q  <= '0;
+      end else if (armed_q) begin
+        if (rec_ready && (wait_q != '1)) wait_q <= wait_q + 1'b1;
+      end else if (abort_hit || expire_hit) begin
+        armed_q <= 1'b1;
+        wait_q  <= CANCEL_WAIT_W'(abort_hit && rec_ready_q) + CANCEL_WAIT_W'(rec_ready);
+      end else if (occ_q[e] && !occ_prev_q[e] && cancelled[e]) begin
+        armed_q <= 1'b1;
+        wait_q  <= CANCEL_WAIT_W'(rec_ready);
+      end
+    end
+
+    a_cancel_bound :
+    assert property (@(posedge clk) !rst_n || !armed_q || (wait_q < CANCEL_WAIT_W'(CANCEL_BOUND)));
+  end
+
+  // ==========================================================================
   // Abort completion
   // ==========================================================================
 
@@ -542,6 +605,66 @@ module ksc_sched_chk
     a_abort_done_time :
     assert property (@(posedge clk) !rst_n || !abort_pending[c] ||
                      (quiet_cnt_q[c] < ABORT_WAIT_W'(2)) || (pend_cnt_q[c] < ABORT_WAIT_W'(4)));
+  end
+
+  // With ENABLE low from the ABORT write on, the quiet cycle comes no later than the cycle after
+  // the later of two: the 68th cycle with rec_ready high from R + 5, where R is the first cycle
+  // with RING_CONS at the snapshot and no read of the ring outstanding, and the 300th from the
+  // cycle after the ABORT write. ENABLE is taken as the scheduler sees it.
+  localparam int RING_SETTLE = 5;
+  localparam int RING_WAIT_W = 7;
+
+  logic enable_qq;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) enable_qq <= 1'b1;
+    else enable_qq <= enable_q;
+  end
+
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_abort_off
+    logic                          off_q;
+    logic                          quiet_seen_q;
+    logic                          ring_seen_q;
+    logic      [              2:0] settle_q;
+    logic      [  RING_WAIT_W-1:0] ring_wait_q;
+    logic      [CANCEL_WAIT_W-1:0] abort_wait_q;
+    logic                          ring_done;
+    ring_idx_t                     past;
+
+    assign past = cons[c] - abort_snap[c];
+    assign ring_done = !past[RING_IDX_W-1] && (reads_q[c] == '0) &&
+        !(arvalid && (arid == AXI_ID_W'(c)));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !abort_pending[c] || enable) begin
+        off_q        <= 1'b0;
+        quiet_seen_q <= 1'b0;
+        ring_seen_q  <= 1'b0;
+        settle_q     <= '0;
+        ring_wait_q  <= '0;
+        abort_wait_q <= '0;
+      end else if (abort_evt[c] && !enable_q && !enable_qq) begin
+        off_q        <= 1'b1;
+        quiet_seen_q <= abort_quiet[c];
+        ring_seen_q  <= ring_done;
+        settle_q     <= 3'(ring_done);
+        abort_wait_q <= CANCEL_WAIT_W'(rec_ready_q) + CANCEL_WAIT_W'(rec_ready);
+      end else if (off_q) begin
+        if (abort_quiet[c]) quiet_seen_q <= 1'b1;
+        if (ring_done) ring_seen_q <= 1'b1;
+        if ((ring_seen_q || ring_done) && (settle_q != 3'(RING_SETTLE)))
+          settle_q <= settle_q + 1'b1;
+        if ((settle_q == 3'(RING_SETTLE)) && rec_ready && (ring_wait_q != '1)) begin
+          ring_wait_q <= ring_wait_q + 1'b1;
+        end
+        if (rec_ready && (abort_wait_q != '1)) abort_wait_q <= abort_wait_q + 1'b1;
+      end
+    end
+
+    a_abort_off_time :
+    assert property (@(posedge clk) !rst_n || !off_q || quiet_seen_q || abort_quiet[c] ||
+                     (ring_wait_q < RING_WAIT_W'(68)) ||
+                     (abort_wait_q < CANCEL_WAIT_W'(CANCEL_BOUND)));
   end
 
 endmodule
