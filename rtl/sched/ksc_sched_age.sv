@@ -20,8 +20,7 @@ module ksc_sched_age
   // Matrix
   // ==========================================================================
 
-  // older_q[i][j], kept for i < j only, is set when entry i arrived before entry j. A new entry
-  // is younger than every other, so its row clears and its column sets.
+  // Only i < j is stored. older_q[i][j] is set when entry i arrived before entry j.
   logic [TABLE_DEPTH-1:0][TABLE_DEPTH-1:0] older_q;
   logic [TABLE_DEPTH-1:0][TABLE_DEPTH-1:0] older_next;
   logic [TABLE_DEPTH-1:0][TABLE_DEPTH-1:0] older;

@@ -2,8 +2,7 @@
 // ksc_sched_cancel_if.sv : abort and deadline events, context state
 // ----------------------------------------------------------------------------
 
-// Both event vectors are one-cycle pulses from registers. Every stage that holds a candidate
-// applies them at the next clock edge.
+// One-cycle registered pulses
 interface ksc_sched_cancel_if;
   import ksc_pkg::*;
   import ksc_sched_pkg::*;

@@ -28,7 +28,7 @@ module ksc_sched_check
   localparam int DCI_E_W = E_W + 1;
 
   // ==========================================================================
-  // Checks 1 to 5, on the returned beat
+  // Checks 1 to 5
   // ==========================================================================
 
   desc_t                    d;
@@ -108,7 +108,7 @@ module ksc_sched_check
     end
   end
 
-  // Candidate rows end at ceil(108 x end / 16) = ceil(27 x end / 4)
+  // Last row, ceil(27 x end / 4)
   always_ff @(posedge clk) begin
     if (beat.valid) begin
       b1_cand_q.cand_id <= beat.err ? '0 : d.cand_id;
@@ -132,7 +132,7 @@ module ksc_sched_check
   end
 
   // ==========================================================================
-  // Checks 6 to 8, against the context and its fill level
+  // Checks 6 to 8
   // ==========================================================================
 
   logic    [    CCE_CNT_W-1:0] region_size;

@@ -53,19 +53,17 @@ module ksc_sched_fetch
   ring_idx_t [NUM_CARRIERS-1:0]                  snap_distance;
 
   // ==========================================================================
-  // Burst sizing, one cycle ahead of the pick
+  // Burst sizing ahead of pick
   // ==========================================================================
 
   logic      [      HELD_W-1:0]                  cap;
 
-  // CARRIER_CAP holds 1 to 8, and 8 carriers at 8 fill the table exactly. The clamp keeps that
-  // bound even if a wider value reaches the port.
+  // Cap clamped to 8
   assign cap = (ring.carrier_cap > CAP_W'(CARRIER_CAP_MAX)) ? HELD_W'(CARRIER_CAP_MAX) :
       HELD_W'(ring.carrier_cap);
 
-  // The ring registers are sampled first, which takes the register block's output paths off
-  // the sizing. A producer index is seen one cycle later, and a ring reset locks the ring for
-  // the two cycles in which sizes are still formed from the old values.
+  // The ring registers are sampled first to keep the register block's outputs off the sizing
+  // path. A ring reset then locks the ring for the two cycles of sizes from old values.
   logic [NUM_CARRIERS-1:0][RING_IDX_W-1:0] prod_q;
   logic [NUM_CARRIERS-1:0][AXI_ADDR_W-1:0] base_q;
   logic [NUM_CARRIERS-1:0][RING_LOG_W-1:0] size_log_q;
@@ -89,9 +87,8 @@ module ksc_sched_fetch
   logic [NUM_CARRIERS-1:0][   BEATS_W-1:0] beats_next;
   logic [NUM_CARRIERS-1:0][   BEATS_W-1:0] abort_beats_next;
 
-  // A burst stops at the producer index, the ring end, a 4 KB page and the carrier's room. Each
-  // limit is clamped to the longest burst on its own and the four meet in a tree of minimums,
-  // which keeps the narrow compares off the end of the wide subtractions.
+  // Burst limits: producer index, ring end, 4 KB page and carrier room. Each is clamped to the
+  // longest burst before the tree of minimums to keep the wide subtractions short.
   function automatic logic [BEATS_W-1:0] smaller(input logic [BEATS_W-1:0] a,
                                                  input logic [BEATS_W-1:0] b);
     return (b < a) ? b : a;
@@ -131,7 +128,7 @@ module ksc_sched_fetch
           BEATS_W'(DESC_BURST_MAX);
       room_beats = (room < HELD_W'(DESC_BURST_MAX)) ? BEATS_W'(room) : BEATS_W'(DESC_BURST_MAX);
 
-      // The fetch pointer can be past the snapshot, as for snap_distance below
+      // Fetch pointer may pass snapshot
       if (ahead[RING_IDX_W-1]) snap_beats = '0;
       else if (ahead < RING_IDX_W'(DESC_BURST_MAX)) snap_beats = BEATS_W'(ahead);
       else snap_beats = BEATS_W'(DESC_BURST_MAX);
@@ -145,9 +142,8 @@ module ksc_sched_fetch
     end
   end
 
-  // The burst size is control state: a stale size from before a reset would issue a burst of a
-  // ring whose producer index has returned to zero. With ENABLE low only a ring with a pending
-  // abort has a size, which ends at its snapshot.
+  // The size is reset, because a stale size would fetch a ring whose producer index has returned
+  // to zero. With ENABLE low only a ring with a pending abort has a size.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       beats_q  <= '0;
@@ -252,7 +248,7 @@ module ksc_sched_fetch
   assign r_ring     = CARRIER_W'(axi.rid);
   assign axi.rready = rready_q;
 
-  // Every beat has a reserved table entry, so read data is never back-pressured
+  // Entries reserved, RREADY always high
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rready_q   <= 1'b0;
@@ -335,11 +331,9 @@ module ksc_sched_fetch
   // Carrier aborts
   // ==========================================================================
 
-  // The table marks its entries one edge after abort_evt and reports the marks one edge later,
-  // so completion waits ABORT_SETTLE cycles before it trusts carrier_marked.
-  // Descriptors posted above the snapshot may already have been fetched, so the consumer index
-  // can be past the snapshot. Ring sizes are at most 2^12, so the sign of the 16-bit distance
-  // tells whether the snapshot has been reached.
+  // Completion waits ABORT_SETTLE cycles, because the table reports its marks two edges after
+  // abort_evt. The consumer index can be past the snapshot, and with rings of at most 2^12 the
+  // sign of the 16-bit distance tells whether it was reached.
   always_comb begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       snap_distance[c] = cons_q[c] - snap_q[c];

@@ -2,7 +2,7 @@
 // ksc_sched_ins_if.sv : checked descriptor into the candidate table
 // ----------------------------------------------------------------------------
 
-// code is RES_NONE for a candidate that passed every check.
+// code RES_NONE when every check passed
 interface ksc_sched_ins_if;
   import ksc_pkg::*;
   import ksc_sched_pkg::*;

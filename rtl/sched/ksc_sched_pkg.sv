@@ -24,7 +24,7 @@ package ksc_sched_pkg;
   localparam logic [AL_LOG_W-1:0] PBCH_AL_LOG = AL_LOG_W'(3);
   localparam logic [NUM_RNTI-1:0] PBCH_RNTI_MASK = NUM_RNTI'(1);
 
-  // Span of ring indices below an abort snapshot, the largest ring size
+  // Abort span, largest ring
   localparam logic [RING_IDX_W-1:0] ABORT_SPAN = RING_IDX_W'(1 << RING_LOG_MAX);
 
   typedef logic [TABLE_DEPTH-1:0] entry_vec_t;
@@ -35,8 +35,7 @@ package ksc_sched_pkg;
   // Entry life cycle
   // ==========================================================================
 
-  // WAIT holds an accepted candidate, DISP a dispatched one, DONE a record whose code is fixed
-  // and RET an entry picked for hand-off.
+  // WAIT accepted, DISP dispatched, DONE code fixed, RET picked for hand-off
   typedef enum logic [2:0] {
     ENT_FREE = 3'd0,
     ENT_WAIT = 3'd1,
@@ -84,7 +83,7 @@ package ksc_sched_pkg;
     logic [A_W-1:0]       a;
   } group_key_t;
 
-  // Only the key fields of the candidate are read
+  // Key fields only
   // verilator lint_off UNUSEDSIGNAL
   function automatic group_key_t cand_key(input cand_t c);
     group_key_t k;
@@ -102,7 +101,7 @@ package ksc_sched_pkg;
   // Region coverage
   // ==========================================================================
 
-  // A candidate is covered once the fill level reaches its last row or the region is complete
+  // Coverage by the fill level
   function automatic logic region_covers(input logic [REGION_ROWS_W-1:0] rows, input logic complete,
                                          input logic [REGION_ROWS_W-1:0] need_rows);
     return (rows >= need_rows) || complete;
@@ -112,8 +111,7 @@ package ksc_sched_pkg;
   // Cancel codes
   // ==========================================================================
 
-  // The abort wins a tie with a deadline. A waiting candidate whose soft bits are incomplete
-  // is an underrun.
+  // Abort wins a tie
   function automatic result_e cancel_code(input logic abort_hit, input logic dispatched,
                                           input logic covered);
     if (abort_hit) return RES_ABORTED;
@@ -134,8 +132,7 @@ package ksc_sched_pkg;
     return idx;
   endfunction
 
-  // Lowest set bit in two levels, groups of PICK_GROUP entries and then the group, which keeps
-  // the carry chain of v & -v off the allocation path.
+  // Lowest set bit in two levels, which keeps the carry chain of v & -v off the allocation path
   localparam int PICK_GROUP = (TABLE_DEPTH % 8 == 0) ? 8 : TABLE_DEPTH;
   localparam int PICK_GROUPS = TABLE_DEPTH / PICK_GROUP;
 

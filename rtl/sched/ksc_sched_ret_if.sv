@@ -2,9 +2,8 @@
 // ksc_sched_ret_if.sv : entry picked for hand-off, from table to retire
 // ----------------------------------------------------------------------------
 
-// advance moves the retire pipeline. members lists the entries of the decode result being
-// retired that may still be picked. sel_hit and sel_abort give the cancel events of the current
-// cycle on the picked entry, formed per entry ahead of the pick.
+// sel_hit and sel_abort carry the current cycle's cancel events on the picked entry, formed per
+// entry ahead of the pick.
 interface ksc_sched_ret_if;
   import ksc_pkg::*;
   import ksc_sched_pkg::*;

@@ -25,8 +25,7 @@ module ksc_sched_retire
   // Cancel while in flight
   // ==========================================================================
 
-  // Only a decoded member can still change its code. A code fixed by the descriptor checks or
-  // by an earlier cancel stays.
+  // Decoded and not yet cancelled
   function automatic logic cancel_hit(
       input logic [NUM_CARRIERS-1:0] abort_evt, input ctx_carrier_t expire_evt,
       input logic [CTX_W-1:0] ctx_idx, input logic [CARRIER_W-1:0] carrier, input logic decoded,
@@ -50,7 +49,7 @@ module ksc_sched_retire
   entry_vec_t                  fire_vec;
   logic                        last_fire;
 
-  // Core 0 goes first when both results arrive together
+  // Core 0 first on a tie
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
       offer[c] = core.res_valid[c] && !res_ready_q[c] && core.head_valid[c];
@@ -62,6 +61,7 @@ module ksc_sched_retire
     accept = !act_q && (offer != '0);
   end
 
+  // Result accept and release
   assign last_fire = act_q && fire && ((rem_q & ~fire_vec) == '0);
 
   always_ff @(posedge clk) begin
@@ -90,6 +90,7 @@ module ksc_sched_retire
     end
   end
 
+  // Core and table ports
   assign core.res_ready = res_ready_q;
   assign core.pop       = res_ready_q;
   assign ret.members    = act_q ? rem_q : '0;
@@ -98,8 +99,7 @@ module ksc_sched_retire
   // Best RNTI order of the active result
   // ==========================================================================
 
-  // better_q[r][s] is set when RNTI index s passes with a smaller metric than r, or the same
-  // metric and a lower index. Each member then takes the unbeaten index of its own mask.
+  // better_q[r][s]: index s passes with a smaller metric than r, or an equal one and lower index
   rnti_result_t [NUM_RNTI-1:0]               res;
   logic         [NUM_RNTI-1:0]               found_q;
   logic         [NUM_RNTI-1:0][NUM_RNTI-1:0] better_q;
@@ -117,12 +117,13 @@ module ksc_sched_retire
   end
 
   // ==========================================================================
-  // Pipeline: P1 entry fields, P2 member choice, output register
+  // Pipeline P1, P2 and record
   // ==========================================================================
 
   logic advance;
   logic out_valid_q;
 
+  // Stall on the writer
   assign advance     = !out_valid_q || rec.ready;
   assign ret.advance = advance;
 
@@ -143,8 +144,8 @@ module ksc_sched_retire
     end
   end
 
-  // The cancel events of the pick cycle are registered beside the entry (p1_late_q) and folded
-  // in one stage later. This keeps the event logic off the wide pick mux.
+  // The pick cycle's cancel events are folded in one stage later (p1_late_q) to keep them off
+  // the wide pick mux.
   logic    p1_late_q;
   logic    p1_late_abort_q;
   logic    p1_cancel;
@@ -181,6 +182,7 @@ module ksc_sched_retire
   logic [  NUM_RNTI-1:0] eligible;
   logic [RNTI_IDX_W-1:0] choice_idx;
 
+  // Member's best RNTI index
   assign eligible = p1_mask_q & found_q;
 
   always_comb begin
@@ -203,6 +205,7 @@ module ksc_sched_retire
   logic       [      PATH_W-1:0] p2_path_q;
   logic                          p2_pbch_q;
 
+  // P2 stage
   assign p2_hit = cancel_hit(
       cancel.abort_evt,
       cancel.expire_evt,
@@ -242,11 +245,9 @@ module ksc_sched_retire
   // MIB of a PBCH member
   // ==========================================================================
 
-  // The unit takes the survivor's payload as the member leaves the table, so its fixed
-  // two-cycle latency ends no later than the cycle in which the member could load the record
-  // register. The output is bypassed in that cycle and held for a later load after a stall.
-  // A PBCH group has one member and the next result is taken only after its hand-off, so the
-  // held value cannot be replaced before it is used.
+  // The unit starts as a decoded member leaves the table, and its output is bypassed into the
+  // record or held after a stall. Nothing replaces a held value, because a PBCH group has one
+  // member, the next result is taken only after its hand-off, and a dropped member is not decoded.
   logic              mib_out_valid;
   logic [PBCH_A-1:0] mib_out;
   logic [PBCH_A-1:0] mib_q;
@@ -295,8 +296,7 @@ module ksc_sched_retire
   logic                p2_payload;
   logic                p2_mib;
 
-  // A cancel in the cycle that loads the record register applies to the loaded record. Early-stop
-  // and gate outcomes do not apply to PBCH, whose result is its CRC check alone.
+  // A cancel in the load cycle applies to the loaded record. PBCH has no early-stop or gate code.
   always_comb begin
     if (!p2_decoded_q || p2_cancel_q) begin
       p2_result = p2_code_q;
@@ -357,8 +357,7 @@ module ksc_sched_retire
     end
   end
 
-  // A MIB record reports the PBCH payload size. Any other record keeps the descriptor's A,
-  // also when a cancel replaces a MIB_FOUND in the record register.
+  // PBCH size on MIB_FOUND only
   always_comb begin
     rec.rec = out_q;
     if (out_q.code == RES_MIB_FOUND) rec.rec.a = A_W'(PBCH_A);

@@ -44,8 +44,8 @@ module ksc_sched_timer
     end
   end
 
-  // The compare is registered, so a carrier expires two cycles after the timer reaches its
-  // deadline. It is blocked in the open cycle, whose timer value is the previous slot's.
+  // Registered compare, so the expiry comes two cycles after the deadline. The open cycle is
+  // blocked, because its timer still holds the previous slot.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reached_q <= '0;
