@@ -11,6 +11,9 @@ module ksc_core_unit_tb;
   // The longest wait for one result: frame load, a decode of up to 650 cycles, a result held for
   // up to 300 cycles and the previous frame's hand-off
   localparam int RESULT_WAIT_MAX = 2000;
+  // A complete buffer of a cancelled group leaves within one cycle in the core, seen here up to
+  // three cycles after the later of the cancel and the frame's last write
+  localparam int DROP_LATENCY_MAX = 3;
 
   // ==========================================================================
   // Clock, reset and design under test
@@ -83,6 +86,18 @@ module ksc_core_unit_tb;
   longint cancel_at          [MAX_FRAMES];
   longint release_at         [MAX_FRAMES];
   bit     cancel_running     [MAX_FRAMES];
+  int     mode_of            [MAX_FRAMES];
+  longint sent_at            [MAX_FRAMES];
+  bit     taken              [MAX_FRAMES];
+  bit     dropped            [MAX_FRAMES];
+  int     next_taken;
+  int     last_started;
+  bit     result_seen        [MAX_FRAMES];
+  int     drops;
+  int     busy_drops;
+  int     drop_busy_min;
+  int     drop_latency_max;
+  int     buffered_pct;
   longint cycle;
   int     cancel_pct;
   int     cancel_latency_max;
@@ -122,7 +137,7 @@ module ksc_core_unit_tb;
           fr.exp_cycles
       ));
       if (tag != "frame") $fatal(1, "frame %0d: bad header tag %s", f, tag);
-      fr.ctx        = f % NUM_CTX;
+      fr.ctx         = f % NUM_CTX;
       fr.gate_en     = 0;
       fr.gate_al_log = 0;
       fr.gate_base   = 0;
@@ -131,8 +146,16 @@ module ksc_core_unit_tb;
       fr.gate_origin = 0;
       void'($fscanf(fd, "%s", tag));
       if (tag == "gate") begin
-        void'($fscanf(fd, "%d %d %d %d %d %d", fr.gate_en, fr.gate_al_log, fr.gate_base, fr.gate_slope,
-                      fr.gate_curve, fr.gate_origin));
+        void'($fscanf(
+            fd,
+            "%d %d %d %d %d %d",
+            fr.gate_en,
+            fr.gate_al_log,
+            fr.gate_base,
+            fr.gate_slope,
+            fr.gate_curve,
+            fr.gate_origin
+        ));
         void'($fscanf(fd, "%s", tag));
       end
       if (tag != "rnti") $fatal(1, "frame %0d: bad rnti tag %s", f, tag);
@@ -186,20 +209,20 @@ module ksc_core_unit_tb;
     param.crc_seed  = fr.crc_seed;
 
     for (int r = 0; r < NUM_RNTI; r++) ctx.cfg[fr.ctx].rnti[r] = fr.rnti[r];
-    ctx.cfg[fr.ctx].et_en      = fr.et_en[0];
-    ctx.cfg[fr.ctx].gate_en    = fr.gate_en[0];
+    ctx.cfg[fr.ctx].et_en   = fr.et_en[0];
+    ctx.cfg[fr.ctx].gate_en = fr.gate_en[0];
     // The other levels get threshold 0, which would end the decode at its first boundary with a
     // metric if the core took the wrong set.
     for (int a = 0; a < GATE_AL_NUM; a++) ctx.cfg[fr.ctx].gate_al[a] = '0;
-    ctx.cfg[fr.ctx].gate_al[fr.gate_al_log].base   = GATE_BASE_W'(fr.gate_base);
-    ctx.cfg[fr.ctx].gate_al[fr.gate_al_log].slope  = GATE_AL_SLOPE_W'(fr.gate_slope);
-    ctx.cfg[fr.ctx].gate_al[fr.gate_al_log].curve  = GATE_CURVE_W'(fr.gate_curve);
+    ctx.cfg[fr.ctx].gate_al[fr.gate_al_log].base = GATE_BASE_W'(fr.gate_base);
+    ctx.cfg[fr.ctx].gate_al[fr.gate_al_log].slope = GATE_AL_SLOPE_W'(fr.gate_slope);
+    ctx.cfg[fr.ctx].gate_al[fr.gate_al_log].curve = GATE_CURVE_W'(fr.gate_curve);
     ctx.cfg[fr.ctx].gate_al[fr.gate_al_log].origin = GATE_ORIGIN_W'(fr.gate_origin);
-    frozen_words               = ((1 << fr.n_log) + CODE_DATA_W - 1) / CODE_DATA_W;
-    code_total                 = 0;
-    code_words[code_total]     = CODE_DATA_W'(param);
-    code_kinds[code_total]     = CODE_PARAM;
-    code_addrs[code_total]     = '0;
+    frozen_words = ((1 << fr.n_log) + CODE_DATA_W - 1) / CODE_DATA_W;
+    code_total = 0;
+    code_words[code_total] = CODE_DATA_W'(param);
+    code_kinds[code_total] = CODE_PARAM;
+    code_addrs[code_total] = '0;
     code_total++;
     for (int w = 0; w < frozen_words; w++) begin
       code_words[code_total] = fr.frozen[w];
@@ -253,6 +276,60 @@ module ksc_core_unit_tb;
   int started;
 
   int overhead_max;
+
+  // ==========================================================================
+  // Input buffer
+  // ==========================================================================
+
+  // Frames leave the input buffer in order, each by a start or, when cancelled, by a drop
+  always @(posedge clk) begin
+    if (rst_n && (dec.start || dec.drop)) begin
+      if (dec.start && dec.drop) begin
+        $error("start and drop in one cycle");
+        errors++;
+      end
+      if (next_taken >= frame_count) begin
+        $error("buffer taken with no frame sent");
+        errors++;
+      end else begin
+        int f;
+        f = next_taken;
+        if (dec.start_group != frames[f].group) begin
+          $error("frame %0d: group %0d left the buffer, expected %0d", f, dec.start_group,
+                 frames[f].group);
+          errors++;
+        end
+        if (dec.drop) begin
+          longint from;
+          from = (cancel_at[f] > sent_at[f]) ? cancel_at[f] : sent_at[f];
+          if (cancel_at[f] < 0) begin
+            $error("frame %0d: dropped without a cancel", f);
+            errors++;
+          end else if (int'(cycle - from) > DROP_LATENCY_MAX) begin
+            $error("frame %0d: dropped %0d cycles after its cancel and last write, bound %0d", f,
+                   cycle - from, DROP_LATENCY_MAX);
+            errors++;
+          end
+          if (int'(cycle - from) > drop_latency_max) drop_latency_max = int'(cycle - from);
+          if (dec.busy) busy_drops++;
+          drops++;
+          dropped[f] = 1'b1;
+          dec.cancel[frames[f].group] <= 1'b0;
+          if (dec.busy && (last_started >= 0) && !result_seen[last_started]) begin
+            $display(
+                "frame %0d dropped %0d cycles after its cancel and last write, while frame %0d (N = %0d) decodes",
+                f, cycle - from, last_started, 1 << frames[last_started].n_log);
+          end else begin
+            $display("frame %0d dropped %0d cycles after its cancel and last write%s", f,
+                     cycle - from, dec.busy ? ", behind a held result" : "");
+          end
+        end
+        if (dec.start) last_started = f;
+        taken[f] = 1'b1;
+        next_taken++;
+      end
+    end
+  end
 
   task automatic check_cancelled(input frame_t fr, input int index);
     checked++;
@@ -344,9 +421,23 @@ module ksc_core_unit_tb;
     if (!$value$plusargs("hold=%d", res_hold_pct)) res_hold_pct = 0;
     if (!$value$plusargs("cancel=%d", cancel_pct)) cancel_pct = 0;
     if (!$value$plusargs("cancel_bound=%d", cancel_bound)) cancel_bound = 0;
+    if (!$value$plusargs("buffered=%d", buffered_pct)) buffered_pct = 0;
+    if (!$value$plusargs("drop_busy_min=%d", drop_busy_min)) drop_busy_min = 0;
     cycle              = 0;
     cancel_latency_max = 0;
+    drop_latency_max   = 0;
+    drops              = 0;
+    busy_drops         = 0;
+    next_taken         = 0;
+    last_started       = -1;
     read_frames(path);
+    for (int f = 0; f < frame_count; f++) begin
+      taken[f]       = 1'b0;
+      result_seen[f] = 1'b0;
+      dropped[f]     = 1'b0;
+      cancel_at[f]   = -1;
+      sent_at[f]     = -1;
+    end
 
     code.valid    = 1'b0;
     chan.valid    = 1'b0;
@@ -367,18 +458,40 @@ module ksc_core_unit_tb;
 
     fork
       begin
+        // Modes: 1 cancels before the frame is sent, 2 while it decodes, 3 once it is complete
+        // in the input buffer, mostly while the previous frame decodes
         for (int f = 0; f < frame_count; f++) begin
           int mode;
-          mode              = ($urandom_range(99) < cancel_pct) ? $urandom_range(1, 2) : 0;
-          cancel_at[f]      = -1;
+          mode = ($urandom_range(99) < cancel_pct) ? $urandom_range(1, 2) : 0;
+          if ((mode == 0) && ($urandom_range(99) < buffered_pct)) mode = 3;
+          mode_of[f]        = mode;
           cancel_running[f] = 1'b0;
+          // After a drop two frames can be sent during one decode, so a frame never takes the
+          // context whose RNTIs and settings the running decode still reads
+          if ((last_started >= 0) && !result_seen[last_started]) begin
+            frames[f].ctx = (frames[last_started].ctx + 1) % NUM_CTX;
+          end
           if (mode == 1) begin
             dec.cancel[frames[f].group] <= 1'b1;
             cancel_at[f] = cycle + 1;
           end
           send_frame(frames[f]);
-          while (!(dec.start)) @(posedge clk);
-          if (mode == 2) begin
+          sent_at[f] = cycle + 1;
+          if (mode == 3) begin
+            fork
+              automatic int delay = $urandom_range(0, 30);
+              automatic int index = f;
+              begin
+                repeat (delay) @(posedge clk);
+                if (!taken[index]) begin
+                  dec.cancel[frames[index].group] <= 1'b1;
+                  cancel_at[index] = cycle + 1;
+                end
+              end
+            join_none
+          end
+          while (!taken[f]) @(posedge clk);
+          if ((mode == 2) && !dropped[f]) begin
             fork
               automatic int delay = $urandom_range(0, 400);
               automatic int index = f;
@@ -396,8 +509,8 @@ module ksc_core_unit_tb;
         end
       end
       begin
-        int  seen;
-        int  idle;
+        int seen;
+        int idle;
         seen = 0;
         idle = 0;
         forever begin
@@ -415,7 +528,18 @@ module ksc_core_unit_tb;
 
     for (int f = 0; f < frame_count; f++) begin
       int hold;
+      while (!taken[f]) @(posedge clk);
+      if (mode_of[f] == 1 && !dropped[f]) begin
+        $error("frame %0d: cancelled before it was sent, but started", f);
+        errors++;
+      end
+      if (dropped[f]) begin
+        checked++;
+        release_at[f] = (f > 0) ? release_at[f-1] : 0;
+        continue;
+      end
       while (!dec.res_valid) @(posedge clk);
+      result_seen[f] = 1'b1;
       if ((cancel_at[f] >= 0) && (cancel_at[f] < cycle)) begin
         check_cancelled(frames[f], f);
       end else begin
@@ -431,12 +555,18 @@ module ksc_core_unit_tb;
       dec.res_ready <= 1'b0;
       @(posedge clk);
     end
+    if (busy_drops < drop_busy_min) begin
+      $error("%0d drops behind a decode, at least %0d expected", busy_drops, drop_busy_min);
+      errors++;
+    end
     if (errors != 0 || checked != frame_count) begin
       $error("FAIL: %0d errors in %0d of %0d frames", errors, checked, frame_count);
     end else begin
       $display("PASS: %0d frames, %0d decode cycles on average, at most %0d above the walk",
                checked, total_cycles / checked, overhead_max);
       $display("cancel to result: at most %0d cycles", cancel_latency_max);
+      $display("drops: %0d, %0d behind a decode or a held result, at most %0d cycles", drops,
+               busy_drops, drop_latency_max);
       $display("TEST PASSED");
     end
     $finish;

@@ -273,16 +273,22 @@ module tb_ksc_sched #(
     int                  lmax;
     code_set_t           allowed;
     longint              retired_at;
+    longint              ready_mark;
     result_e             code;
   } exp_t;
 
-  exp_t sb        [int];
-  int   posted;
-  int   retired;
-  int   code_cnt  [          32];
-  int   records_of[NUM_CARRIERS];
-  int   next_cand;
-  int   rec_order [           $];
+  // Cycles with rec.ready high, and their count before each cancel event
+  longint ready_total;
+  longint abort_ready_base [NUM_CARRIERS];
+  longint expire_ready_base[     NUM_CTX] [NUM_CARRIERS];
+
+  exp_t   sb               [int];
+  int     posted;
+  int     retired;
+  int     code_cnt         [          32];
+  int     records_of       [NUM_CARRIERS];
+  int     next_cand;
+  int     rec_order        [           $];
 
   function automatic int sb_key(input int c, input int idx);
     return (c << 16) | (idx & 16'hFFFF);
@@ -313,6 +319,7 @@ module tb_ksc_sched #(
     e.mask             = d.rnti_mask;
     e.allowed          = allowed;
     e.retired_at       = 0;
+    e.ready_mark       = 0;
     e.code             = RES_NONE;
     sb[sb_key(c, idx)] = e;
     posted++;
@@ -365,6 +372,7 @@ module tb_ksc_sched #(
     end
     e.retired    = 1'b1;
     e.retired_at = now;
+    e.ready_mark = ready_total;
     e.code       = result_e'(r.code);
     sb[k]        = e;
     rec_order.push_back(k);
@@ -438,10 +446,18 @@ module tb_ksc_sched #(
     end
   endtask
 
+  // The count before an abort request includes the cycle after the ABORT write
   always @(posedge clk) begin
     if (!rst_n) begin
       rec.ready <= 1'b0;
     end else begin
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        if (ring.abort_req[c] && !ring.abort_pending[c]) abort_ready_base[c] = ready_total;
+        for (int x = 0; x < NUM_CTX; x++) begin
+          if (dut.cancel.expire_evt[x][c]) expire_ready_base[x][c] = ready_total;
+        end
+      end
+      if (rec.ready) ready_total++;
       if (rec.valid && rec.ready) check_record(rec.rec);
       rec.ready <= !rec_block && ($urandom_range(99) < p_rec_ready);
     end

@@ -14,11 +14,13 @@ typedef struct {
   longint              ready_at;
 } buf_t;
 
-buf_t        prep      [NUM_CORES] [$];
+buf_t        prep       [NUM_CORES] [$];
 int          jobs;
 int          pbch_jobs;
 int          starts;
-int unsigned job_keys  [        $];
+int          drops;
+int          busy_drops;
+int unsigned job_keys   [        $];
 
 always @(posedge clk) begin
   if (!rst_n) begin
@@ -57,7 +59,8 @@ end
 // ==========================================================================
 
 // A core may start its next buffer while its previous result still waits for res_ready.
-// A cancel flag on its group ends a running decode within three cycles.
+// A cancel flag on its group ends a running decode within three cycles. A prepared buffer whose
+// group is cancelled is dropped without a decode, also while the core runs or holds a result.
 logic [NUM_CORES-1:0] core_res_valid;
 
 for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
@@ -72,12 +75,14 @@ for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
   always @(posedge clk) begin
     if (!rst_n) begin
       dec[c].start     <= 1'b0;
+      dec[c].drop      <= 1'b0;
       dec[c].busy      <= 1'b0;
       dec[c].res_valid <= 1'b0;
       running  = 1'b0;
       finished = 1'b0;
     end else begin
       dec[c].start <= 1'b0;
+      dec[c].drop  <= 1'b0;
       if (dec[c].res_valid && dec[c].res_ready) dec[c].res_valid <= 1'b0;
       if (dec[c].res_ready && !dec[c].res_valid)
         fail($sformatf("core %0d: res_ready without result", c));
@@ -118,7 +123,16 @@ for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
         finished = 1'b0;
       end
 
-      if (!running && !finished && (prep[c].size() != 0) && (prep[c][0].ready_at <= now)) begin
+      if ((prep[c].size() != 0) && (prep[c][0].ready_at <= now) &&
+          dec[c].cancel[prep[c][0].group]) begin
+        buf_t dropped;
+        dropped = prep[c].pop_front();
+        dec[c].drop        <= 1'b1;
+        dec[c].start_group <= GROUP_W'(dropped.group);
+        drops++;
+        if (running || finished || dec[c].res_valid) busy_drops++;
+      end else if (!running && !finished && (prep[c].size() != 0) &&
+                   (prep[c][0].ready_at <= now)) begin
         cur_buf   = prep[c].pop_front();
         running   = 1'b1;
         cancelled = 1'b0;

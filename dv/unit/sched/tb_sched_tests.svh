@@ -58,6 +58,8 @@ task automatic clear_model();
   jobs      = 0;
   pbch_jobs = 0;
   starts    = 0;
+  drops     = 0;
+  busy_drops = 0;
   err_beats = 0;
   next_cand = 0;
   foreach (code_cnt[i]) code_cnt[i] = 0;
@@ -132,8 +134,8 @@ task automatic final_checks();
   invalid = code_cnt[RES_BAD_DESCRIPTOR] + code_cnt[RES_STALE_SLOT] + code_cnt[RES_UNSUPPORTED];
   if (ev_cnt[CNT_DESC] != posted)
     fail($sformatf("CNT_DESC %0d, expected %0d", ev_cnt[CNT_DESC], posted));
-  if (ev_cnt[CNT_DECODE] != starts)
-    fail($sformatf("CNT_DECODE %0d, %0d starts", ev_cnt[CNT_DECODE], starts));
+  if (ev_cnt[CNT_DECODE] != starts + drops)
+    fail($sformatf("CNT_DECODE %0d, %0d starts and %0d drops", ev_cnt[CNT_DECODE], starts, drops));
   if (ev_cnt[CNT_DCI] != code_cnt[RES_DCI_FOUND]) fail("CNT_DCI differs from DCI_FOUND records");
   if (ev_cnt[CNT_ERRCODE] != errcodes)
     fail($sformatf("CNT_ERRCODE %0d, expected %0d", ev_cnt[CNT_ERRCODE], errcodes));
@@ -147,8 +149,8 @@ task automatic final_checks();
     waited++;
   end
   if (!ring.idle) fail("not idle at the end");
-  $display("records %0d, jobs %0d, starts %0d, DCI %0d, error codes %0d", retired, jobs, starts,
-           code_cnt[RES_DCI_FOUND], errcodes);
+  $display("records %0d, jobs %0d, starts %0d, drops %0d (%0d behind a decode), DCI %0d, error codes %0d",
+           retired, jobs, starts, drops, busy_drops, code_cnt[RES_DCI_FOUND], errcodes);
 endtask
 
 // ==========================================================================
@@ -949,6 +951,134 @@ task automatic t_cancel_group();
 endtask
 
 // ==========================================================================
+// Cancel behind a running decode
+// ==========================================================================
+
+// Both cores run decodes as long as one at N = 512 for carrier 3 while groups of carrier 5 wait
+// in their input buffers, complete or still filling. An abort, or in every third round an expiry
+// of context 1, cancels carrier 5. Each buffered group must be dropped at once, and every
+// cancelled record handed off within 300 cycles with rec.ready high (Interface Specification,
+// section 8.5), while the long decodes still finish with their own results.
+task automatic t_cancel_buffered();
+  localparam int LONG = 3;
+  localparam int SHORT = 5;
+  localparam int BOUND = 300;
+  localparam int DECODE = 650;
+  int worst;
+  int cancelled;
+  int slot;
+  load_pbch_vectors();
+  p_rec_ready = 60;
+  p_job_ready = 100;
+  prep_min    = 4;
+  prep_max    = 60;
+  dec_min     = DECODE;
+  dec_max     = DECODE + 50;
+  setup_rings(6, 0);
+  commit(0, 80);
+  fill_all(0);
+  worst     = 0;
+  cancelled = 0;
+  slot      = 81;
+  for (int round = 0; round < 9; round++) begin
+    int     first_short;
+    int     x;
+    int     delay;
+    int     aborts;
+    int     busy_before;
+    bit     expiry;
+    longint base;
+    expiry = (round % 3) == 2;
+    x      = expiry ? 1 : 0;
+    delay  = (round * 23) % 90;
+    while ((retired < posted) || dec[0].busy || dec[1].busy || (prep[0].size() != 0) ||
+           (prep[1].size() != 0)) begin
+      @(posedge clk);
+    end
+    if (expiry) begin
+      for (int c = 0; c < NUM_CARRIERS; c++) deadline_of[c] = 3000;
+      deadline_of[SHORT] = 350 + delay;
+      commit(1, slot);
+      fill_all(1);
+      slot++;
+    end
+
+    // Two long decodes, one per core
+    for (int i = 0; i < 2; i++) begin
+      next_cand++;
+      post(LONG, desc_pack(next_cand, expiry ? slot - 1 : 80, LONG, 0, 40, 0, 2 * round + i,
+                           NUM_RNTI'(16'h0003)), x, DECODED);
+    end
+    while (!(dec[0].busy && dec[1].busy)) @(posedge clk);
+
+    // Groups of carrier 5, two DCI groups of three members and a PBCH group, of which the two
+    // oldest take the input buffers
+    first_short = ring.prod[SHORT];
+    if (round % 2 == 1) begin
+      next_cand++;
+      post(SHORT, pbch_desc(next_cand, expiry ? slot - 1 : 80, SHORT, x, 40), x,
+           code_bit(expiry ? RES_DEADLINE : RES_ABORTED));
+    end
+    for (int g = 0; g < 2; g++) begin
+      int cce;
+      cce = 8 * g + 2 * (round % 4);
+      for (int m = 0; m < 3; m++) begin
+        next_cand++;
+        post(SHORT, desc_pack(next_cand, expiry ? slot - 1 : 80, SHORT, 0, 24 + g, 1, cce,
+                              NUM_RNTI'(1 << m)), x, code_bit(expiry ? RES_DEADLINE : RES_ABORTED));
+      end
+    end
+    if (round % 2 == 0) begin
+      next_cand++;
+      post(SHORT, pbch_desc(next_cand, expiry ? slot - 1 : 80, SHORT, x, 40), x,
+           code_bit(expiry ? RES_DEADLINE : RES_ABORTED));
+    end
+    busy_before = busy_drops;
+
+    // The cancel, with the buffers complete or still filling
+    if (expiry) begin
+      while (!dut.cancel.expire_evt[x][SHORT]) @(posedge clk);
+      wait_cycles(1);
+      base = expire_ready_base[x][SHORT];
+    end else begin
+      while (!((prep[0].size() != 0) && (prep[1].size() != 0))) @(posedge clk);
+      wait_cycles(delay);
+      aborts = abort_done_cnt[SHORT];
+      abort(SHORT);
+      wait_cycles(1);
+      base = abort_ready_base[SHORT];
+    end
+
+    // Every cancelled record within the bound, counted in cycles with rec.ready high
+    while (retired < posted) @(posedge clk);
+    for (int i = first_short; i < ring.prod[SHORT]; i++) begin
+      exp_t e;
+      int   waited;
+      e      = sb[sb_key(SHORT, i)];
+      waited = int'(e.ready_mark - base);
+      if (waited > worst) worst = waited;
+      cancelled++;
+      if (waited > BOUND) begin
+        fail($sformatf("round %0d: ring %0d index %0d handed off after %0d ready cycles, bound %0d",
+                       round, SHORT, i, waited, BOUND));
+      end
+    end
+    if (!expiry) begin
+      while (abort_done_cnt[SHORT] == aborts) @(posedge clk);
+    end
+    $display("round %0d: %s, %0d drops behind a decode, worst %0d ready cycles", round,
+             expiry ? "expiry" : "abort", busy_drops - busy_before, worst);
+    if (expiry) begin
+      while (ctx.valid[1]) @(posedge clk);
+    end
+  end
+  $display("cancelled records %0d, worst cancel to hand-off %0d ready cycles, drops %0d, %0d behind a decode",
+           cancelled, worst, drops, busy_drops);
+  if (busy_drops < 12) fail($sformatf("only %0d drops behind a running decode", busy_drops));
+  for (int c = 0; c < NUM_CARRIERS; c++) deadline_of[c] = 24'hFF_FFFF;
+endtask
+
+// ==========================================================================
 // Event order
 // ==========================================================================
 
@@ -1213,6 +1343,7 @@ initial begin
     "cancel_group":   t_cancel_group();
     "cancel_order":   t_cancel_order();
     "cancel_arrival": t_cancel_arrival();
+    "cancel_buffered": t_cancel_buffered();
     default:          fail($sformatf("unknown test %s", name));
   endcase
   final_checks();
