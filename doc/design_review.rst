@@ -11,7 +11,7 @@ mid-operation) and by recomputing its budgets. A second reading of the plan and 
 added the cases R2-1 to R2-4, and a review of the reliability gate's rule before its RTL added
 G-1 to G-6. A later review of the interface specification against the requirements added IR-1 to
 IR-9, and the fixes of IR-1 to IR-3 changed the scheduler, the register block and rate recovery.
-Reviews of the RTL against the interface specification added RR-1 to RR-9. Each finding below
+Reviews of the RTL against the interface specification added RR-1 to RR-10. Each finding below
 gives the failing case, its severity, the fix or
 the reason for none, and the test or run that covers it. Test names are those of dv/tests.txt,
 where a name without its seed suffix stands for every seed of that test.
@@ -328,3 +328,16 @@ The findings and their coverage are listed below.
      - The Decoder Algorithm, section 7.4, states the check after every bit decision
      - No test aims at it. The record code is the same either way, and only the cycle of the
        result differs
+   * - RR-10
+     - Carrier 5 is aborted while its group waits complete in core 0's input buffer behind an
+       N = 512 decode of carrier 3. The group leaves the buffer only when that decode ends and
+       its result has been handed off, some 650 cycles later, so the 300-cycle cancel bound left
+       this case out (IR-3).
+     - Serious
+     - A core drops a cancelled group from its input buffer at once, also behind a running
+       decode, and its members retire like a group that was never dispatched. The gate discards
+       the dropped buffer's channel sum. The 300-cycle bound holds in every case (Interface
+       Specification, section 8.5) and is asserted per entry, with the abort completion time for
+       ENABLE 0 (section 8.4)
+     - core_unit_cancel_buffered, core_unit_cancel_buffered_hold, sched_cancel_buffered (with
+       CNT_DECODE of dropped groups), sched_abort_disabled, top_abort_disabled

@@ -948,10 +948,14 @@ next cycle. A is the access phase of the ABORT write, and Q is the first cycle f
 which RING_CONS has reached the snapshot, no read of ring c is outstanding (from the cycle ARVALID
 rises to its last beat) and every descriptor of ring c that has returned has been handed to the
 result writer. The abort can complete earlier, because entries of carrier c that it did not cancel
-do not hold it. While ENABLE is 0 the descriptors of ring c below the snapshot retire by the
-descriptor checks. Q then comes within 5 cycles plus 68 cycles in which the result writer is ready
-after the cycle in which RING_CONS reaches the snapshot with no read of ring c outstanding, unless a
-group of carrier c was dispatched before ENABLE fell, which adds the cancel bound of section 8.5.
+do not hold it.
+
+While ENABLE is 0 from the ABORT write on, the descriptors of ring c below the snapshot retire by
+the descriptor checks, and Q comes at the latest in the cycle after the later of two cycles. The
+first is the 68th cycle in which the result writer is ready from cycle R + 5 on, where R is the
+first cycle from A + 2 on in which RING_CONS has reached the snapshot and no read of ring c is
+outstanding. The second is the 300th such cycle from A + 1 on, which is the cancel bound of section
+8.5 and covers the groups of carrier c that were dispatched before ENABLE fell.
 
 8.5 Retirement
 --------------
@@ -959,32 +963,49 @@ group of carrier c was dispatched before ENABLE fell, which adds the cancel boun
 Every accepted descriptor retires exactly once, when its record is handed to the result writer.
 A cancel event that acts before the hand-off cycle decides the record's code, and the first cancel
 reason (deadline or abort) is the one reported, as section 8.6 gives to the cycle. Codes decided by
-the descriptor checks of section 7.3 are final and are not replaced by a cancel. An entry that can retire (its code is decided or
-its group's result is available) is handed off within 68 cycles in which the writer is ready. A table entry is freed only by its hand-off. The
-members of one group are handed off in arrival order. Records of different groups appear in
-completion order, and the order between the two cores' results is free.
+the descriptor checks of section 7.3 are final and are not replaced by a cancel. An entry that can
+retire (its code is decided or its group's result is available) is handed off within 68 cycles in
+which the writer is ready. A table entry is freed only by its hand-off. The members of one group
+are handed off in arrival order. Records of different groups appear in completion order, and the
+order between the two cores' results is free.
 
-An entry that a deadline or an abort cancels is handed off within 300 cycles in which the writer
-is ready, counted from the cycle after the ABORT write or the expiry, or from the return of its
-descriptor when that is later. The figure is the sum of three terms. The first, 200 cycles, is the
-longest of the steps that a dispatched group still needs before its core can drop it, which run
-side by side:
+An entry that a deadline or an abort cancels is handed off within 300 cycles in which the result
+writer is ready, whatever the cores are decoding. The count starts in the cycle after the ABORT
+write (A + 1) or in the expiry event's cycle (T + 1, section 8.6) and includes the hand-off cycle. A
+core drops a cancelled group from its input buffer without waiting for its running decode (Decoder
+Algorithm, section 8), so a cancel never waits for the decode of another group.
 
-* the hand-off and release of the core's previous result (68 cycles)
-* code construction, which takes one job at a time and is not stopped by a cancel, so a group
-  that has not been taken waits for the job ahead and then for its own, each of which writes its
-  last code-table word fewer than 100 cycles after it is taken
-* the end of the group's rate recovery, which writes the last row to the core within 96 cycles of
-  the later of the cancel and the taking of the job (section 8.3).
+The figure covers the longest of the cases below, where the group of the entry stands when the
+cancel acts. Each case ends with the hand-off of its members within 68 cycles once they can retire.
 
-The cancelled decode then ends within 32 cycles (Decoder Algorithm, section 8), and the members of
-the cancelled group are handed off within 68 cycles. A descriptor that returns after the cancel
-has its code decided by the descriptor checks and needs only the last term, 68 cycles from its
-return.
+.. list-table:: Cancel to hand-off
+   :header-rows: 1
 
-The bound holds when the core of the cancelled group is not decoding a group that is not
-cancelled. Such a decode is not stopped, and the cancelled group waits for it and for the release
-of its result, whose time (Decoder Algorithm, section 8) is then added to the bound.
+   * - Group at the cancel
+     - Cycles until its members can retire
+     - Total
+   * - Waiting, not dispatched
+     - 0
+     - 68
+   * - Dispatched, its job or its input buffer not yet complete
+     - Up to 200 until the buffer is complete, then 3 until the drop. Code construction takes one
+       job at a time and is not stopped by a cancel, so the group can wait for the job ahead and
+       then for its own, each of which writes its last code-table word fewer than 100 cycles after
+       it is taken. Rate recovery writes the last row within 96 cycles of the later of the cancel
+       and the taking of the job (section 8.3)
+     - 271
+   * - Complete in the core's input buffer
+     - 3 until the drop
+     - 71
+   * - Decoding
+     - Up to 68 for the release of the core's previous result, then 32 until the decode ends
+     - 168
+   * - Finished, its result not yet handed off
+     - 0, the result is replaced
+     - 68
+
+A descriptor that returns after the cancel has its code decided by the descriptor checks and is
+handed off within 68 cycles from its return.
 
 8.6 Event timing
 ----------------
@@ -1269,6 +1290,9 @@ The outcome wherever two requests meet on one address or resource is given below
        later beat of a stored packet is dropped without an error (section 4.3)
    * - Two cores finish in the same cycle
      - Core 0's result is retired first
+   * - Cancel event in the cycle in which a core starts the cancelled group
+     - The decode starts and is stopped as a running decode, which reports the cancel (Decoder
+       Algorithm, section 8)
    * - COMMIT and context close in the same cycle
      - The closing context is not free for this COMMIT
    * - RES_CONS write and a full-ring check in the same cycle
