@@ -278,10 +278,11 @@ later.
 
 A cancel of the running group ends the decode with DEC_CANCELLED within 32 cycles, counted from the
 later of the cancel and the release of the core's previous result. A cancelled group in the core's
-input buffer is never decoded. The core drops it at the latest in the cycle after the first cycle
-in which its code tables and channel buffer are complete and its cancel flag is set, also while
-another group decodes or its result waits. The buffer then takes the next group, and the dropped
-group gives no result.
+input buffer is dropped without a decode at the latest in the cycle after the first cycle in which
+its code tables and channel buffer are complete and its cancel flag is set, also while another
+group decodes or its result waits. The buffer then takes the next group, and the dropped group
+gives no result. A cancel that comes in the cycle in which the core starts the group stops it as a
+running decode.
 
 The core's cycle count per decode is given by the latencies below, summed over the walk, plus a
 fixed overhead of at most 40 cycles for start, final CRC, survivor choice and hand-off.
