@@ -1078,6 +1078,80 @@ task automatic t_cancel_buffered();
   for (int c = 0; c < NUM_CARRIERS; c++) deadline_of[c] = 24'hFF_FFFF;
 endtask
 
+// Abort of carrier 2 with ENABLE low and its ring already fetched. Its groups wait for soft bits
+// in context 1 and in the cores' input buffers in context 0, behind long decodes of carrier 3.
+// The abort must complete, and every record of carrier 2 must be handed off within 300 cycles
+// with rec.ready high, while the long decodes go on.
+task automatic t_abort_disabled_quiet();
+  localparam int RING = 2;
+  localparam int LONG = 3;
+  localparam int BOUND = 300;
+  int     first;
+  int     aborts;
+  int     worst;
+  longint base;
+  load_pbch_vectors();
+  p_rec_ready = 70;
+  p_job_ready = 100;
+  prep_min    = 4;
+  prep_max    = 30;
+  dec_min     = 650;
+  dec_max     = 700;
+  setup_rings(6, 0);
+  commit(0, 43);
+  commit(1, 44);
+  fill_all(0);
+  for (int c = 0; c < NUM_CARRIERS; c++) if (c != RING) fill_region(1, c);
+  for (int i = 0; i < 2; i++) begin
+    next_cand++;
+    post(LONG, desc_pack(next_cand, 43, LONG, 0, 40, 0, i, NUM_RNTI'(16'h0003)), 0, DECODED);
+  end
+  while (!(dec[0].busy && dec[1].busy)) @(posedge clk);
+
+  // Two groups for the input buffers, a PBCH group and three waiting candidates
+  first = ring.prod[RING];
+  next_cand++;
+  post(RING, pbch_desc(next_cand, 43, RING, 0, 40), 0, code_bit(RES_ABORTED));
+  for (int m = 0; m < 2; m++) begin
+    next_cand++;
+    post(RING, desc_pack(next_cand, 43, RING, 0, 30, 1, 4, NUM_RNTI'(1 << m)), 0,
+         code_bit(RES_ABORTED));
+  end
+  for (int i = 0; i < 3; i++) post(RING, rand_dci(RING, 44), 1, code_bit(RES_ABORTED));
+  while (!((prep[0].size() != 0) && (prep[1].size() != 0))) @(posedge clk);
+  while (ev_cnt[CNT_DESC] < posted) @(posedge clk);
+  wait_cycles(40);
+
+  ring.enable = 1'b0;
+  wait_cycles(3);
+  aborts = abort_done_cnt[RING];
+  abort(RING);
+  wait_cycles(1);
+  base = abort_ready_base[RING];
+  while ((abort_done_cnt[RING] == aborts) && (now < TIMEOUT)) @(posedge clk);
+  if (abort_done_cnt[RING] == aborts) fail("abort with ENABLE low did not complete");
+  worst = 0;
+  for (int i = first; i < ring.prod[RING]; i++) begin
+    exp_t e;
+    int   waited;
+    e = sb[sb_key(RING, i)];
+    if (!e.retired) begin
+      fail($sformatf("abort done with index %0d not retired", i));
+    end else begin
+      waited = int'(e.ready_mark - base);
+      if (waited > worst) worst = waited;
+      if (waited > BOUND) begin
+        fail($sformatf("index %0d handed off after %0d ready cycles, bound %0d", i, waited, BOUND));
+      end
+    end
+  end
+  $display("abort with ENABLE low: worst %0d ready cycles, %0d drops behind a decode", worst,
+           busy_drops);
+  if (busy_drops < 2) fail("the buffered groups were not dropped behind the decodes");
+  ring.enable = 1'b1;
+  wait_retired(posted, "abort with ENABLE low and buffered groups");
+endtask
+
 // ==========================================================================
 // Event order
 // ==========================================================================
@@ -1344,6 +1418,7 @@ initial begin
     "cancel_order":   t_cancel_order();
     "cancel_arrival": t_cancel_arrival();
     "cancel_buffered": t_cancel_buffered();
+    "abort_disabled_quiet": t_abort_disabled_quiet();
     default:          fail($sformatf("unknown test %s", name));
   endcase
   final_checks();
