@@ -21,6 +21,7 @@ class ksc_model_code;
   int                      n_log;
   bit                      pbch;
   rm_mode_e                mode;
+  int                      shift;
   bit                      frozen    [N_MAX];
   bit                      forced    [N_MAX];
   int                      info_pos  [K_MAX];
@@ -70,6 +71,10 @@ class ksc_model_code;
     if (e >= n) mode = RM_REPEAT;
     else if (16 * k <= 7 * e) mode = RM_PUNCTURE;
     else mode = RM_SHORTEN;
+
+    // de-repetition shift, the largest s with N 2^s <= E
+    shift = 0;
+    if (mode == RM_REPEAT) while ((n << (shift + 1)) <= e) shift++;
 
     // sub-block interleaver J
     for (int j = 0; j < n; j++) begin
@@ -249,7 +254,15 @@ class ksc_model_code;
   // Rate recovery
   // ==========================================================================
 
-  // Fixed point: inputs clamped to 6 bits, repeats summed exactly then saturated
+  // Division by 2^places, rounding half away from zero
+  static function int scale_down(int value, int places);
+    if (places == 0) return value;
+    if (value >= 0) return (value + (1 << (places - 1))) >>> places;
+    return -((-value + (1 << (places - 1))) >>> places);
+  endfunction
+
+  // Fixed point: inputs clamped to 6 bits, repeats summed exactly, saturated, then scaled down
+  // by 2^shift
   function void recover_fixed(const ref int llr[], ref real chan[]);
     int y[];
     y    = new[n];
@@ -270,6 +283,7 @@ class ksc_model_code;
       int value = y[j];
       if (value > LLR_MAX) value = LLR_MAX;
       if (value < -LLR_MAX) value = -LLR_MAX;
+      if (mode == RM_REPEAT) value = scale_down(value, shift);
       chan[subblock[j]] = real'(value);
     end
   endfunction

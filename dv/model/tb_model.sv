@@ -425,6 +425,57 @@ module tb_model;
   endtask
 
   // ==========================================================================
+  // De-repetition scale: the examples of the decoder algorithm, section 10.1
+  // ==========================================================================
+
+  task automatic test_derepetition();
+    ksc_model_code al16 = new(40, CCE_LLRS << 4);
+    ksc_model_code al8 = new(40, CCE_LLRS << 3);
+    ksc_model_code pbch = new(PBCH_A, PBCH_E, 1);
+    ksc_model_code al4 = new(40, CCE_LLRS << 2);
+    int            sums[8] = '{5, -5, 4, 1, -1, 124, -124, 0};
+    int            scaled[8] = '{3, -3, 2, 1, -1, 62, -62, 0};
+    int            parts[8][4] = '{
+        '{2, 2, 1, 0},
+        '{-2, -2, -1, 0},
+        '{1, 1, 2, 0},
+        '{1, 0, 0, 0},
+        '{0, -1, 0, 0},
+        '{31, 31, 31, 31},
+        '{-32, -32, -31, -32},
+        '{7, -7, 3, -3}
+    };
+    int            llr[];
+    real           chan[];
+
+    check(al16.mode == RM_REPEAT && al16.n == N_MAX && al16.shift == 1, $sformatf(
+          "AL16: N %0d, shift %0d, expected 512 and 1", al16.n, al16.shift));
+    check(al8.mode == RM_REPEAT && al8.shift == 0, $sformatf("AL8: shift %0d, expected 0", al8.shift));
+    check(pbch.mode == RM_REPEAT && pbch.shift == 0, $sformatf("PBCH: shift %0d, expected 0", pbch.shift));
+    check(al4.mode != RM_REPEAT && al4.shift == 0, "AL4 with A = 40 is not a repetition code");
+
+    // positions 0 to 7 of AL16 take four soft bits each, the others three
+    llr = new[al16.e];
+    foreach (llr[m]) llr[m] = (m % al16.n < 8) ? parts[m%al16.n][m/al16.n] : 1 - 2 * ((m / al16.n) % 2);
+    al16.recover_fixed(llr, chan);
+    foreach (sums[k]) begin
+      check(chan[al16.subblock[k]] == real'(scaled[k]), $sformatf(
+            "AL16 sum %0d: channel LLR %0.0f, expected %0d", sums[k], chan[al16.subblock[k]], scaled[k]));
+    end
+    check(chan[al16.subblock[8]] == 0.0 && chan[al16.subblock[al16.n-1]] == 1.0, $sformatf(
+          "AL16 sums 0 of four and 1 of three soft bits became %0.0f and %0.0f", chan[al16.subblock[8]],
+          chan[al16.subblock[al16.n-1]]));
+
+    // AL8 keeps its sums
+    llr = new[al8.e];
+    foreach (llr[m]) llr[m] = (m < al8.n) ? 31 : -5;
+    al8.recover_fixed(llr, chan);
+    check(chan[al8.subblock[0]] == 26.0 && chan[al8.subblock[al8.e-al8.n]] == 31.0,
+          $sformatf("AL8 sums 26 and 31 became %0.0f and %0.0f", chan[al8.subblock[0]],
+                    chan[al8.subblock[al8.e-al8.n]]));
+  endtask
+
+  // ==========================================================================
   // Reliability gate: the example of the interface specification, section 13.2
   // ==========================================================================
 
@@ -472,6 +523,7 @@ module tb_model;
     case (test)
       "self": begin
         test_construction();
+        test_derepetition();
         test_gate_rule();
         report_cycles();
         test_noiseless(count);
