@@ -2021,6 +2021,89 @@ class ksc_tb_tests;
   endfunction
 
   // ==========================================================================
+  // AL16 accuracy
+  // ==========================================================================
+
+  // AL16 frames of the gate_all set at their 1% points, so the same frames as the per-AL figures
+  // of the interface specification, section 4.5, on a shorter prefix. Block errors are compared
+  // with the model's floating-point L = 8 decoder under the bound of use case 3.
+  task t_al16();
+    ksc_model_frame frames[$];
+    ksc_model_frame chosen[$];
+    ksc_tb_cand     all[$];
+    int             count = arg_int("FRAMES", 140);
+    int             codes_per_round = 0;
+    int             set_count;
+    int             rtl_errors;
+    int             float_errors = 0;
+    int             payload_errors[int];
+    int             payload_float[int];
+    ksc_model_scl   float_scl = new;
+    begin_test(4000000);
+
+    // gate_all cycles through 33 codes, 7 of them AL16
+    env.frames("gate_all", 33, frames);
+    foreach (frames[i]) if (frames[i].al == 16) codes_per_round++;
+    ksc_tb_log::check(codes_per_round > 0, "gate_all holds no AL16 code");
+    if (codes_per_round == 0) return;
+    set_count = 33 * ((count + codes_per_round - 1) / codes_per_round);
+    env.frames("gate_all", set_count, frames);
+    foreach (frames[i]) if (frames[i].al == 16 && chosen.size() < count) chosen.push_back(frames[i]);
+    ksc_tb_log::check(chosen.size() == count, $sformatf("%0d AL16 frames chosen, expected %0d", chosen.size(),
+                                                        count));
+    frame_slots(chosen, 1, 0, all);
+    env.finish();
+
+    // the records were matched against the fixed-point model by the scoreboard
+    rtl_errors = env.sb.block_error_frames.size();
+    foreach (env.sb.block_error_frames[e]) begin
+      foreach (chosen[i]) if (chosen[i].index == env.sb.block_error_frames[e]) payload_errors[chosen[i].a]++;
+    end
+
+    // floating-point list decoder of the model
+    float_scl.fixed_point = 0;
+    float_scl.et_en       = 0;
+    foreach (chosen[i]) begin
+      ksc_model_code code = new(chosen[i].a, chosen[i].e);
+      real           llr[];
+      real           chan[];
+      bit            bits[];
+      bit            ok = 0;
+      llr = new[chosen[i].e];
+      foreach (llr[m]) llr[m] = real'(chosen[i].llr[m]);
+      code.recover_float(llr, chan);
+      float_scl.group_mask    = 16'h1;
+      float_scl.rnti_table[0] = chosen[i].rnti;
+      float_scl.decode(code, chan);
+      if (float_scl.result[0].found) begin
+        float_scl.payload(float_scl.result[0].path, bits);
+        ok = 1;
+        foreach (bits[b]) if (bits[b] != chosen[i].payload[b]) ok = 0;
+      end
+      if (!ok) begin
+        float_errors++;
+        payload_float[chosen[i].a]++;
+      end
+    end
+
+    foreach (chosen[i]) begin
+      if (!payload_errors.exists(chosen[i].a)) payload_errors[chosen[i].a] = 0;
+      if (!payload_float.exists(chosen[i].a)) payload_float[chosen[i].a] = 0;
+    end
+    foreach (payload_errors[a]) begin
+      ksc_tb_log::info($sformatf("AL16 A = %0d: block errors RTL %0d, model floating-point L = 8 %0d", a,
+                                 payload_errors[a], payload_float[a]));
+    end
+    ksc_tb_log::info($sformatf("AL16 at the 1%% points (%0d frames, scale %0d): block errors RTL %0d, model floating-point L = 8 %0d",
+                               count, arg_int("LLR_SCALE", 8), rtl_errors, float_errors));
+    ksc_tb_log::check(env.sb.dci_expected == count, $sformatf("%0d frames decoded, expected %0d", env.sb.dci_expected,
+                                                              count));
+    ksc_tb_log::check(real'(rtl_errors) <= 1.25 * real'(float_errors) + 3.0,
+                      $sformatf("RTL block errors %0d above 1.25 x %0d + 3 of the floating-point L = 8 decoder",
+                                rtl_errors, float_errors));
+  endtask
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
 
@@ -2053,6 +2136,7 @@ class ksc_tb_tests;
       "bad_desc":        t_bad_desc();
       "uc1":             t_uc1();
       "uc3":             t_uc3();
+      "al16":            t_al16();
       "noise":           t_noise();
       "gate":            t_gate();
       "pbch":            t_pbch();
