@@ -352,11 +352,66 @@ entry are zero. The fields of an entry are listed below.
 ================
 
 Rate recovery turns the E received LLRs e_0 .. e_{E-1} into the N channel LLRs of the decoder.
+Each e value is clamped to -31 .. +31 before use.
 
-* Repetition (E > N): y_k = sat127 of the sum of e_m over every m with m mod N = k.
+* Repetition (E >= N): y_k = R_s(sat127(v_k)), where v_k is the exact sum of e_m over every m
+  with m mod N = k, and R_s is the scale of section 10.1.
 * Puncturing (E < N): y_k = 0 for k < N - E and y_k = e_{k-(N-E)} otherwise.
 * Shortening (E < N): y_k = e_k for k < E and y_k = +127 otherwise.
 * The channel LLR of codeword bit J(k) is y_k, where J is the sub-block interleaver of section
   5.4.1.1.
 
-Each e value is clamped to -31 .. +31 before use.
+10.1 De-repetition scale
+------------------------
+
+The shift s of a repetition code is the largest integer with N x 2^s <= E. It is fixed for the
+candidate by E and N, and no register changes it. R_s divides by 2^s and rounds half away from
+zero:
+
+.. code-block:: text
+
+   R_s(v) =  floor(( v + 2^(s-1)) / 2^s)    for v >= 0 and s >= 1
+   R_s(v) = -floor((-v + 2^(s-1)) / 2^s)    for v <  0 and s >= 1
+   R_0(v) =  v
+
+Under the code construction of section 9, E > N occurs only with N = 512. AL16 (E = 1,728) has
+s = 1, and AL8 and PBCH (E = 864) have s = 0. An AL16 position sums three or four values and an
+AL8 position one or two, so v_k stays within -124 .. +124 and sat127 never acts. After the scale
+every repetition code's y_k lies within -62 .. +62. For s = 1 the scale maps 5 to 3, -5 to -3, 4 to
+2, 1 to 1, -1 to -1 and 124 to 62.
+
+10.2 Reason for the scale
+-------------------------
+
+Without the scale, the fixed-point decoder failed 56 of the 4,200 AL16 frames at their 1% points
+at the specified soft-bit scale of 4 units per amplitude, where the floating-point decoder at
+L = 8 failed 21 (Interface Specification, section 4.5). An AL16 channel LLR is the sum of three
+or four soft bits and reaches 124, twice the AL8 range. The g function then drives the stage
+LLRs of the upper stages into the saturation at 127, where the floating-point decoder keeps their
+full value. The de-repeated sum itself never saturates. The measurement below isolates the cause
+on those frames (the gate_all set of seed 11 at scale 4, 600 frames per payload size).
+
+.. list-table:: AL16 block errors on 4,200 frames at the 1% points
+   :header-rows: 1
+
+   * - Decoder
+     - Block errors
+   * - Fixed point, s = 0
+     - 56
+   * - Fixed point, s = 0, f/g outputs not saturated
+     - 20
+   * - Fixed point, s = 0, metrics not saturated
+     - 56
+   * - Fixed point, s = 1 (section 10.1)
+     - 23
+   * - Floating point, L = 8
+     - 21
+
+The saturation of the f/g stages accounts for the whole loss. Halving the AL16 sums keeps the
+stage LLRs inside the 8-bit range and costs only the rounding of the least significant bit,
+because the min-sum decoder does not depend on the scale of its inputs. The same shift at AL8
+(s = 1 for E = 864) left its 36 block errors of 4,200 unchanged, so AL8 and PBCH keep s = 0 and
+decode exactly as before. The fixed-point figures were
+measured with the decoder of dv/stim/tune_gate.py, whose options --derepetition-shift,
+--llr-limit and --metric-limit select the variants, and the floating-point figure with
+dv/stim/snr_scan.py, both on the gate_all frames of ``make operating-points``.

@@ -370,18 +370,20 @@ received value of the BPSK symbol after matched filtering and a is the received 
 transmitted symbol. One unit of received amplitude is therefore 4 LLR units. The decoder's
 fixed-point ranges were sized for this scale. At 8 units per amplitude a large share of the soft
 bits clip at the low Es/N0 of the repetition codes (about 35% at the 1% point of AL16 with
-A = 12), and the decoder then fails three times as many frames as a floating-point decoder on the
-same soft bits. At 4 units the loss is small. At 6 units and at 3 units it is larger, as the
+A = 12), and the decoder then fails about 1.4 times as many frames as a floating-point decoder on
+the same soft bits. At 4 units the loss is small. At 6 units and at 3 units it is larger, as the
 measurement below shows.
 
 The accuracy of a configuration (aggregation level and payload size A) is stated at its 1% point,
 the Es/N0 per BPSK symbol at which a floating-point CRC-aided SCL decoder with L = 8 and min-sum
 updates fails 1% of frames. That point is found by bracketing the Es/N0 in steps of 1 dB and
 fitting log BLER over five points 0.25 dB apart, with 3,000 frames each. The block errors at the
-1% points, measured on the model of the fixed-point decoder and on the floating-point decoder
-with the same soft bits at 4 units per amplitude, are listed below (600 frames per configuration
-of the payload sizes 12, 24, 40, 57, 70, 99 and 140 where K <= E, measured as the stimulus
-description, section 7, gives).
+1% points, measured on the model of the fixed-point decoder with the de-repetition scale of the
+Decoder Algorithm (section 10.1) and on the floating-point decoder with the same soft bits at 4
+units per amplitude, are listed below (600 frames per configuration of the payload sizes 12, 24,
+40, 57, 70, 99 and 140 where K <= E, measured as the stimulus description, section 7, gives). The
+limit is the accuracy bound that the decoder must meet, 1.25 times the floating-point errors plus
+3, rounded down.
 
 .. list-table:: Block errors at the 1% points, 4 LLR units per amplitude
    :header-rows: 1
@@ -390,31 +392,40 @@ description, section 7, gives).
      - Frames
      - Fixed-point decoder
      - Floating-point decoder
+     - Limit
    * - 1
      - 3,000
      - 33
      - 34
+     - 45
    * - 2
      - 4,200
      - 46
      - 45
+     - 59
    * - 4
      - 4,200
      - 51
      - 51
+     - 66
    * - 8
      - 4,200
      - 36
      - 37
+     - 49
    * - 16
      - 4,200
-     - 56
+     - 23
      - 21
+     - 29
+
+Without the de-repetition scale the fixed-point decoder failed 56 of the AL16 frames, and the
+other aggregation levels do not use it.
 
 On the 2,000 frames of each accuracy set (AL4 with A up to 70, AL8 and AL16, at 0.5 dB below, at
-and 0.5 dB above the 1% points), the fixed-point decoder fails 99, 29 and 6 frames at 4 units per
+and 0.5 dB above the 1% points), the fixed-point decoder fails 84, 24 and 3 frames at 4 units per
 amplitude, where the floating-point decoder fails 82, 23 and 3. At the 1% points the
-fixed-point decoder fails 92 of these frames at 8 units, 51 at 6 units and 30 at 3 units, where
+fixed-point decoder fails 40 of these frames at 8 units, 26 at 6 units and 27 at 3 units, where
 the floating-point decoder fails 28, 22 and 25.
 
 5 Registers
