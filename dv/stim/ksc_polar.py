@@ -28,6 +28,10 @@ LLR_SCALE = 8
 LLR_MIN = -32
 LLR_MAX = 31
 SHORTENED_LLR = 1.0e6
+INTERNAL_LLR_MAX = 127
+
+# Accuracy studies set this to force one de-repetition shift on every repetition code
+FORCED_SHIFT = None
 
 KINDS = ("dci", "noise", "zero", "sat")
 
@@ -229,6 +233,46 @@ def rate_recover(code, llr):
     d = np.zeros(code.n)
     d[subblock_pattern(code.n)] = y
     return d
+
+
+def derepetition_shift(code):
+    """Largest s with N 2^s <= E, and 0 without repetition (Decoder Algorithm, section 10.1)."""
+    if code.mode != "repeat":
+        return 0
+    if FORCED_SHIFT is not None:
+        return FORCED_SHIFT
+    shift = 0
+    while code.n << (shift + 1) <= code.e:
+        shift += 1
+    return shift
+
+
+def round_shift(value, shift):
+    """value / 2^shift, rounded half away from zero."""
+    if shift == 0:
+        return value
+    magnitude = (np.abs(value) + (1 << (shift - 1))) >> shift
+    return np.where(value < 0, -magnitude, magnitude)
+
+
+def fixed_rate_recover(code, llr):
+    """Fixed-point rate recovery of a batch of frames (rows of E soft bits): 8-bit channel LLRs
+    in codeword order, as the decoder's channel buffer holds them."""
+    llr = np.clip(np.atleast_2d(np.asarray(llr, dtype=np.int64)), -LLR_MAX, LLR_MAX)
+    y = np.zeros((llr.shape[0], code.n), dtype=np.int64)
+    if code.mode == "repeat":
+        for m in range(code.e):
+            y[:, m % code.n] += llr[:, m]
+        y = np.clip(y, -INTERNAL_LLR_MAX, INTERNAL_LLR_MAX)
+        y = round_shift(y, derepetition_shift(code))
+    elif code.mode == "puncture":
+        y[:, code.n - code.e :] = llr
+    else:
+        y[:, : code.e] = llr
+        y[:, code.e :] = INTERNAL_LLR_MAX
+    channel = np.empty_like(y)
+    channel[:, subblock_pattern(code.n)] = y
+    return channel
 
 
 def hard_recover(code, e_bits):

@@ -110,6 +110,13 @@ def test_repetition(rng):
         check(np.allclose(kp.rate_recover(code, llr), reference),
               f"rate recovery E = {e} differs from nrRateRecoverPolar")
 
+        # Fixed point: sums of at most 4 clamped values, halved from E = 2N up
+        scale = 2 if e >= 2 * code.n else 1
+        summed = nrRateRecoverPolar(np.clip(llr, -31, 31), code.k, code.n, discardRepetition=False)
+        expected = np.sign(summed) * np.floor(np.abs(summed) / scale + 0.5)
+        check(np.array_equal(kp.fixed_rate_recover(code, llr)[0], expected),
+              f"fixed-point rate recovery E = {e} differs from the halved nrRateRecoverPolar sum")
+
 
 # ----------------------------------------------------------------------------
 # Rules of 38.212 not in py3gpp

@@ -17,7 +17,6 @@ import ksc_polar as kp  # noqa: E402
 # ----------------------------------------------------------------------------
 
 LIST_SIZE = 8
-CHANNEL_MAX = 31
 LLR_MAX = 127
 METRIC_MAX = 2047
 OFFSET_MAX = 65535
@@ -25,6 +24,10 @@ RATE1_MAX = 8
 REP_MAX = 32
 SPC_MIN = 4
 SPC_MAX = 8
+
+# Saturation of the f/g stage outputs. Only --llr-limit and --metric-limit change it and the
+# metric limits, to measure what each saturation costs.
+STAGE_LIMIT = LLR_MAX
 
 BASE_MAX = (1 << 16) - 1
 SLOPE_MAX = (1 << 16) - 1
@@ -50,21 +53,7 @@ TUNING_MARGIN = 1
 
 def channel_llrs(code, llr):
     """Fixed-point rate recovery of a batch of frames: 8-bit channel LLRs in codeword order."""
-    llr = np.clip(np.asarray(llr, dtype=np.int64), -CHANNEL_MAX, CHANNEL_MAX)
-    frames = llr.shape[0]
-    y = np.zeros((frames, code.n), dtype=np.int64)
-    if code.mode == "repeat":
-        for m in range(code.e):
-            y[:, m % code.n] += llr[:, m]
-        y = np.clip(y, -LLR_MAX, LLR_MAX)
-    elif code.mode == "puncture":
-        y[:, code.n - code.e:] = llr
-    else:
-        y[:, : code.e] = llr
-        y[:, code.e:] = LLR_MAX
-    channel = np.empty_like(y)
-    channel[:, kp.subblock_pattern(code.n)] = y
-    return channel
+    return kp.fixed_rate_recover(code, llr)
 
 
 def reliability_sum(channel):
@@ -169,7 +158,7 @@ class FixedListDecoder:
         left, first = self.node(sign * np.minimum(np.abs(a), np.abs(b)), low, low + half)
         if first is not None:
             a, b = a[self.rows, first], b[self.rows, first]
-        right_alpha = np.clip(b + (1 - 2 * left.astype(np.int64)) * a, -LLR_MAX, LLR_MAX)
+        right_alpha = np.clip(b + (1 - 2 * left.astype(np.int64)) * a, -STAGE_LIMIT, STAGE_LIMIT)
         right, second = self.node(right_alpha, low + half, high)
         perm = first
         if second is not None:
@@ -497,6 +486,7 @@ def report(result, added_share):
 
 
 def main():
+    global STAGE_LIMIT, METRIC_MAX, OFFSET_MAX
     parser = argparse.ArgumentParser(description="Gate settings against noise and 1% BLER frames.")
     parser.add_argument("--noise", required=True, help="frame file of noise candidates")
     parser.add_argument("--bler", required=True, nargs="+",
@@ -510,7 +500,18 @@ def main():
                         help="largest share of correct frames of one AL that the gate may reject")
     parser.add_argument("--tuning-share", type=float, default=TUNING_SHARE,
                         help="share of correct frames of one AL that the sweep lets the gate reject")
+    parser.add_argument("--llr-limit", type=int, default=LLR_MAX,
+                        help="saturation of the f/g stage outputs, for accuracy studies only")
+    parser.add_argument("--metric-limit", type=int, default=METRIC_MAX,
+                        help="saturation of path metrics, for accuracy studies only")
+    parser.add_argument("--derepetition-shift", type=int,
+                        help="force this shift on every repetition code, for accuracy studies only")
     args = parser.parse_args()
+    STAGE_LIMIT = args.llr_limit
+    if args.metric_limit != METRIC_MAX:
+        METRIC_MAX = args.metric_limit
+        OFFSET_MAX = max(OFFSET_MAX, 64 * METRIC_MAX)
+    kp.FORCED_SHIFT = args.derepetition_shift
     settings = list(DEFAULTS)
     for al_log, *setting in args.setting:
         limits = (BASE_MAX, SLOPE_MAX, CURVE_MAX, ORIGIN_MAX)

@@ -4,8 +4,8 @@
 # ----------------------------------------------------------------------------
 """Writes rate-recovery jobs with their E soft bits and the N channel LLRs expected.
 
-The expected values come from ksc_polar.rate_recover, which undoes ksc_polar.rate_match and
-uses py3gpp's sub-block interleaver, clipped to the 8-bit range of the channel buffer.
+The expected values come from ksc_polar.fixed_rate_recover, which undoes ksc_polar.rate_match
+with the de-repetition scale of the Decoder Algorithm and uses py3gpp's sub-block interleaver.
 """
 
 import argparse
@@ -22,7 +22,6 @@ PBCH_K = 56
 PBCH_E = 864
 LLR_CH_MIN = -32
 LLR_CH_MAX = 31
-LLR_MAX = 127
 CARRIERS = 8
 REGION_BASE_MAX = 24
 CCE_MAX = 400
@@ -60,8 +59,7 @@ def main():
         base = int(rng.integers(REGION_BASE_MAX + 1))
         cce = 4 * int(rng.integers(CCE_MAX // 4)) + phase
         llr = rng.integers(LLR_CH_MIN, LLR_CH_MAX + 1, size=e)
-        clamped = np.clip(llr, -LLR_CH_MAX, LLR_CH_MAX)
-        expected = np.clip(np.rint(kp.rate_recover(code, clamped)), -LLR_MAX, LLR_MAX).astype(int)
+        expected = kp.fixed_rate_recover(code, llr)[0]
         lines.append(f"job {bank} {carrier} {base} {cce} {int(pbch)} {al_log} {a} {code.n}")
         lines.append("llr " + " ".join(str(int(v)) for v in llr))
         lines.append("out " + " ".join(str(int(v)) for v in expected))
