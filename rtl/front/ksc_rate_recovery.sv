@@ -206,6 +206,8 @@ module ksc_rate_recovery
   end
 
   // Staging parameters
+  localparam int SHIFT_CMP_W = QUAD_IDX_W + 1 + DEREP_SHIFT_MAX;
+
   rr_job_t                j3;
   logic    [  E_QUAD_W:0] span_quads;
   logic    [QUAD_IDX_W:0] n_quads;
@@ -227,6 +229,11 @@ module ksc_rate_recovery
     j3.shorten    = !repeat_mode && !j2_puncture;
     j3.first_quad = j3.puncture ? n_quads - (QUAD_IDX_W + 1)'(j2_e_quads) : '0;
     j3.e_quads    = j2_e_quads;
+    for (int shift = 1; shift <= DEREP_SHIFT_MAX; shift++) begin
+      if (SHIFT_CMP_W'(j2_e_quads) >= (SHIFT_CMP_W'(n_quads) << shift)) begin
+        j3.derep_shift = DEREP_SHIFT_W'(shift);
+      end
+    end
   end
 
   always_ff @(posedge clk) begin

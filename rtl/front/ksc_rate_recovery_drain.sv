@@ -30,6 +30,17 @@ module ksc_rate_recovery_drain
 
   localparam int SHIFT_W = 2;
 
+  // Divide by 2^shift, rounding half away from zero
+  function automatic logic [LLR_W-1:0] derep_scale(input logic [LLR_W-1:0] value,
+                                                   input logic [DEREP_SHIFT_W-1:0] shift);
+    logic signed [LLR_W:0] bias;
+    logic signed [LLR_W:0] biased;
+    if (shift == '0) return value;
+    bias   = ((LLR_W + 1)'(1) << (shift - 1'b1)) - (LLR_W + 1)'(value[LLR_W-1]);
+    biased = (LLR_W + 1)'(signed'(value)) + bias;
+    return LLR_W'(biased >>> shift);
+  endfunction
+
   // ==========================================================================
   // Row sequencer
   // ==========================================================================
@@ -101,16 +112,17 @@ module ksc_rate_recovery_drain
   // Staging read
   // ==========================================================================
 
-  logic                       d1_valid;
-  logic                       d1_buf;
-  logic      [    CORE_W-1:0] d1_core;
-  logic      [CHAN_ROW_W-1:0] d1_row;
-  logic                       d1_last;
-  logic                       d1_drop;
-  logic                       d1_skip;
-  quad_idx_t [     SLOTS-1:0] d1_quad;
-  logic      [     SLOTS-1:0] d1_zero;
-  logic      [     SLOTS-1:0] d1_max;
+  logic                          d1_valid;
+  logic                          d1_buf;
+  logic      [       CORE_W-1:0] d1_core;
+  logic      [   CHAN_ROW_W-1:0] d1_row;
+  logic                          d1_last;
+  logic                          d1_drop;
+  logic                          d1_skip;
+  quad_idx_t [        SLOTS-1:0] d1_quad;
+  logic      [        SLOTS-1:0] d1_zero;
+  logic      [        SLOTS-1:0] d1_max;
+  logic      [DEREP_SHIFT_W-1:0] d1_shift;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -122,15 +134,16 @@ module ksc_rate_recovery_drain
 
   always_ff @(posedge clk) begin
     if (active) begin
-      d1_buf  <= drain_buf;
-      d1_core <= job.core;
-      d1_row  <= row;
-      d1_last <= end_row;
-      d1_drop <= drop[drain_buf];
-      d1_skip <= 1'b0;
-      d1_quad <= y_quad;
-      d1_zero <= y_zero;
-      d1_max  <= y_max;
+      d1_buf   <= drain_buf;
+      d1_core  <= job.core;
+      d1_row   <= row;
+      d1_last  <= end_row;
+      d1_drop  <= drop[drain_buf];
+      d1_skip  <= 1'b0;
+      d1_quad  <= y_quad;
+      d1_zero  <= y_zero;
+      d1_max   <= y_max;
+      d1_shift <= job.derep_shift;
     end else if (skip_sent) begin
       d1_core <= skip_core;
       d1_row  <= '0;
@@ -159,7 +172,7 @@ module ksc_rate_recovery_drain
         end else if (d1_max[slot]) begin
           row_data[slot*QUAD_LLRS+lane] = LLR_W'(LLR_MAX);
         end else begin
-          row_data[slot*QUAD_LLRS+lane] = rd_data[slot][lane*LLR_W+:LLR_W];
+          row_data[slot*QUAD_LLRS+lane] = derep_scale(rd_data[slot][lane*LLR_W+:LLR_W], d1_shift);
         end
       end
     end

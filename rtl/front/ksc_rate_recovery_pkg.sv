@@ -30,6 +30,11 @@ package ksc_rate_recovery_pkg;
   // K >= 36, which gives N >= 128, and lanes of one quad then share a sub-block.
   localparam int RR_N_LOG_MIN = 7;
 
+  // De-repetition shift, the largest s with N 2^s <= E. E_MAX is below 16 times the smallest
+  // staged N, so s never exceeds 3.
+  localparam int DEREP_SHIFT_W = 2;
+  localparam int DEREP_SHIFT_MAX = 3;
+
   localparam int SUBBLOCKS = 32;
   localparam int SUBBLOCK_IDX_W = 5;
 
@@ -41,17 +46,18 @@ package ksc_rate_recovery_pkg;
   // ==========================================================================
 
   typedef struct packed {
-    logic [CORE_W-1:0]     core;
-    logic [CTX_W-1:0]      bank;
-    logic [ROW_ADDR_W-1:0] first_row;
-    logic [JOB_ROWS_W-1:0] rows;
-    logic [ROW_QUAD_W-1:0] start_quad;
-    logic [ROW_QUAD_W-1:0] tail_quads;
-    logic [N_LOG_W-1:0]    n_log;
-    logic                  puncture;
-    logic                  shorten;
-    logic [QUAD_IDX_W:0]   first_quad;
-    logic [E_QUAD_W-1:0]   e_quads;
+    logic [CORE_W-1:0]        core;
+    logic [CTX_W-1:0]         bank;
+    logic [ROW_ADDR_W-1:0]    first_row;
+    logic [JOB_ROWS_W-1:0]    rows;
+    logic [ROW_QUAD_W-1:0]    start_quad;
+    logic [ROW_QUAD_W-1:0]    tail_quads;
+    logic [N_LOG_W-1:0]       n_log;
+    logic                     puncture;
+    logic                     shorten;
+    logic [QUAD_IDX_W:0]      first_quad;
+    logic [E_QUAD_W-1:0]      e_quads;
+    logic [DEREP_SHIFT_W-1:0] derep_shift;
   } rr_job_t;
 
   // ==========================================================================
