@@ -50,11 +50,19 @@ package ksc_front_ref_pkg;
     return value;
   endfunction
 
+  // R_s: divide by 2^s, rounding half away from zero (decoder specification, section 10.1)
+  function automatic int derep_round(input int value, input int shift);
+    int magnitude;
+    if (shift == 0) return value;
+    magnitude = ((value < 0 ? -value : value) + (1 << (shift - 1))) >> shift;
+    return (value < 0) ? -magnitude : magnitude;
+  endfunction
+
   // Channel LLRs of one candidate from its E received LLRs (decoder specification, section 10)
   function automatic codeword_t recover(input int e_llr[$], input int k, input int core,
                                         input int cce_phase);
     codeword_t word;
-    int e, n;
+    int e, n, shift;
     int y[N_MAX];
     e              = e_llr.size();
     n              = mother_length(k, e);
@@ -68,9 +76,12 @@ package ksc_front_ref_pkg;
     case (word.mode)
       MODE_REPEAT: begin
         for (int m = 0; m < e; m++) y[m%n] += clamp31(e_llr[m]);
+        shift = 0;
+        while ((n << (shift + 1)) <= e) shift++;
         for (int i = 0; i < n; i++) begin
           if (y[i] > 127) y[i] = 127;
           if (y[i] < -127) y[i] = -127;
+          y[i] = derep_round(y[i], shift);
         end
       end
       MODE_PUNCTURE: begin
