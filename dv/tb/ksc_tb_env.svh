@@ -133,7 +133,7 @@ class ksc_tb_env;
     resets++;
     if (apb_now) begin
       apb.access(0, A_ID, 0, value, slverr, 1);
-      ksc_tb_log::check(value == 32'h4B534C01 && !slverr,
+      ksc_tb_log::check(value == ID_VALUE && !slverr,
                         $sformatf("ID read in the first cycle after reset returned %h, PSLVERR %0d", value, slverr));
       sb.cg_event.sample(3);
     end
@@ -452,7 +452,7 @@ class ksc_tb_env;
     apb.read(A_STATUS, value);
     ksc_tb_log::check(value[0] == 1, $sformatf("STATUS.IDLE is 0 after every record was written (%h)", value));
     apb.read(A_ERR_STATUS, value);
-    host.err_seen |= value[7:0];
+    host.err_seen |= value[ERR_BITS-1:0];
     if ((host.err_seen & ~sb.err_optional) != (sb.err_expected & ~sb.err_optional)) begin
       ksc_tb_log::error($sformatf("ERR_STATUS bits seen %b, expected %b", host.err_seen, sb.err_expected));
     end

@@ -22,7 +22,7 @@ class ksc_tb_host;
   int                   res_log;
   int                   res_cons;
   bit [31:0]            irq_enable;
-  bit [7:0]             err_seen;
+  bit [ERR_BITS-1:0]    err_seen;
   bit [3:0]             irq_seen;
 
   bit                   consume_en = 1;
@@ -272,7 +272,7 @@ class ksc_tb_host;
     end
     if (status[IRQ_ERROR]) begin
       apb.read(A_ERR_STATUS, value);
-      err_seen |= value[7:0];
+      err_seen |= value[ERR_BITS-1:0];
       if (value != 0) apb.write(A_ERR_STATUS, value);
     end
     if (status[IRQ_RESULT]) consume_request = 1;

@@ -19,5 +19,6 @@ package ksc_tb_pkg;
   `include "ksc_tb_tests.svh"
   `include "ksc_tb_random.svh"
   `include "ksc_tb_rules.svh"
+  `include "ksc_tb_bounds.svh"
 
 endpackage

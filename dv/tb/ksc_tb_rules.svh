@@ -111,7 +111,9 @@ class ksc_tb_rules extends ksc_tb_random;
                                 ctx.slot));
 
     // size writes with ENABLE 1 are ignored
+    // SIZE_IGNORED is checked by size_ignored
     env.apb.write(ring_reg(6, 'h08), 32'd3);
+    env.sb.err_optional[ERRB_SIZE_IGNORED] = 1;
     check_reset(ring_reg(6, 'h08), 32'(env.ring_log), "RING_SIZE[6] after a write with ENABLE 1");
     env.apb.write(A_RES_SIZE, 32'd4);
     check_reset(A_RES_SIZE, 32'(env.res_log), "RES_SIZE after a write with ENABLE 1");
@@ -282,6 +284,7 @@ class ksc_tb_rules extends ksc_tb_random;
     // RING_SIZE of a ring with a pending abort is ignored, also with ENABLE 0
     env.apb.write(A_CTRL, 32'h0);
     env.apb.write(ring_reg(2, 'h08), 32'd3);
+    env.sb.err_optional[ERRB_SIZE_IGNORED] = 1;
     check_reset(ring_reg(2, 'h08), 32'(env.ring_log), "RING_SIZE[2] written with its abort pending");
     env.host.enable();
     env.apb.read(A_STATUS, value);
@@ -554,7 +557,7 @@ class ksc_tb_rules extends ksc_tb_random;
     ksc_tb_log::check(value >= surely && value <= maybe,
                       $sformatf("CNT_DROPPED %0d, expected %0d to %0d beats after the close", value, surely, maybe));
     env.apb.read(A_ERR_STATUS, value);
-    env.host.err_seen |= value[7:0];
+    env.host.err_seen |= value[ERR_BITS-1:0];
     ksc_tb_log::check(env.host.err_seen == 0,
                       $sformatf("ERR_STATUS bits %b after a packet cut by its context's close", env.host.err_seen));
     env.apb.write(A_CNT + 12'(4 * 7), 32'h0);
@@ -611,7 +614,7 @@ class ksc_tb_rules extends ksc_tb_random;
     env.reset(5, 1);
 
     // global registers
-    check_reset(A_ID, 32'h4B534C01, "ID");
+    check_reset(A_ID, ID_VALUE, "ID");
     check_reset(A_CTRL, 0, "CTRL");
     check_reset(A_STATUS, 1, "STATUS");
     check_reset(A_IRQ_STATUS, 0, "IRQ_STATUS");

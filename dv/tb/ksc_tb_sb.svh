@@ -77,8 +77,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
   bit                   after_tlast;
 
   // expected ERR_STATUS bits and counters
-  bit [7:0]             err_expected;
-  bit [7:0]             err_optional;
+  bit [ERR_BITS-1:0]    err_expected;
+  bit [ERR_BITS-1:0]    err_optional;
   int                   cnt_desc;
   int                   cnt_record_ok;
   int                   cnt_dci;
@@ -106,6 +106,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
 
   // cancel-to-record latency in cycles in which the writer can accept
   bit                   cancel_check;
+  bit                   cancel_strict;
   int                   cancel_bound = 300;
   int                   arrival_bound = 68;
   int                   ready_count[$];
@@ -510,8 +511,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     // it and the release of its result. The core is not visible, so every such decode whose
     // record was written between the cancel and this record may have been the one, and the
     // longest of them is added: its walk from the model, the 40 cycles of fixed overhead and the
-    // 68 of the release.
-    if (latency > bound && bound == cancel_bound) begin
+    // 68 of the release. The strict check allows no such wait.
+    if (latency > bound && bound == cancel_bound && !cancel_strict) begin
       int longest = -1;
       foreach (cands[k]) begin
         ksc_tb_cand other = cands[k];

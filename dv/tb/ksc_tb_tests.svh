@@ -94,7 +94,7 @@ class ksc_tb_tests;
     begin_test(20000);
     env.reset(8, 1);
     env.apb.read(A_ID, value);
-    ksc_tb_log::check(value == 32'h4B534C01, $sformatf("ID %h", value));
+    ksc_tb_log::check(value == ID_VALUE, $sformatf("ID %h", value));
     env.apb.read(A_BUILD, value);
     ksc_tb_log::check(value == {26'h0, env.gate_en, env.pbch_en, 2'h0, 2'(env.num_cores)},
                       $sformatf("BUILD %h for %0d cores, PBCH %0d, gate %0d", value, env.num_cores, env.pbch_en,
@@ -119,7 +119,7 @@ class ksc_tb_tests;
 
     // read-only and unmapped
     env.apb.write(A_ID, 32'h0);
-    check_reset(A_ID, 32'h4B534C01, "ID after a write");
+    check_reset(A_ID, ID_VALUE, "ID after a write");
     env.apb.read(12'h05C, value, 1);
     env.apb.read(12'h002, value, 1);
     env.apb.write(A_CARRIER_CAP + 12'd1, 32'd2, 1);
@@ -167,7 +167,7 @@ class ksc_tb_tests;
     env.wait_cycles(4);
     ksc_tb_log::check(env.sys.irq === 1'b1, "irq low with IRQ_STATUS.ERROR enabled");
     env.apb.write(A_IRQ_STATUS, 32'hF);
-    env.apb.write(A_ERR_STATUS, 32'hFF);
+    env.apb.write(A_ERR_STATUS, 32'h1FF);
     env.apb.write(A_PROD_OVF, 32'hFF);
     env.wait_cycles(4);
     ksc_tb_log::check(env.sys.irq === 1'b0, "irq high after IRQ_STATUS was cleared");

@@ -102,6 +102,11 @@ localparam int ERRB_STREAM_OVERRUN = 4;
 localparam int ERRB_STREAM_TRUNC   = 5;
 localparam int ERRB_DESC_BUS       = 6;
 localparam int ERRB_DESC_INVALID   = 7;
+localparam int ERRB_SIZE_IGNORED   = 8;
+localparam int ERR_BITS            = 9;
+
+// ID: block 0x4B534C, release 1.0
+localparam bit [31:0] ID_VALUE = 32'h4B53_4C10;
 
 localparam int LLRS_PER_CCE  = 108;
 localparam int ROWS_PER_BASE = 27;

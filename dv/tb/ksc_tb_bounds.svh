@@ -1,0 +1,226 @@
+// ----------------------------------------------------------------------------
+// ksc_tb_bounds.svh : cancel bound, ring size and register timing tests
+// ----------------------------------------------------------------------------
+
+class ksc_tb_bounds extends ksc_tb_rules;
+
+  longint unsigned size_write_cycle;
+
+  function new(ksc_tb_env env);
+    super.new(env);
+  endfunction
+
+  task run(string name);
+    case (name)
+      "cancel_bound", "size_ignored": begin
+        env.test = name;
+        ksc_tb_log::info($sformatf("test %s, %0d cores, PBCH %0d, gate %0d", name, env.num_cores, env.pbch_en,
+                                   env.gate_en));
+        if (name == "cancel_bound") t_cancel_bound();
+        else t_size_ignored();
+      end
+      default: super.run(name);
+    endcase
+  endtask
+
+  // ==========================================================================
+  // Cancel bound with both cores busy (section 8.5)
+  // ==========================================================================
+
+  // One round per cancel kind. Carrier 0 holds two AL8 noise candidates with A = 140 that
+  // decode in full (early termination and gate off), one per core. Another carrier holds two
+  // AL1 groups whose soft bits arrive right behind, so each is dispatched into the input buffer
+  // of a core that is still decoding. That carrier is then aborted (round 0) or expires (round
+  // 1). Every cancelled record must meet 300 writer-ready cycles, with no allowance for the
+  // decode running ahead of it.
+  task t_cancel_bound();
+    int cancel_at = arg_int("CANCEL_AT", 750);
+
+    begin_test(200000);
+    env.sb.cancel_check  = 1;
+    env.sb.cancel_strict = 1;
+    ksc_tb_log::check(env.num_cores == 2, "the cancel bound test needs both cores");
+    for (int round = 0; round < 2; round++) begin
+      ksc_tb_ctx       ctx = env.new_ctx();
+      ksc_tb_cand      long_cands[$];
+      ksc_tb_cand      cancelled[$];
+      ksc_tb_packet    packet;
+      int              victim = round + 1;
+      int              measured = env.sb.cancel_measured;
+      longint unsigned event_cycle;
+
+      ctx.et_en   = 0;
+      ctx.gate_en = 0;
+      for (int c = 0; c < 8; c++) begin
+        ctx.region_size[c] = (c == 0) ? 16 : 2;
+        ctx.deadline[c]    = 8000;
+      end
+      if (round == 1) ctx.deadline[victim] = cancel_at;
+      env.alloc(ctx);
+      long_cands.push_back(env.make_cand(ctx, 0, 0, 3, 140, 16'h000F));
+      long_cands.push_back(env.make_cand(ctx, 0, 8, 3, 140, 16'h00F0));
+      cancelled.push_back(env.make_cand(ctx, victim, 0, 0, 12, 16'h0003));
+      cancelled.push_back(env.make_cand(ctx, victim, 1, 0, 12, 16'h0030));
+      env.wait_free_ctx();
+      env.commit(ctx);
+      env.post_list(long_cands);
+      env.post_list(cancelled);
+
+      // the long decodes first, the cancelled groups right behind them
+      packet             = env.packet(ctx, 0);
+      packet.gap_pct     = 0;
+      packet.start_cycle = ctx.commit_cycle + 300;
+      env.demap.send(packet);
+      packet             = env.packet(ctx, victim);
+      packet.gap_pct     = 0;
+      packet.start_cycle = ctx.commit_cycle + 300 + longint'(ctx.rows(0)) + 10;
+      env.demap.send(packet);
+
+      if (round == 0) begin
+        env.wait_until_cycle(ctx.commit_cycle + longint'(cancel_at) - ABORT_EVENT_DELAY - 3);
+        env.host.abort(victim);
+        event_cycle = env.sb.aborts[$].write_cycle + ABORT_EVENT_DELAY;
+      end else begin
+        event_cycle = ctx.expiry(victim) + EXPIRY_EVENT_DELAY;
+      end
+      env.wait_drained($sformatf("round %0d", round));
+
+      // the worst case was reached: the cancelled groups were ready and both long decodes
+      // still ran at the cancel
+      foreach (cancelled[i]) begin
+        longint unsigned cov = ctx.covered(victim, LLRS_PER_CCE * cancelled[i].desc.cce, LLRS_PER_CCE);
+        ksc_tb_log::check(cancelled[i].fetched && cancelled[i].fetch_cycle + 2 < event_cycle && cov != NEVER &&
+                          cov + FILL_DELAY + 100 < event_cycle,
+                          $sformatf("%s not ready well before the cancel event at %0d", cancelled[i].describe(),
+                                    event_cycle));
+        ksc_tb_log::check(cancelled[i].code == ((round == 0) ? CODE_ABORTED : CODE_DEADLINE),
+                          $sformatf("%s retired as %s", cancelled[i].describe(), code_name(cancelled[i].code)));
+      end
+      foreach (long_cands[i]) begin
+        ksc_tb_log::check(is_decode(long_cands[i].code) && long_cands[i].aw_cycle > event_cycle + 200,
+                          $sformatf("%s (%s, record AW at %0d) did not decode past the cancel event at %0d plus 200",
+                                    long_cands[i].describe(), code_name(long_cands[i].code), long_cands[i].aw_cycle,
+                                    event_cycle));
+      end
+      ksc_tb_log::check(env.sb.cancel_measured - measured == cancelled.size(),
+                        $sformatf("round %0d measured %0d cancelled records, expected %0d", round,
+                                  env.sb.cancel_measured - measured, cancelled.size()));
+      ksc_tb_log::info($sformatf("round %0d: cancel event at %0d, cancelled records AW at %0d and %0d, long decodes AW at %0d and %0d",
+                                 round, event_cycle, cancelled[0].aw_cycle, cancelled[1].aw_cycle,
+                                 long_cands[0].aw_cycle, long_cands[1].aw_cycle));
+    end
+    env.finish();
+  endtask
+
+  // ==========================================================================
+  // Ignored RING_SIZE writes (sections 5.3 and 5.5)
+  // ==========================================================================
+
+  // ERR_STATUS.SIZE_IGNORED and IRQ_STATUS.ERROR after one RING_SIZE write, read with the
+  // host's interrupt service off so that nothing clears them first
+  task size_write(int c, int value, bit taken, string what);
+    bit [31:0] error;
+    bit [31:0] irq;
+    env.apb.write(ring_reg(c, 'h08), 32'(value));
+    size_write_cycle = env.apb.last_access_cycle;
+    check_reset(ring_reg(c, 'h08), taken ? 32'(value) : 32'(env.sb.ring_log[c]), {"RING_SIZE after a write ", what});
+    env.apb.read(A_ERR_STATUS, error);
+    env.apb.read(A_IRQ_STATUS, irq);
+    ksc_tb_log::check(error[ERRB_SIZE_IGNORED] == !taken && irq[IRQ_ERROR] == !taken,
+                      $sformatf("ERR_STATUS %h and IRQ_STATUS %h after a RING_SIZE write %s, expected SIZE_IGNORED %0d",
+                                error, irq, what, !taken));
+    env.host.err_seen |= error[ERR_BITS-1:0];
+    if (!taken) env.sb.err_expected[ERRB_SIZE_IGNORED] = 1;
+    env.apb.write(A_ERR_STATUS, error);
+    env.apb.write(A_IRQ_STATUS, irq);
+    check_reset(A_ERR_STATUS, 0, {"ERR_STATUS cleared after a write ", what});
+  endtask
+
+  task t_size_ignored();
+    ksc_model_frame  frames[$];
+    ksc_tb_ctx       ctx;
+    ksc_tb_cand      held[$];
+    ksc_tb_cand      read_late[$];
+    placement_t      placed[$];
+    int              three[$] = '{3};
+    longint unsigned write_cycle;
+    longint unsigned limit;
+
+    begin_test(300000, -1, 1);
+    env.host.poll_period = 1000000;
+    env.host.irq_enable  = 0;
+    env.apb.write(A_IRQ_ENABLE, 32'h0);
+    env.frames("smoke", 8, frames);
+    ctx = env.new_ctx();
+    for (int c = 0; c < 8; c++) ctx.deadline[c] = 60000;
+    env.alloc(ctx);
+    env.pack_frames(ctx, frames[0:3], three, placed);
+    env.make_placed(ctx, placed, read_late);
+    env.commit(ctx);
+
+    // taken with ENABLE 0 and the ring quiet, then ignored with ENABLE 1
+    env.apb.write(A_CTRL, 32'h0);
+    size_write(4, 5, 1, "with ENABLE 0 and the ring idle");
+    env.sb.ring_log[4]   = 5;
+    env.host.ring_log[4] = 5;
+    env.host.enable(0);
+    size_write(4, 3, 0, "with ENABLE 1");
+
+    // ignored while a burst of the ring is outstanding, ENABLE already 0
+    env.mem.rd_lat_min = 400;
+    env.mem.rd_lat_max = 500;
+    env.post_list(read_late);
+    limit = env.sys.cycle + 5000;
+    while (env.sb.issued[3] == 0 && env.sys.cycle < limit) env.wait_cycles(1);
+    env.apb.write(A_CTRL, 32'h0);
+    size_write(3, 2, 0, "with a burst of the ring outstanding");
+    write_cycle = size_write_cycle;
+    env.mem.rd_lat_min = 2;
+    env.mem.rd_lat_max = 40;
+    limit = env.sys.cycle + 5000;
+    while (!read_late[$].fetched && env.sys.cycle < limit) env.wait_cycles(10);
+    ksc_tb_log::check(env.sb.issued[3] == read_late.size() && read_late[$].fetched &&
+                      read_late[$].fetch_cycle > write_cycle,
+                      $sformatf("ring 3's burst ended at %0d, not after the RING_SIZE write at %0d",
+                                read_late[$].fetch_cycle, write_cycle));
+    env.wait_cycles(20);
+    size_write(5, 5, 1, "with ENABLE 0 after another ring's burst");
+    env.sb.ring_log[5]   = 5;
+    env.host.ring_log[5] = 5;
+
+    // ignored while an abort of the ring is pending: its cancelled entries cannot be handed
+    // off, because the host leaves the two-entry result ring full
+    env.host.enable(0);
+    env.host.consume_en = 0;
+    for (int i = 0; i < 4; i++) begin
+      held.push_back(env.make_cand(ctx, 2, 8 * i, 3, 40, 16'h0003));
+    end
+    env.post_list(held);
+    limit = env.sys.cycle + 5000;
+    while (!held[$].fetched && env.sys.cycle < limit) env.wait_cycles(10);
+    env.wait_cycles(50);
+    env.apb.write(A_CTRL, 32'h0);
+    env.host.abort(2);
+    env.wait_cycles(200);
+    ksc_tb_log::check(env.sb.next_seq <= 2, $sformatf("%0d records written into a result ring of two entries",
+                                                      env.sb.next_seq));
+    size_write(2, 2, 0, "with the ring's abort pending");
+    begin
+      bit [31:0] status;
+      env.apb.read(A_STATUS, status);
+      ksc_tb_log::check(status[8+2] == 1, $sformatf("STATUS %h, carrier 2's abort not pending at the RING_SIZE write",
+                                                    status));
+    end
+    env.host.consume_en      = 1;
+    env.host.consume_request = 1;
+    poll_abort_done(2);
+
+    // the rest decodes once enabled
+    env.host.enable(0);
+    env.stream(ctx, 3);
+    env.finish();
+    foreach (held[i]) ksc_tb_log::check(held[i].code == CODE_ABORTED,
+                                        $sformatf("%s retired as %s", held[i].describe(), code_name(held[i].code)));
+    expect_all_found(read_late);
+  endtask
+endclass
