@@ -388,6 +388,7 @@ class ksc_tb_random extends ksc_tb_tests;
     longint unsigned abort_cycle;
     longint unsigned done_cycle;
     longint unsigned enable_cycle;
+    longint unsigned last_pending = 0;
     longint unsigned limit;
     bit [31:0]       value;
     bit [31:0]       decodes;
@@ -395,6 +396,7 @@ class ksc_tb_random extends ksc_tb_tests;
     int              issued_zero;
     int              issued_one;
     begin_test(600000);
+    env.sb.cancel_check = 1;
     env.frames("smoke", 38, frames);
     ctx = env.new_ctx();
     env.alloc(ctx);
@@ -460,9 +462,14 @@ class ksc_tb_random extends ksc_tb_tests;
     end
     env.post_list(above);
 
-    // ABORT_DONE with ENABLE still 0; the specification states no bound, so 20,000 cycles is
-    // only the testbench's limit
+    // STATUS polled back to back until the pending flag reads 0
     limit = env.sys.cycle + 20000;
+    do begin
+      env.apb.read(A_STATUS, value);
+      if (value[8]) last_pending = env.apb.last_access_cycle - 1;
+    end while (value[8] && env.sys.cycle < limit);
+    ksc_tb_log::check(value[8] == 0, "carrier 0's abort still pending 20,000 cycles after the ABORT write");
+    limit = env.sys.cycle + 2000;
     while (!env.host.abort_done_seen[0] && env.sys.cycle < limit) env.wait_cycles(10);
     done_cycle = env.sb.aborts[$].done_cycle;
     ksc_tb_log::check(env.host.abort_done_seen[0], "no ABORT_DONE for carrier 0 within 20,000 cycles with ENABLE 0");
@@ -470,6 +477,27 @@ class ksc_tb_random extends ksc_tb_tests;
     if (env.host.abort_done_seen[0]) begin
       ksc_tb_log::info($sformatf("abort with ENABLE 0: ABORT_DONE seen %0d cycles after the ABORT write",
                                  done_cycle - abort_cycle));
+    end
+    // completion time with ENABLE 0 (section 8.4): the ring's last read beat below the
+    // snapshot, then 5 cycles and 68 writer-ready cycles give the latest Q, and the pending flag
+    // clears by max(Q + 2, A + 6)
+    begin
+      longint unsigned last_beat = 0;
+      longint unsigned latest_q;
+      longint unsigned latest_clear;
+      env.wait_cycles(300);
+      foreach (held[i]) if (held[i].fetch_cycle > last_beat) last_beat = held[i].fetch_cycle;
+      foreach (below[i]) if (below[i].fetch_cycle > last_beat) last_beat = below[i].fetch_cycle;
+      latest_q = last_beat;
+      while (env.sb.ready_between(last_beat, latest_q) < 68 && latest_q < env.sys.cycle) latest_q++;
+      ksc_tb_log::check(env.sb.ready_between(last_beat, latest_q) >= 68, "fewer than 68 writer-ready cycles seen after the last read beat");
+      latest_q += 5;
+      latest_clear = (latest_q + 2 > abort_cycle + 6) ? latest_q + 2 : abort_cycle + 6;
+      ksc_tb_log::info($sformatf("abort with ENABLE 0: ABORT write at %0d, last read beat at %0d, pending read last at %0d, latest clear %0d",
+                                 abort_cycle, last_beat, last_pending, latest_clear));
+      ksc_tb_log::check(last_pending <= latest_clear,
+                        $sformatf("carrier 0's abort read pending at %0d, after the latest clear at %0d (ABORT at %0d, last read beat at %0d)",
+                                  last_pending, latest_clear, abort_cycle, last_beat));
     end
     env.host.read_cons(0);
     ksc_tb_log::check(env.host.cons_seen[0] == snapshot,
