@@ -12,12 +12,13 @@ class ksc_tb_bounds extends ksc_tb_rules;
 
   task run(string name);
     case (name)
-      "cancel_bound", "size_ignored": begin
+      "cancel_bound", "size_ignored", "port_rules": begin
         env.test = name;
         ksc_tb_log::info($sformatf("test %s, %0d cores, PBCH %0d, gate %0d", name, env.num_cores, env.pbch_en,
                                    env.gate_en));
         if (name == "cancel_bound") t_cancel_bound();
-        else t_size_ignored();
+        else if (name == "size_ignored") t_size_ignored();
+        else t_port_rules();
       end
       default: super.run(name);
     endcase
@@ -222,5 +223,143 @@ class ksc_tb_bounds extends ksc_tb_rules;
     foreach (held[i]) ksc_tb_log::check(held[i].code == CODE_ABORTED,
                                         $sformatf("%s retired as %s", held[i].describe(), code_name(held[i].code)));
     expect_all_found(read_late);
+  endtask
+
+  // ==========================================================================
+  // Counters, bases and STREAM_DROP (sections 4.3, 5.3, 5.7 and 12)
+  // ==========================================================================
+
+  function int group_count(ksc_tb_cand cands[$], int code);
+    int keys[string];
+    foreach (cands[i]) begin
+      if (cands[i].code == code) keys[$sformatf("%0d/%0d/%0d/%0d", cands[i].carrier, cands[i].desc.cce,
+                                                 cands[i].desc.al_log, cands[i].desc.a)] = 1;
+    end
+    return keys.size();
+  endfunction
+
+  // Groups of three noise members that early termination or the gate ends, a group that an
+  // abort cancels before dispatch, new ring and result bases written with ENABLE 1, and a
+  // dropped packet whose STREAM_DROP is cleared while its beats still arrive
+  task t_port_rules();
+    ksc_model_frame  frames[$];
+    ksc_tb_ctx       ctx;
+    ksc_tb_ctx       gated;
+    ksc_tb_cand      early[$];
+    ksc_tb_cand      gate_cands[$];
+    ksc_tb_cand      cancelled[$];
+    ksc_tb_cand      rebased[$];
+    placement_t      placed[$];
+    int              four[$] = '{4};
+    ksc_tb_packet    packet;
+    bit [31:0]       value;
+    bit [31:0]       decodes;
+    bit [31:0]       early_count;
+    longint unsigned limit;
+
+    begin_test(400000);
+    env.frames("smoke", 8, frames);
+    ctx = env.new_ctx();
+    for (int c = 0; c < 8; c++) ctx.deadline[c] = 40000;
+    env.alloc(ctx);
+    env.pack_frames(ctx, frames[0:3], four, placed);
+    env.make_placed(ctx, placed, rebased);
+    // one group per carrier, because CARRIER_CAP holds a carrier to 8 entries
+    for (int k = 0; k < 3; k++) begin
+      for (int m = 0; m < 3; m++) early.push_back(env.make_cand(ctx, 3 * k, 8 * k, 3, 30 + k, 16'(3 << (2 * m))));
+    end
+    for (int m = 0; m < 2; m++) cancelled.push_back(env.make_cand(ctx, 1, 0, 2, 40, 16'(1 << m)));
+    env.commit(ctx);
+    for (int i = 0; i < 8; i++) env.apb.write(A_CNT + 12'(4 * i), 32'h0);
+
+    // three groups of three members, all in the table before their soft bits
+    env.post_list(early);
+    env.post_list(cancelled);
+    limit = env.sys.cycle + 20000;
+    while (!(early[$].fetched && cancelled[$].fetched) && env.sys.cycle < limit) env.wait_cycles(10);
+    env.host.abort(1);
+    wait_abort_done(1);
+    ksc_tb_log::check(early[$].fetched, "the grouped candidates were not all read before their soft bits");
+    for (int k = 0; k < 3; k++) env.stream(ctx, 3 * k);
+    env.wait_drained("grouped noise records");
+    env.check_counter(1, 3, "CNT_DECODE of three groups of three and one cancelled group");
+    env.check_counter(4, group_count(early, CODE_CRC_EARLY_STOP), "CNT_EARLY of three groups of three");
+    env.check_counter(5, 0, "CNT_GATE without the gate");
+    ksc_tb_log::check(group_count(early, CODE_CRC_EARLY_STOP) > 0, "no group ended early; CNT_EARLY untested");
+    foreach (cancelled[i]) ksc_tb_log::check(cancelled[i].code == CODE_ABORTED,
+                                             $sformatf("%s retired as %s", cancelled[i].describe(),
+                                                       code_name(cancelled[i].code)));
+
+    // groups of three that the gate ends, in a second context with a gate threshold of zero
+    gated = env.new_ctx();
+    gated.et_en   = 0;
+    gated.gate_en = 1;
+    for (int c = 0; c < 8; c++) gated.deadline[c] = 40000;
+    for (int a = 0; a < 5; a++) begin
+      gated.gate_al[a].base   = 0;
+      gated.gate_al[a].slope  = 0;
+      gated.gate_al[a].curve  = 0;
+      gated.gate_al[a].origin = 0;
+    end
+    env.alloc(gated);
+    for (int k = 0; k < 2; k++) begin
+      for (int m = 0; m < 3; m++) gate_cands.push_back(env.make_cand(gated, 2, 8 * k, 3, 50 + k, 16'(3 << (2 * m))));
+    end
+    env.commit(gated);
+    env.apb.read(A_CNT + 12'(4 * 1), decodes);
+    env.apb.read(A_CNT + 12'(4 * 4), early_count);
+    env.post_list(gate_cands);
+    limit = env.sys.cycle + 20000;
+    while (!gate_cands[$].fetched && env.sys.cycle < limit) env.wait_cycles(10);
+    env.stream(gated, 2);
+    env.wait_drained("gated records");
+    env.check_counter(1, decodes + 2, "CNT_DECODE after two gated groups of three");
+    env.check_counter(5, group_count(gate_cands, CODE_GATE_REJECT), "CNT_GATE of two groups of three");
+    env.check_counter(4, early_count + group_count(gate_cands, CODE_CRC_EARLY_STOP), "CNT_EARLY after two gated groups");
+    ksc_tb_log::check(group_count(gate_cands, CODE_GATE_REJECT) > 0, "no group gated; CNT_GATE untested");
+
+    // new bases with ENABLE 1 and nothing in flight on the ring or the writer
+    ksc_tb_log::info("RING_BASE[4] and RES_BASE written with ENABLE 1");
+    begin
+      bit [39:0] ring_new = env.ring_base(4) + 40'h8_0000;
+      bit [39:0] res_new  = 40'h56_7800_0000;
+      env.host.ring_base[4] = ring_new;
+      env.sb.ring_base[4]   = ring_new;
+      env.apb.write(ring_reg(4, 'h00), {ring_new[31:4], 4'h0});
+      env.apb.write(ring_reg(4, 'h04), {24'h0, ring_new[39:32]});
+      env.host.res_base = res_new;
+      env.sb.res_base   = res_new;
+      env.apb.write(A_RES_BASE_LO, {res_new[31:5], 5'h0});
+      env.apb.write(A_RES_BASE_HI, {24'h0, res_new[39:32]});
+    end
+    env.post_list(rebased);
+    env.stream(ctx, 4);
+    env.wait_drained("records after the base writes");
+    expect_all_found(rebased);
+
+    // a packet for a slot that is not open: STREAM_DROP once, not again after it is cleared
+    env.host.poll_period = 1000000;
+    env.host.irq_enable  = 0;
+    env.apb.write(A_IRQ_ENABLE, 32'h0);
+    packet         = env.packet(ctx, 5);
+    packet.slot    = ctx.slot + 100;
+    packet.gap_pct = 80;
+    env.demap.send(packet);
+    limit = env.sys.cycle + 5000;
+    while (packet.accept_cycle[0] == 0 && env.sys.cycle < limit) env.wait_cycles(1);
+    env.wait_cycles(20);
+    env.apb.read(A_ERR_STATUS, value);
+    ksc_tb_log::check(value[ERRB_STREAM_DROP] == 1, $sformatf("ERR_STATUS %h after a packet for no open slot", value));
+    env.host.err_seen |= value[ERR_BITS-1:0];
+    env.sb.err_expected[ERRB_STREAM_DROP] = 1;
+    env.apb.write(A_ERR_STATUS, value);
+    env.apb.write(A_IRQ_STATUS, 32'hF);
+    while (!env.demap.idle() && env.sys.cycle < limit) env.wait_cycles(16);
+    env.wait_cycles(20);
+    env.apb.read(A_ERR_STATUS, value);
+    ksc_tb_log::check(value == 0, $sformatf("ERR_STATUS %h after the rest of a dropped packet", value));
+    ksc_tb_log::check(packet.accept_cycle[packet.send_beats-1] > packet.accept_cycle[0] + 40,
+                      "the dropped packet's beats did not outlast the ERR_STATUS clear");
+    env.finish();
   endtask
 endclass
