@@ -204,8 +204,13 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     cg_event.sample(10);
   endfunction
 
-  // Open context for a slot at a cycle: 0 open, 1 not open, 2 either
-  function int find_ctx(int slot, longint unsigned cycle, output ksc_tb_ctx found);
+  // Open context for a slot at a cycle: 0 open, 1 not open, 2 either. A stream beat accepted
+  // in cycle t finds context x open from C + 1 to k - 2, C being the COMMIT's access phase and
+  // k the close. The close is seen only through SLOT_DONE, so k lies between the last expiry
+  // event and two cycles before the read that showed it, and only that interval allows either
+  // outcome. The opening of a context for a descriptor's slot check has no stated cycle and
+  // keeps the margin.
+  function int find_ctx(int slot, longint unsigned cycle, output ksc_tb_ctx found, input bit beat = 0);
     int state = 1;
     found = null;
     foreach (ctxs[i]) begin
@@ -213,6 +218,14 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
       longint unsigned all_expired = 0;
       if (ctx.slot != slot) continue;
       for (int c = 0; c < 8; c++) if (ctx.expiry(c) > all_expired) all_expired = ctx.expiry(c);
+      if (beat) begin
+        longint unsigned close_low  = all_expired + EXPIRY_EVENT_DELAY;
+        longint unsigned close_high = ctx.closed ? ctx.close_cycle - 2 : NEVER;
+        if (cycle <= ctx.commit_cycle) continue;
+        if (ctx.closed && cycle + 1 >= close_high) continue;
+        found = ctx;
+        return (cycle + 2 <= close_low) ? 0 : 2;
+      end
       if (cycle + margin < ctx.commit_cycle) continue;
       if (ctx.closed && cycle > ctx.close_cycle) continue;
       found = ctx;
@@ -258,7 +271,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
       open_ctx    = null;
       packet_drop = 0;
       after_tlast = 0;
-      state = find_ctx(packet.slot, cycle, ctx);
+      state = find_ctx(packet.slot, cycle, ctx, 1);
       if (state == 1 || ctx == null || ctx.region_size[c] == 0 ||
           ROWS_PER_BASE * ctx.region_base[c] + ctx.rows(c) > BANK_ROWS) begin
         packet_drop = 1;
