@@ -12,13 +12,14 @@ class ksc_tb_bounds extends ksc_tb_rules;
 
   task run(string name);
     case (name)
-      "cancel_bound", "size_ignored", "port_rules": begin
+      "cancel_bound", "size_ignored", "port_rules", "clear_race": begin
         env.test = name;
         ksc_tb_log::info($sformatf("test %s, %0d cores, PBCH %0d, gate %0d", name, env.num_cores, env.pbch_en,
                                    env.gate_en));
         if (name == "cancel_bound") t_cancel_bound();
         else if (name == "size_ignored") t_size_ignored();
-        else t_port_rules();
+        else if (name == "port_rules") t_port_rules();
+        else t_clear_race();
       end
       default: super.run(name);
     endcase
@@ -361,5 +362,99 @@ class ksc_tb_bounds extends ksc_tb_rules;
     ksc_tb_log::check(packet.accept_cycle[packet.send_beats-1] > packet.accept_cycle[0] + 40,
                       "the dropped packet's beats did not outlast the ERR_STATUS clear");
     env.finish();
+  endtask
+
+  // ==========================================================================
+  // Events in the cycle of a clearing write (sections 5.1, 5.7 and 11.1)
+  // ==========================================================================
+
+  // Each round holds one record's write response and releases it so that its B handshake b
+  // falls from 2 cycles before to 3 cycles after the access phase W of a clearing write. With
+  // COAL_COUNT 1 the RESULT event is in cycle b and IRQ_STATUS.RESULT reads 1 from b + 2, so
+  // a W1C write of RESULT leaves it 1 exactly when W <= b + 1 (W = b + 1 is the same cycle).
+  // The record counts in CNT_RECORD in cycle b, so a write of the counter leaves 1 exactly when
+  // W <= b - 1.
+  task t_clear_race();
+    ksc_model_frame  frames[$];
+    ksc_tb_ctx       ctx;
+    ksc_tb_cand      cands[$];
+    placement_t      placed[$];
+    int              one[$] = '{1};
+    int              lead = arg_int("APB_LEAD", 2);
+    int              rounds = arg_int("CLEAR_ROUNDS", 24);
+    int              seen[2][6];
+    string           spread = "";
+    longint unsigned limit;
+
+    begin_test(400000);
+    env.host.poll_period = 1000000;
+    env.host.irq_enable  = 0;
+    env.apb.write(A_IRQ_ENABLE, 32'h0);
+    env.frames("smoke", 4, frames);
+    ctx = env.new_ctx();
+    env.alloc(ctx);
+    env.pack_frames(ctx, frames, one, placed);
+    env.make_placed(ctx, placed, cands);
+    env.commit(ctx);
+    env.stream(ctx, 1);
+    env.wait_cycles(1000);
+
+    for (int round = 0; round < rounds; round++) begin
+      ksc_tb_cand      trial[$];
+      ksc_tb_cand      copy = cands[round % cands.size()];
+      bit              counter = round % 2;
+      int              aim = (round / 2) % 6 - 2;
+      int              offset;
+      longint unsigned let_go;
+      longint unsigned b;
+      bit [31:0]       value;
+      bit              expected;
+
+      env.apb.write(A_IRQ_STATUS, 32'hF);
+      env.apb.write(A_CNT + 12'(4 * 2), 32'h0);
+      env.mem.b_not_before = NEVER;
+      trial.push_back(env.make_cand(ctx, 1, copy.desc.cce, copy.desc.al_log, copy.desc.a, copy.desc.mask, copy.frame));
+      env.post_list(trial);
+      limit = env.sys.cycle + 20000;
+      while (!(env.mem.b_q.size() != 0 && env.mem.b_q[0].ready_at <= env.sys.cycle) && env.sys.cycle < limit) begin
+        env.wait_cycles(1);
+      end
+      env.apb.read(A_IRQ_STATUS, value);
+      ksc_tb_log::check(value[IRQ_RESULT] == 0, $sformatf("IRQ_STATUS %h with the record's response held", value));
+
+      // the response goes out at let_go, and its handshake follows one cycle later
+      let_go = env.sys.cycle + 20;
+      env.mem.b_not_before = let_go;
+      env.wait_until_cycle(let_go + 1 + longint'(aim) - longint'(lead));
+      env.apb.write(counter ? A_CNT + 12'(4 * 2) : A_IRQ_STATUS, counter ? 32'h0 : 32'(1 << IRQ_RESULT));
+      env.wait_until_cycle(let_go + 10);
+      env.mem.b_not_before = 0;
+      b      = env.mem.last_b_cycle;
+      offset = int'(env.apb.last_access_cycle) - int'(b);
+      if (counter) begin
+        env.apb.read(A_CNT + 12'(4 * 2), value);
+        expected = (offset <= -1);
+        ksc_tb_log::check(value == 32'(expected),
+                          $sformatf("CNT_RECORD %0d after a clearing write %0d cycles from the B handshake, expected %0d",
+                                    value, offset, expected));
+      end else begin
+        env.apb.read(A_IRQ_STATUS, value);
+        expected = (offset <= 1);
+        ksc_tb_log::check(value[IRQ_RESULT] == expected,
+                          $sformatf("IRQ_STATUS %h after a RESULT clear %0d cycles from the B handshake, expected RESULT %0d",
+                                    value, offset, expected));
+      end
+      if (offset >= -2 && offset <= 3) seen[counter][offset + 2]++;
+      spread = {spread, $sformatf(" %s%0d:%0d", counter ? "c" : "r", offset, counter ? value : value[IRQ_RESULT])};
+    end
+    ksc_tb_log::info($sformatf("clears against B handshakes (r RESULT, c CNT_RECORD, offset and value):%s", spread));
+    for (int kind = 0; kind < 2; kind++) begin
+      ksc_tb_log::check(seen[kind][1] != 0 && seen[kind][2] != 0 && seen[kind][3] != 0 && seen[kind][4] != 0,
+                        $sformatf("%s clears did not land 1 cycle before to 2 cycles after a B handshake",
+                                  kind ? "counter" : "RESULT"));
+    end
+    env.apb.write(A_IRQ_STATUS, 32'hF);
+    env.host.consume_request = 1;
+    env.finish(0);
   endtask
 endclass

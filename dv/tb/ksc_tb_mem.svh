@@ -31,6 +31,7 @@ class ksc_tb_mem;
   int rd_lat_max   = 30;
   int wr_lat_min   = 1;
   int wr_lat_max   = 20;
+  longint unsigned b_not_before;
   bit interleave   = 0;
 
   typedef struct {
@@ -404,7 +405,7 @@ class ksc_tb_mem;
         if (listener != null) listener.on_write(b.aw_cycle, sys.cycle, b.addr, b.data, b.resp);
         active = 0;
       end
-      if (!active && b_q.size() != 0 && b_q[0].ready_at <= sys.cycle) begin
+      if (!active && b_q.size() != 0 && b_q[0].ready_at <= sys.cycle && sys.cycle >= b_not_before) begin
         if (b_q[0].resp == 0) begin
           write_beat(b_q[0].addr, b_q[0].data[127:0]);
           write_beat(b_q[0].addr + 16, b_q[0].data[255:128]);
