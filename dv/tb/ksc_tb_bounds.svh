@@ -29,26 +29,30 @@ class ksc_tb_bounds extends ksc_tb_rules;
   // Cancel bound with both cores busy (section 8.5)
   // ==========================================================================
 
-  // One round per cancel kind. Carrier 0 holds two AL8 noise candidates with A = 140 that
-  // decode in full (early termination and gate off), one per core. Another carrier holds two
-  // AL1 groups whose soft bits arrive right behind, so each is dispatched into the input buffer
-  // of a core that is still decoding. That carrier is then aborted (round 0) or expires (round
-  // 1). Every cancelled record must meet 300 writer-ready cycles, with no allowance for the
-  // decode running ahead of it.
+  // Carrier 0 holds two AL8 noise candidates with A = 140 that decode in full (early
+  // termination and gate off), one per core. Another carrier holds two AL1 groups whose soft
+  // bits arrive right behind, so each is dispatched into the input buffer of a core that is
+  // still decoding. That carrier is then aborted (round 0) or expires (round 1). In round 2 the
+  // host holds the writer back with RES_CONS past RES_PROD from the commit, so both long results
+  // wait for the writer when the abort comes, and lets it go 200 cycles later. Every cancelled
+  // record must meet 300 writer-ready cycles, with no allowance for the decode running ahead
+  // of it.
   task t_cancel_bound();
     int cancel_at = arg_int("CANCEL_AT", 750);
+    int held_at   = arg_int("HELD_CANCEL_AT", 1600);
 
     begin_test(200000);
     env.sb.cancel_check  = 1;
     env.sb.cancel_strict = 1;
     ksc_tb_log::check(env.num_cores == 2, "the cancel bound test needs both cores");
-    for (int round = 0; round < 2; round++) begin
+    for (int round = 0; round < 3; round++) begin
       ksc_tb_ctx       ctx = env.new_ctx();
       ksc_tb_cand      long_cands[$];
       ksc_tb_cand      cancelled[$];
       ksc_tb_packet    packet;
       int              victim = round + 1;
       int              measured = env.sb.cancel_measured;
+      int              records = env.sb.next_seq;
       longint unsigned event_cycle;
 
       ctx.et_en   = 0;
@@ -64,6 +68,11 @@ class ksc_tb_bounds extends ksc_tb_rules;
       cancelled.push_back(env.make_cand(ctx, victim, 0, 0, 12, 16'h0003));
       cancelled.push_back(env.make_cand(ctx, victim, 1, 0, 12, 16'h0030));
       env.wait_free_ctx();
+      if (round == 2) begin
+        env.host.consume_en = 0;
+        env.apb.write(A_RES_CONS, 32'((env.host.res_cons + 1) & 16'hFFFF));
+        env.sb.set_res_cons((env.host.res_cons + 1) & 16'hFFFF, env.apb.last_access_cycle);
+      end
       env.commit(ctx);
       env.post_list(long_cands);
       env.post_list(cancelled);
@@ -78,12 +87,20 @@ class ksc_tb_bounds extends ksc_tb_rules;
       packet.start_cycle = ctx.commit_cycle + 300 + longint'(ctx.rows(0)) + 10;
       env.demap.send(packet);
 
-      if (round == 0) begin
-        env.wait_until_cycle(ctx.commit_cycle + longint'(cancel_at) - ABORT_EVENT_DELAY - 3);
+      if (round != 1) begin
+        env.wait_until_cycle(ctx.commit_cycle + longint'((round == 0) ? cancel_at : held_at) - ABORT_EVENT_DELAY - 3);
         env.host.abort(victim);
         event_cycle = env.sb.aborts[$].write_cycle + ABORT_EVENT_DELAY;
       end else begin
         event_cycle = ctx.expiry(victim) + EXPIRY_EVENT_DELAY;
+      end
+      if (round == 2) begin
+        env.wait_until_cycle(event_cycle + 200);
+        ksc_tb_log::check(env.sb.next_seq == records,
+                          $sformatf("%0d records written while the host held the writer", env.sb.next_seq - records));
+        env.apb.write(A_RES_CONS, 32'(env.host.res_cons & 16'hFFFF));
+        env.sb.set_res_cons(env.host.res_cons & 16'hFFFF, env.apb.last_access_cycle);
+        env.host.consume_en = 1;
       end
       env.wait_drained($sformatf("round %0d", round));
 
@@ -95,10 +112,11 @@ class ksc_tb_bounds extends ksc_tb_rules;
                           cov + FILL_DELAY + 100 < event_cycle,
                           $sformatf("%s not ready well before the cancel event at %0d", cancelled[i].describe(),
                                     event_cycle));
-        ksc_tb_log::check(cancelled[i].code == ((round == 0) ? CODE_ABORTED : CODE_DEADLINE),
+        ksc_tb_log::check(cancelled[i].code == ((round == 1) ? CODE_DEADLINE : CODE_ABORTED),
                           $sformatf("%s retired as %s", cancelled[i].describe(), code_name(cancelled[i].code)));
       end
       foreach (long_cands[i]) begin
+        if (round == 2) continue;
         ksc_tb_log::check(is_decode(long_cands[i].code) && long_cands[i].aw_cycle > event_cycle + 200,
                           $sformatf("%s (%s, record AW at %0d) did not decode past the cancel event at %0d plus 200",
                                     long_cands[i].describe(), code_name(long_cands[i].code), long_cands[i].aw_cycle,
@@ -403,7 +421,7 @@ class ksc_tb_bounds extends ksc_tb_rules;
       ksc_tb_cand      trial[$];
       ksc_tb_cand      copy = cands[round % cands.size()];
       bit              counter = round % 2;
-      int              aim = (round / 2) % 6 - 2;
+      int              aim = (round / 2) % 6 - 3;
       int              offset;
       longint unsigned let_go;
       longint unsigned b;
