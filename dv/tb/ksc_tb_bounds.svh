@@ -12,14 +12,15 @@ class ksc_tb_bounds extends ksc_tb_rules;
 
   task run(string name);
     case (name)
-      "cancel_bound", "size_ignored", "port_rules", "clear_race": begin
+      "cancel_bound", "size_ignored", "port_rules", "clear_race", "commit_beat": begin
         env.test = name;
         ksc_tb_log::info($sformatf("test %s, %0d cores, PBCH %0d, gate %0d", name, env.num_cores, env.pbch_en,
                                    env.gate_en));
         if (name == "cancel_bound") t_cancel_bound();
         else if (name == "size_ignored") t_size_ignored();
         else if (name == "port_rules") t_port_rules();
-        else t_clear_race();
+        else if (name == "clear_race") t_clear_race();
+        else t_commit_beat();
       end
       default: super.run(name);
     endcase
@@ -474,5 +475,78 @@ class ksc_tb_bounds extends ksc_tb_rules;
     env.apb.write(A_IRQ_STATUS, 32'hF);
     env.host.consume_request = 1;
     env.finish(0);
+  endtask
+
+  // ==========================================================================
+  // First beat against the COMMIT of its slot (sections 4.3 and 12)
+  // ==========================================================================
+
+  // Each round commits a slot whose deadlines pass soon and sends a one-CCE packet of carrier 0
+  // whose first beat is accepted from 2 cycles before to 3 cycles after the COMMIT's access
+  // phase C. A first beat in cycle C or earlier finds no open context and sets STREAM_DROP.
+  task t_commit_beat();
+    ksc_model_frame  frames[$];
+    int              lead = arg_int("BEAT_LEAD", 2);
+    int              rounds = arg_int("COMMIT_ROUNDS", 12);
+    int              seen[6];
+    string           spread = "";
+
+    begin_test(400000);
+    env.host.poll_period = 1000000;
+    env.host.irq_enable  = 0;
+    env.apb.write(A_IRQ_ENABLE, 32'h0);
+    for (int round = 0; round < rounds; round++) begin
+      ksc_tb_ctx       ctx = env.new_ctx();
+      ksc_tb_packet    packet;
+      int              aim = round % 6 - 2;
+      int              offset;
+      longint unsigned at;
+      longint unsigned limit;
+      bit [31:0]       value;
+      bit [31:0]       done;
+
+      for (int c = 0; c < 8; c++) begin
+        ctx.region_size[c] = (c == 0) ? 1 : 0;
+        ctx.deadline[c]    = 600;
+      end
+      env.alloc(ctx);
+
+      // contexts close without the interrupt, so SLOT_DONE is polled
+      limit = env.sys.cycle + 20000;
+      while (env.sb.free_hw_index() < 0 && env.sys.cycle < limit) begin
+        env.wait_cycles(50);
+        env.apb.read(A_SLOT_DONE, done);
+        for (int x = 0; x < 2; x++) if (done[x]) env.sb.ctx_closed(x);
+        if (done != 0) env.apb.write(A_SLOT_DONE, done);
+      end
+      env.apb.write(A_ERR_STATUS, 32'h1FF);
+      at                 = env.sys.cycle + 400;
+      packet             = env.packet(ctx, 0);
+      packet.gap_pct     = 0;
+      packet.start_cycle = at + longint'(lead + aim);
+      env.demap.send(packet);
+      env.fill_rnti(ctx);
+      env.host.commit(ctx, 0, at);
+      while (!env.demap.idle() && env.sys.cycle < limit) env.wait_cycles(4);
+      env.wait_cycles(20);
+      offset = int'(packet.accept_cycle[0]) - int'(ctx.commit_cycle);
+      env.apb.read(A_ERR_STATUS, value);
+      env.host.err_seen |= value[ERR_BITS-1:0];
+      ksc_tb_log::check(value[ERRB_STREAM_DROP] == (offset <= 0),
+                        $sformatf("ERR_STATUS %h with a first beat %0d cycles from the COMMIT's access phase, expected STREAM_DROP %0d",
+                                  value, offset, offset <= 0));
+      if (offset >= -2 && offset <= 3) seen[offset + 2]++;
+      spread = {spread, $sformatf(" %0d:%0d", offset, value[ERRB_STREAM_DROP])};
+    end
+    ksc_tb_log::info($sformatf("first beat minus COMMIT access phase, and STREAM_DROP:%s", spread));
+    ksc_tb_log::check(seen[1] != 0 && seen[2] != 0 && seen[3] != 0,
+                      "no first beat landed 1 cycle before, on and 1 cycle after a COMMIT's access phase");
+
+    // a normal slot afterwards, with the interrupt served again
+    env.host.irq_enable = 32'hF;
+    env.apb.write(A_IRQ_ENABLE, 32'hF);
+    env.frames("smoke", 19, frames);
+    next_slot_decodes(frames);
+    env.finish();
   endtask
 endclass

@@ -96,7 +96,8 @@ class ksc_tb_host;
   // Slot commit
   // ==========================================================================
 
-  task commit(ksc_tb_ctx ctx, bit expect_reject = 0);
+  // With at set, the COMMIT write starts in that cycle
+  task commit(ksc_tb_ctx ctx, bit expect_reject = 0, longint unsigned at = 0);
     apb.write(A_SLOT_NUM, 32'(ctx.slot));
     apb.write(A_SLOT_CTRL, {30'h0, ctx.gate_en, ctx.et_en});
     for (int a = 0; a < 5; a++) begin
@@ -117,12 +118,19 @@ class ksc_tb_host;
       if (done[1:0] != 0) handle_status(32'(1 << IRQ_SLOT_DONE));
     end
     ctx.hw_index = sb.free_hw_index();
+    while (sys.cycle < at) @(posedge sys.clk);
     apb.write(A_COMMIT, 32'h1);
     ctx.commit_cycle = apb.last_access_cycle;
     if (ctx.hw_index < 0 || expect_reject) begin
       sb.err_expected[ERRB_COMMIT_REJECT] = 1;
       return;
     end
+
+    // known to the scoreboard before any further cycle, because a first beat accepted in the
+    // next cycle already finds the context open
+    ctx.id = sb.ctxs.size();
+    for (int c = 0; c < 8; c++) if (ctx.llr[c].size() == 0) ctx.alloc_region(c);
+    sb.ctxs.push_back(ctx);
 
     // the context taken must be the lowest free one, holding the slot number
     begin
@@ -133,9 +141,6 @@ class ksc_tb_host;
                                     status, ctx.hw_index));
       end
     end
-    ctx.id = sb.ctxs.size();
-    for (int c = 0; c < 8; c++) if (ctx.llr[c].size() == 0) ctx.alloc_region(c);
-    sb.ctxs.push_back(ctx);
   endtask
 
   // ==========================================================================
