@@ -506,7 +506,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
       foreach (ctxs[i]) begin
         if (ctxs[i].slot == (cand.desc.slot & 255) && ctxs[i].commit_cycle <= cand.fetch_cycle &&
             ctxs[i].expiry(cand.carrier) < aw) begin
-          start = ctxs[i].expiry(cand.carrier);
+          // counted from the cycle after T, the cycle in which the timer reaches DEADLINE
+          start = ctxs[i].expiry(cand.carrier) + EXPIRY_EVENT_DELAY - 1;
           cause = "deadline";
         end
       end
