@@ -12,7 +12,7 @@ class ksc_tb_bounds extends ksc_tb_rules;
 
   task run(string name);
     case (name)
-      "cancel_bound", "size_ignored", "port_rules", "clear_race", "commit_beat": begin
+      "cancel_bound", "size_ignored", "port_rules", "clear_race", "commit_beat", "commit_close": begin
         env.test = name;
         ksc_tb_log::info($sformatf("test %s, %0d cores, PBCH %0d, gate %0d", name, env.num_cores, env.pbch_en,
                                    env.gate_en));
@@ -20,7 +20,8 @@ class ksc_tb_bounds extends ksc_tb_rules;
         else if (name == "size_ignored") t_size_ignored();
         else if (name == "port_rules") t_port_rules();
         else if (name == "clear_race") t_clear_race();
-        else t_commit_beat();
+        else if (name == "commit_beat") t_commit_beat();
+        else t_commit_close();
       end
       default: super.run(name);
     endcase
@@ -543,6 +544,124 @@ class ksc_tb_bounds extends ksc_tb_rules;
                       "no first beat landed 1 cycle before, on and 1 cycle after a COMMIT's access phase");
 
     // a normal slot afterwards, with the interrupt served again
+    env.host.irq_enable = 32'hF;
+    env.apb.write(A_IRQ_ENABLE, 32'hF);
+    env.frames("smoke", 19, frames);
+    next_slot_decodes(frames);
+    env.finish();
+  endtask
+
+  // ==========================================================================
+  // COMMIT against a context's close (sections 6 and 12)
+  // ==========================================================================
+
+  // Context 0 stays open, and each round commits a slot without candidates whose carriers all
+  // expire DEADLINE cycles later, so that context 1 closes in cycle k. The close is not seen at
+  // the ports, but SLOT_DONE reads 1 from k + 1, and back-to-back reads started at three phases
+  // pin k - C for an idle block. Later rounds aim a second COMMIT from 2 cycles before to 2
+  // cycles after k. A COMMIT in cycle k or earlier finds no free context and is rejected.
+  task sample_close(ksc_tb_ctx ctx, int phase, ref longint unsigned close_low, ref longint unsigned close_high);
+    bit [31:0]       done;
+    longint unsigned limit = env.sys.cycle + 5000;
+    longint unsigned zero_at = 0;
+    env.wait_until_cycle(ctx.expiry(0) + longint'(phase));
+    do begin
+      env.apb.read(A_SLOT_DONE, done);
+      if (!done[ctx.hw_index]) zero_at = env.apb.last_access_cycle - 1;
+    end while (!done[ctx.hw_index] && env.sys.cycle < limit);
+    ksc_tb_log::check(done[ctx.hw_index] && zero_at != 0,
+                      $sformatf("context %0d not seen closing after its deadlines", ctx.hw_index));
+
+    // the last read of 0 had its setup in cycle k or earlier, the first read of 1 in k + 1 or later
+    if (zero_at - ctx.commit_cycle > close_low) close_low = zero_at - ctx.commit_cycle;
+    if (env.apb.last_access_cycle - 2 - ctx.commit_cycle < close_high)
+      close_high = env.apb.last_access_cycle - 2 - ctx.commit_cycle;
+    env.sb.ctx_closed(ctx.hw_index);
+    env.apb.write(A_SLOT_DONE, done);
+  endtask
+
+  task t_commit_close();
+    ksc_model_frame  frames[$];
+    ksc_tb_ctx       blocker;
+    int              deadline = 300;
+    int              rounds = arg_int("CLOSE_ROUNDS", 10);
+    longint unsigned close_low = 0;
+    longint unsigned close_high = NEVER;
+    int              seen[5];
+    string           spread = "";
+
+    begin_test(400000);
+    env.host.poll_period = 1000000;
+    env.host.irq_enable  = 0;
+    env.apb.write(A_IRQ_ENABLE, 32'h0);
+    blocker = env.new_ctx();
+    for (int c = 0; c < 8; c++) blocker.region_size[c] = 0;
+    env.alloc(blocker);
+    env.commit(blocker);
+
+    // close cycle of an idle context, from SLOT_DONE at three phases
+    for (int phase = 0; phase < 6; phase++) begin
+      ksc_tb_ctx ctx = env.new_ctx();
+      for (int c = 0; c < 8; c++) begin
+        ctx.region_size[c] = 0;
+        ctx.deadline[c]    = deadline;
+      end
+      env.alloc(ctx);
+      env.commit(ctx);
+      sample_close(ctx, phase % 3, close_low, close_high);
+    end
+    ksc_tb_log::info($sformatf("idle context closes %0d to %0d cycles after its COMMIT", close_low, close_high));
+    ksc_tb_log::check(close_low == close_high,
+                      $sformatf("close of an idle context pinned only to %0d..%0d cycles after its COMMIT", close_low,
+                                close_high));
+
+    // a second COMMIT aimed at the close
+    for (int round = 0; round < rounds; round++) begin
+      ksc_tb_ctx       closing = env.new_ctx();
+      ksc_tb_ctx       next = env.new_ctx();
+      int              aim = round % 5 - 2;
+      int              offset;
+      bit [31:0]       status;
+      bit [31:0]       error;
+      bit              taken;
+      for (int c = 0; c < 8; c++) begin
+        closing.region_size[c] = 0;
+        closing.deadline[c]    = deadline;
+        next.region_size[c]    = 0;
+        next.deadline[c]       = deadline;
+      end
+      env.alloc(closing);
+      env.alloc(next);
+      env.commit(closing);
+      env.fill_rnti(next);
+      env.apb.write(A_ERR_STATUS, 32'h1FF);
+      env.host.commit(next, 1, closing.commit_cycle + close_low + longint'(aim) - 3);
+      offset = int'(next.commit_cycle) - int'(closing.commit_cycle + close_low);
+      env.apb.read(A_CTX_STATUS, status);
+      env.apb.read(A_ERR_STATUS, error);
+      env.host.err_seen |= error[ERR_BITS-1:0];
+      taken = status[closing.hw_index] && status[8+8*closing.hw_index+:8] == 8'(next.slot);
+      ksc_tb_log::check(taken == (offset >= 1) && error[ERRB_COMMIT_REJECT] == (offset <= 0),
+                        $sformatf("COMMIT %0d cycles from the close: CTX_STATUS %h, ERR_STATUS %h, expected %s",
+                                  offset, status, error, (offset >= 1) ? "taken" : "rejected"));
+      if (offset >= -2 && offset <= 2) seen[offset + 2]++;
+      spread = {spread, $sformatf(" %0d:%s", offset, taken ? "taken" : "rejected")};
+
+      // the scoreboard learns the close and, if taken, the new context
+      env.sb.ctx_closed(closing.hw_index);
+      env.apb.write(A_SLOT_DONE, 32'h3);
+      if (taken) begin
+        next.hw_index = closing.hw_index;
+        next.id       = env.sb.ctxs.size();
+        env.sb.ctxs.push_back(next);
+        env.wait_until_cycle(next.commit_cycle + close_low + 10);
+        env.sb.ctx_closed(next.hw_index);
+        env.apb.write(A_SLOT_DONE, 32'h3);
+      end
+    end
+    ksc_tb_log::info($sformatf("COMMIT minus close cycle, and outcome:%s", spread));
+    ksc_tb_log::check(seen[2] != 0 && seen[3] != 0, "no COMMIT landed on the close cycle and the one after");
+
     env.host.irq_enable = 32'hF;
     env.apb.write(A_IRQ_ENABLE, 32'hF);
     env.frames("smoke", 19, frames);
