@@ -77,8 +77,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
   bit                   after_tlast;
 
   // expected ERR_STATUS bits and counters
-  bit [7:0]             err_expected;
-  bit [7:0]             err_optional;
+  bit [ERR_BITS-1:0]    err_expected;
+  bit [ERR_BITS-1:0]    err_optional;
   int                   cnt_desc;
   int                   cnt_record_ok;
   int                   cnt_dci;
@@ -106,6 +106,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
 
   // cancel-to-record latency in cycles in which the writer can accept
   bit                   cancel_check;
+  bit                   cancel_strict;
   int                   cancel_bound = 300;
   int                   arrival_bound = 68;
   int                   ready_count[$];
@@ -203,8 +204,13 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     cg_event.sample(10);
   endfunction
 
-  // Open context for a slot at a cycle: 0 open, 1 not open, 2 either
-  function int find_ctx(int slot, longint unsigned cycle, output ksc_tb_ctx found);
+  // Open context for a slot at a cycle: 0 open, 1 not open, 2 either. A stream beat accepted
+  // in cycle t finds context x open from C + 1 to k - 2, C being the COMMIT's access phase and
+  // k the close. The close is seen only through SLOT_DONE, so k lies between the last expiry
+  // event and two cycles before the read that showed it, and only that interval allows either
+  // outcome. The opening of a context for a descriptor's slot check has no stated cycle and
+  // keeps the margin.
+  function int find_ctx(int slot, longint unsigned cycle, output ksc_tb_ctx found, input bit beat = 0);
     int state = 1;
     found = null;
     foreach (ctxs[i]) begin
@@ -212,6 +218,14 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
       longint unsigned all_expired = 0;
       if (ctx.slot != slot) continue;
       for (int c = 0; c < 8; c++) if (ctx.expiry(c) > all_expired) all_expired = ctx.expiry(c);
+      if (beat) begin
+        longint unsigned close_low  = all_expired + EXPIRY_EVENT_DELAY;
+        longint unsigned close_high = ctx.closed ? ctx.close_cycle - 2 : NEVER;
+        if (cycle <= ctx.commit_cycle) continue;
+        if (ctx.closed && cycle + 1 >= close_high) continue;
+        found = ctx;
+        return (cycle + 2 <= close_low) ? 0 : 2;
+      end
       if (cycle + margin < ctx.commit_cycle) continue;
       if (ctx.closed && cycle > ctx.close_cycle) continue;
       found = ctx;
@@ -257,7 +271,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
       open_ctx    = null;
       packet_drop = 0;
       after_tlast = 0;
-      state = find_ctx(packet.slot, cycle, ctx);
+      state = find_ctx(packet.slot, cycle, ctx, 1);
       if (state == 1 || ctx == null || ctx.region_size[c] == 0 ||
           ROWS_PER_BASE * ctx.region_base[c] + ctx.rows(c) > BANK_ROWS) begin
         packet_drop = 1;
@@ -492,7 +506,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
       foreach (ctxs[i]) begin
         if (ctxs[i].slot == (cand.desc.slot & 255) && ctxs[i].commit_cycle <= cand.fetch_cycle &&
             ctxs[i].expiry(cand.carrier) < aw) begin
-          start = ctxs[i].expiry(cand.carrier);
+          // counted from the cycle after T, the cycle in which the timer reaches DEADLINE
+          start = ctxs[i].expiry(cand.carrier) + EXPIRY_EVENT_DELAY - 1;
           cause = "deadline";
         end
       end
@@ -510,8 +525,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     // it and the release of its result. The core is not visible, so every such decode whose
     // record was written between the cancel and this record may have been the one, and the
     // longest of them is added: its walk from the model, the 40 cycles of fixed overhead and the
-    // 68 of the release.
-    if (latency > bound && bound == cancel_bound) begin
+    // 68 of the release. The strict check allows no such wait.
+    if (latency > bound && bound == cancel_bound && !cancel_strict) begin
       int longest = -1;
       foreach (cands[k]) begin
         ksc_tb_cand other = cands[k];
