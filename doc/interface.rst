@@ -1362,7 +1362,7 @@ least 1% above what each of them needs. The
 noise of the tuning is Gaussian with a deviation of 0.5 to 4.2 amplitudes, which spans the noise
 of every 1% point. The reset values end most such noise at AL4 to AL16 but only part of it at AL1
 and AL2, where few frozen positions carry channel energy. All-zero soft bits give M = 0 and B = 0
-and are never ended, and saturated soft bits of random sign are mostly not ended at AL8 and AL16.
+and are never ended, and saturated soft bits of random sign are mostly not ended at AL8.
 
 .. list-table:: GATE_AL[a] reset values
    :header-rows: 1
@@ -1399,18 +1399,18 @@ and are never ended, and saturated soft bits of random sign are mostly not ended
      - 328
    * - 4
      - 16
-     - 7159
+     - 8080
      - 1024
-     - 6144
-     - 296
+     - 7168
+     - 312
 
 13.2 Threshold
 --------------
 
 The channel reliability M is the sum of abs(y) over the N channel LLRs y that rate recovery writes
 for the decode (Decoder Algorithm, section 10), where a value of magnitude 127 counts as 0.
-Magnitude 127 marks a shortened position, because de-repetition adds at most four values of
-magnitude 31. M is therefore below 2^16.
+Magnitude 127 marks a shortened position, because a de-repeated value never exceeds 62 (Decoder
+Algorithm, section 10.1). M is therefore below 2^16.
 
 The code enters through R = min(N, E) - K, where E = 108 x 2^a is the candidate's rate-matching
 output length. R counts the frozen positions that are neither punctured nor shortened, which are

@@ -452,7 +452,7 @@ DEFAULTS = (
     (1632, 2048, 12288, 48),
     (6287, 512, 8192, 232),
     (8388, 1024, 9216, 328),
-    (7159, 1024, 6144, 296),
+    (8080, 1024, 7168, 312),
 )
 
 # Sweep grid: ORIGIN, SLOPE and CURVE values tried per aggregation level

@@ -375,7 +375,7 @@ package ksc_pkg;
 
   // Tuned defaults, index a = log2(AL)
   localparam gate_al_cfg_t [GATE_AL_NUM-1:0] GATE_AL_RESET = '{
-      '{origin: 9'd296, curve: 16'd6144, slope: 16'd1024, base: 16'd7159},
+      '{origin: 9'd312, curve: 16'd7168, slope: 16'd1024, base: 16'd8080},
       '{origin: 9'd328, curve: 16'd9216, slope: 16'd1024, base: 16'd8388},
       '{origin: 9'd232, curve: 16'd8192, slope: 16'd512, base: 16'd6287},
       '{origin: 9'd48, curve: 16'd12288, slope: 16'd2048, base: 16'd1632},
