@@ -567,8 +567,7 @@ IRQ_STATUS.ERROR.
      - A descriptor retired as BAD_DESCRIPTOR, STALE_SLOT or UNSUPPORTED
    * - 8
      - SIZE_IGNORED
-     - A RING_SIZE write was ignored because of a pending abort or an outstanding burst (section
-       5.5)
+     - A RING_SIZE write was ignored (section 5.5)
 
 5.4 Result ring registers
 -------------------------
@@ -631,8 +630,7 @@ Ring c (c = 0 to 7) has the registers below at offset 0x100 + 0x20 x c. A RING_S
 12 sets the size and resets both indices of the ring at the end of its access phase. It is taken
 only while CTRL.ENABLE is 0, no abort of the ring is pending (section 8.4) and no read burst of
 the ring is outstanding, from the cycle ARVALID rises to its last beat. Other writes are ignored and
-leave RING_SIZE, RING_PROD and RING_CONS unchanged. A write of 0 to 12 with ENABLE 0 that is
-ignored because the ring's abort is pending or one of its bursts is outstanding also sets
+leave RING_SIZE, RING_PROD and RING_CONS unchanged, and every ignored RING_SIZE write sets
 ERR_STATUS.SIZE_IGNORED (section 5.3). A burst can still be outstanding after ENABLE is cleared
 (section 3), so software writes RING_SIZE once STATUS.IDLE has read 1 after clearing ENABLE. A ring
 of size 0 is not fetched and has no room for descriptors (section 7.2).

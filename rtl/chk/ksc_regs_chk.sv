@@ -127,15 +127,18 @@ module ksc_regs_chk
   // ==========================================================================
 
   logic                    size_value_ok;
-  logic [NUM_CARRIERS-1:0] size_write;
+  logic [NUM_CARRIERS-1:0] size_access;
+  logic [NUM_CARRIERS-1:0] size_taken;
   logic [NUM_CARRIERS-1:0] size_refused;
 
   always_comb begin
     size_value_ok = pwdata[RING_LOG_W-1:0] <= RING_LOG_W'(RING_LOG_MAX);
     for (int c = 0; c < NUM_CARRIERS; c++) begin
-      size_write[c] = apb_access && pwrite && !enable && size_value_ok &&
+      size_access[c] = apb_access && pwrite &&
           (paddr == REG_RING_BASE + APB_ADDR_W'(c * REG_RING_STRIDE) + RING_SIZE);
-      size_refused[c] = size_write[c] && (abort_req[c] || abort_pending[c] || fetch_busy[c]);
+      size_taken[c] = size_access[c] && !enable && size_value_ok &&
+          !(abort_req[c] || abort_pending[c] || fetch_busy[c]);
+      size_refused[c] = size_access[c] && !size_taken[c];
     end
   end
 

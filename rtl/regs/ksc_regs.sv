@@ -478,13 +478,13 @@ module ksc_regs
 
   // A RING_SIZE write is ignored from the ring's ABORT write until its abort is done, and while
   // a read burst of the ring is outstanding, because its late beats would count against the new
-  // ring. The scheduler clears RING_CONS on the same edge as RING_PROD here.
+  // ring. Every ignored RING_SIZE write raises SIZE_IGNORED. The scheduler clears RING_CONS on the same edge as RING_PROD here.
   always_comb begin
     prod_reject  = (prod_write && !prod_accept) ? ring_sel : '0;
     abort_locked = abort_req_q | ring.abort_pending;
     size_locked  = abort_locked | ring.fetch_busy;
     ring_reset   = ring_size_write ? (ring_sel & ~size_locked) : '0;
-    size_ignored = ring_size_write && ((ring_sel & size_locked) != '0);
+    size_ignored = wr_sel(SEL_RING_SIZE) && (ring_reset == '0);
     abort_start  = '0;
     if (wr_sel(SEL_ABORT)) begin
       abort_start = wdata[NUM_CARRIERS-1:0] & ~ring.abort_pending & ~abort_req_q;

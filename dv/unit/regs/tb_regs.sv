@@ -1036,7 +1036,8 @@ module tb_regs #(
     rd_check(ring_reg(2, 12'h08), 32'h4, "RING_SIZE of 13 ignored");
     check(ring_reset_pulses[2] == reset_before, "no reset pulse for an ignored size");
     rd(12'h018, err);
-    check(!err[ERR_SIZE_IGNORED], "no SIZE_IGNORED for a RING_SIZE of 13");
+    check(err[ERR_SIZE_IGNORED], "SIZE_IGNORED for a RING_SIZE of 13");
+    wr(12'h018, 32'(1) << ERR_SIZE_IGNORED);
     res_before = res_reset_pulses;
     wr(12'h048, 32'hF);
     idle(2);
@@ -1070,7 +1071,8 @@ module tb_regs #(
     rd_check(ring_reg(1, 12'h0C), 32'h7, "RING_PROD kept while enabled");
     check(ring_reset_pulses[1] == reset_before, "no ring reset while enabled");
     rd(12'h018, err);
-    check(!err[ERR_SIZE_IGNORED], "no SIZE_IGNORED for a RING_SIZE write while enabled");
+    check(err[ERR_SIZE_IGNORED], "SIZE_IGNORED for a RING_SIZE write while enabled");
+    wr(12'h018, 32'(1) << ERR_SIZE_IGNORED);
     res_before = res_reset_pulses;
     wr(12'h048, 32'h2);
     idle(2);
