@@ -580,7 +580,7 @@ class ksc_tb_rules extends ksc_tb_random;
     bit [31:0]      value;
     longint unsigned limit;
     int             gate_reset[5][4] = '{'{1113, 768, 33792, 8}, '{1632, 2048, 12288, 48}, '{6287, 512, 8192, 232},
-                                         '{8388, 1024, 9216, 328}, '{7159, 1024, 6144, 296}};
+                                         '{8388, 1024, 9216, 328}, '{8080, 1024, 7168, 312}};
 
     begin_test(800000);
     env.mem.rd_lat_min = 100;

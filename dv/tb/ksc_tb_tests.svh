@@ -108,7 +108,7 @@ class ksc_tb_tests;
     // reset values of the interface specification, section 13.1: BASE, SLOPE, CURVE, ORIGIN
     for (int a = 0; a < ksc_pkg::GATE_AL_NUM; a++) begin
       int        reset_values[5][4] = '{'{1113, 768, 33792, 8}, '{1632, 2048, 12288, 48}, '{6287, 512, 8192, 232},
-                                        '{8388, 1024, 9216, 328}, '{7159, 1024, 6144, 296}};
+                                        '{8388, 1024, 9216, 328}, '{8080, 1024, 7168, 312}};
       bit [63:0] bits;
       bits = {7'h0, 9'(reset_values[a][3]), 16'(reset_values[a][2]), 16'(reset_values[a][1]), 16'(reset_values[a][0])};
       check_reset(A_GATE_AL + 12'(8 * a), bits[31:0], $sformatf("GATE_AL[%0d] LO", a));
