@@ -11,7 +11,7 @@ mid-operation) and by recomputing its budgets. A second reading of the plan and 
 added the cases R2-1 to R2-4, and a review of the reliability gate's rule before its RTL added
 G-1 to G-6. A later review of the interface specification against the requirements added IR-1 to
 IR-9, and the fixes of IR-1 to IR-3 changed the scheduler, the register block and rate recovery.
-Reviews of the RTL against the interface specification added RR-1 to RR-10. Each finding below
+Reviews of the RTL against the interface specification added RR-1 to RR-11. Each finding below
 gives the failing case, its severity, the fix or
 the reason for none, and the test or run that covers it. Test names are those of dv/tests.txt,
 where a name without its seed suffix stands for every seed of that test.
@@ -340,4 +340,14 @@ The findings and their coverage are listed below.
        Specification, section 8.5) and is asserted per entry, with the abort completion time for
        ENABLE 0 (section 8.4)
      - core_unit_cancel_buffered, core_unit_cancel_buffered_hold, sched_cancel_buffered (with
-       CNT_DECODE of dropped groups), sched_abort_disabled, top_abort_disabled
+       CNT_DECODE of dropped groups), sched_abort_disabled, top_abort_disabled, top_cancel_bound (both
+       cores, abort and deadline, writer held back)
+   * - RR-11
+     - AL16 frames at their 1% points, 4 LLR units per amplitude. Each channel LLR sums three or
+       four soft bits and reaches 124, so the g stages above it saturate at 127, and the
+       fixed-point decoder fails 56 of 4,200 frames where the floating-point decoder fails 21.
+     - Serious
+     - Rate recovery divides the de-repeated sum by 2^s with rounding, where s is the largest
+       integer with N x 2^s <= E (Decoder Algorithm, section 10.1), so AL16 is halved and no other
+       code changes. The AL16 gate defaults were retuned. 23 errors against 21 on the same frames
+     - top_al16, model_self, front_rate_recovery, make gate-eval (per-AL figures)
