@@ -631,20 +631,31 @@ module ksc_regs
   localparam int CNT_STEP_W = $clog2(CNT_SOURCES + 1);
 
   logic [NUM_CNT-1:0][CNT_STEP_W-1:0] cnt_step;
+  logic [NUM_CNT-1:0]                 cnt_clear;
+  logic [NUM_CNT-1:0]                 cnt_clear_q;
+  logic [NUM_CNT-1:0]                 writer_cnt;
 
+  // The writer's pulses arrive one cycle after the B handshake that they count. A pulse in the
+  // cycle after a clear therefore belongs to the clearing cycle and is dropped.
   always_comb begin
     for (int n = 0; n < NUM_CNT; n++) begin
+      cnt_clear[n] = wr_arr(ARR_CNT) && (access_hit.index == INDEX_W'(n));
+    end
+    writer_cnt = evt_writer.cnt & ~cnt_clear_q;
+    for (int n = 0; n < NUM_CNT; n++) begin
       cnt_step[n] = CNT_STEP_W'(evt_sched.cnt[n]) + CNT_STEP_W'(evt_softbuf.cnt[n]) +
-          CNT_STEP_W'(evt_writer.cnt[n]);
+          CNT_STEP_W'(writer_cnt[n]);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cnt_q <= '0;
+      cnt_q       <= '0;
+      cnt_clear_q <= '0;
     end else begin
+      cnt_clear_q <= cnt_clear;
       for (int n = 0; n < NUM_CNT; n++) begin
-        if (wr_arr(ARR_CNT) && (access_hit.index == INDEX_W'(n))) begin
+        if (cnt_clear[n]) begin
           cnt_q[n] <= '0;
         end else begin
           cnt_q[n] <= cnt_q[n] + CNT_W'(cnt_step[n]);
