@@ -32,6 +32,7 @@ module tb_event_timing;
   localparam logic [11:0] OFS_SLOT_NUM = 12'h200;
   localparam logic [11:0] OFS_COMMIT = 12'h214;
   localparam logic [11:0] OFS_REGION = 12'h240;
+  localparam logic [11:0] OFS_CNT_RECORD = 12'h308;
   localparam logic [11:0] OFS_CNT_DROPPED = 12'h31C;
   localparam int IRQ_RESULT = 0;
   localparam int ERR_BIT_STREAM_DROP = 3;
@@ -343,6 +344,37 @@ module tb_event_timing;
     write_reg(OFS_COAL_COUNT, 32'd1);
   endtask
 
+  // Interface Specification, sections 5.7 and 11.1: a write completes in the cycle b of its B
+  // handshake, and a clear of CNT_RECORD in access cycle W leaves it counted only when W < b.
+  task automatic test_record_count_clear();
+    logic   [31:0] value;
+    longint        b;
+    longint        w;
+    for (int offset = -2; offset <= 2; offset++) begin
+      write_reg(OFS_CNT_RECORD, 32'd0);
+      hand_off(1);
+      wait_written(1);
+      b = cycle + 6;
+      fork
+        respond_in(b);
+        begin
+          wait_until(b + offset - 1);
+          apb_write(OFS_CNT_RECORD, 32'd0, w);
+        end
+      join
+      check(w == b + offset, "CNT_RECORD clear not in its cycle");
+      repeat (2) tick();
+      read_reg(OFS_CNT_RECORD, value);
+      check(value == 32'(offset < 0), $sformatf(
+            "CNT_RECORD %0d after a clear in b %s %0d",
+            value,
+            (offset < 0) ? "-" : "+",
+            (offset < 0) ? -offset : offset
+            ));
+      clear_result();
+    end
+  endtask
+
   // ==========================================================================
   // Stream tests
   // ==========================================================================
@@ -474,6 +506,7 @@ module tb_event_timing;
     test_result_latency();
     test_coal_count_lowered();
     test_res_size_boundary();
+    test_record_count_clear();
 
     write_reg(OFS_IRQ_ENABLE, 32'd0);
     test_commit_edge();
