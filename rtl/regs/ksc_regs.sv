@@ -630,34 +630,46 @@ module ksc_regs
   localparam int CNT_SOURCES = 3;
   localparam int CNT_STEP_W = $clog2(CNT_SOURCES + 1);
 
-  logic [NUM_CNT-1:0][CNT_STEP_W-1:0] cnt_step;
-  logic [NUM_CNT-1:0]                 cnt_clear;
-  logic [NUM_CNT-1:0]                 cnt_clear_q;
-  logic [NUM_CNT-1:0]                 writer_cnt;
+  // Pulse delay from the port handshake of an event to its count pulse here: the descriptor
+  // checks count a beat two cycles after its R handshake, the writer a completion one cycle after
+  // its B handshake, and the soft-bit buffer a dropped beat three cycles after its handshake.
+  localparam int CNT_DELAY_MAX = 3;
 
-  // The writer's pulses arrive one cycle after the B handshake that they count. A pulse in the
-  // cycle after a clear therefore belongs to the clearing cycle and is dropped.
+  function automatic logic [CNT_DELAY_MAX-1:0] delay_window(input int n);
+    case (n)
+      CNT_DESC:    return CNT_DELAY_MAX'(2'b11);
+      CNT_RECORD:  return CNT_DELAY_MAX'(1'b1);
+      CNT_DROPPED: return CNT_DELAY_MAX'(3'b111);
+      default:     return '0;
+    endcase
+  endfunction
+
+  logic [NUM_CNT-1:0][   CNT_STEP_W-1:0] cnt_step;
+  logic [NUM_CNT-1:0]                    cnt_clear;
+  logic [NUM_CNT-1:0]                    cnt_late;
+  logic [NUM_CNT-1:0][CNT_DELAY_MAX-1:0] clear_hist_q;
+
+  // A pulse whose event came in or before the cycle of a clear is dropped, so that the counter
+  // takes exactly the events after the clearing write.
   always_comb begin
     for (int n = 0; n < NUM_CNT; n++) begin
       cnt_clear[n] = wr_arr(ARR_CNT) && (access_hit.index == INDEX_W'(n));
-    end
-    writer_cnt = evt_writer.cnt & ~cnt_clear_q;
-    for (int n = 0; n < NUM_CNT; n++) begin
-      cnt_step[n] = CNT_STEP_W'(evt_sched.cnt[n]) + CNT_STEP_W'(evt_softbuf.cnt[n]) +
-          CNT_STEP_W'(writer_cnt[n]);
+      cnt_late[n] = (clear_hist_q[n] & delay_window(n)) != '0;
+      cnt_step[n]  = CNT_STEP_W'(evt_sched.cnt[n]) + CNT_STEP_W'(evt_softbuf.cnt[n]) +
+          CNT_STEP_W'(evt_writer.cnt[n]);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cnt_q       <= '0;
-      cnt_clear_q <= '0;
+      cnt_q        <= '0;
+      clear_hist_q <= '0;
     end else begin
-      cnt_clear_q <= cnt_clear;
       for (int n = 0; n < NUM_CNT; n++) begin
+        clear_hist_q[n] <= {clear_hist_q[n][CNT_DELAY_MAX-2:0], cnt_clear[n]};
         if (cnt_clear[n]) begin
           cnt_q[n] <= '0;
-        end else begin
+        end else if (!cnt_late[n]) begin
           cnt_q[n] <= cnt_q[n] + CNT_W'(cnt_step[n]);
         end
       end
