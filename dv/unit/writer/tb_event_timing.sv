@@ -373,6 +373,24 @@ module tb_event_timing;
             ));
       clear_result();
     end
+
+    // without a clear, a read from b + 2 shows the completion
+    for (int read_offset = 1; read_offset <= 2; read_offset++) begin
+      write_reg(OFS_CNT_RECORD, 32'd0);
+      hand_off(1);
+      wait_written(1);
+      b = cycle + 6;
+      fork
+        respond_in(b);
+        begin
+          wait_until(b + read_offset);
+          read_reg(OFS_CNT_RECORD, value);
+        end
+      join
+      check(value == 32'(read_offset == 2), $sformatf(
+            "CNT_RECORD %0d read from b + %0d", value, read_offset));
+      clear_result();
+    end
   endtask
 
   // ==========================================================================
@@ -423,6 +441,60 @@ module tb_event_timing;
     end
     write_reg(OFS_ERR_STATUS, 32'hFF);
     write_reg(OFS_CNT_DROPPED, 32'd0);
+    write_reg(OFS_IRQ_STATUS, 32'hF);
+  endtask
+
+  // Interface Specification, section 5.7: a beat dropped at its handshake in cycle t counts in
+  // CNT_DROPPED only when a clear's access cycle W is before t, and a read from t + 4 shows it.
+  // No context is open, so every first beat is dropped.
+  task automatic send_dropped_beat(input longint at);
+    wait_until(at);
+    axis_beat(axis, 1'b1, 1'b1, 0, 0, '0);
+    @(negedge clk);
+    check(axis.tready, "beat not taken in its cycle");
+    tick();
+    axis.tvalid = 1'b0;
+  endtask
+
+  task automatic test_dropped_count_clear();
+    logic   [31:0] value;
+    longint        t;
+    longint        w;
+    for (int offset = -2; offset <= 3; offset++) begin
+      write_reg(OFS_CNT_DROPPED, 32'd0);
+      t = cycle + 6;
+      fork
+        send_dropped_beat(t);
+        begin
+          wait_until(t + offset - 1);
+          apb_write(OFS_CNT_DROPPED, 32'd0, w);
+        end
+      join
+      check(w == t + offset, "CNT_DROPPED clear not in its cycle");
+      repeat (6) tick();
+      read_reg(OFS_CNT_DROPPED, value);
+      check(value == 32'(offset < 0), $sformatf(
+            "CNT_DROPPED %0d after a clear in t %s %0d",
+            value,
+            (offset < 0) ? "-" : "+",
+            (offset < 0) ? -offset : offset
+            ));
+    end
+    for (int read_offset = 3; read_offset <= 4; read_offset++) begin
+      write_reg(OFS_CNT_DROPPED, 32'd0);
+      t = cycle + 6;
+      fork
+        send_dropped_beat(t);
+        begin
+          wait_until(t + read_offset);
+          read_reg(OFS_CNT_DROPPED, value);
+        end
+      join
+      check(value == 32'(read_offset == 4), $sformatf(
+            "CNT_DROPPED %0d read from t + %0d", value, read_offset));
+    end
+    write_reg(OFS_CNT_DROPPED, 32'd0);
+    write_reg(OFS_ERR_STATUS, 32'hFF);
     write_reg(OFS_IRQ_STATUS, 32'hF);
   endtask
 
@@ -509,6 +581,7 @@ module tb_event_timing;
     test_record_count_clear();
 
     write_reg(OFS_IRQ_ENABLE, 32'd0);
+    test_dropped_count_clear();
     test_commit_edge();
     test_close_edge();
 
