@@ -46,6 +46,7 @@ module tb_ring_regs;
   localparam logic [11:0] OFS_COMMIT = 12'h214;
   localparam logic [11:0] OFS_CTX_STATUS = 12'h218;
   localparam logic [11:0] OFS_DEADLINE = 12'h260;
+  localparam logic [11:0] OFS_CNT_DESC = 12'h300;
 
   // offsets within a ring's registers
   localparam logic [11:0] OFS_RING_BASE_LO = 12'h00;
@@ -179,6 +180,8 @@ module tb_ring_regs;
   int     read_bursts;
   int     beats_returned;
   int     beat_index;
+  longint r_release;
+  longint last_r_cycle;
 
   assign arready = rst_n;
   assign rdata   = '0;
@@ -193,6 +196,7 @@ module tb_ring_regs;
       beat_index     <= 0;
       read_bursts    <= 0;
       beats_returned <= 0;
+      last_r_cycle   <= 0;
     end else begin
       if (arvalid && arready) begin
         read_queue.push_back('{due: cycle + read_latency, id: arid, beats: int'(arlen) + 1});
@@ -200,6 +204,7 @@ module tb_ring_regs;
       end
       if (rvalid && rready) begin
         beats_returned <= beats_returned + 1;
+        last_r_cycle   <= cycle;
         if (rlast) begin
           void'(read_queue.pop_front());
           rvalid     <= 1'b0;
@@ -208,7 +213,8 @@ module tb_ring_regs;
           beat_index <= beat_index + 1;
           rlast      <= (beat_index + 2 == read_queue[0].beats);
         end
-      end else if (!rvalid && read_queue.size() > 0 && read_queue[0].due <= cycle) begin
+      end else if (!rvalid && read_queue.size() > 0 && read_queue[0].due <= cycle &&
+                   cycle >= r_release) begin
         rvalid <= 1'b1;
         rid    <= read_queue[0].id;
         rlast  <= (read_queue[0].beats == 1);
@@ -259,6 +265,26 @@ module tb_ring_regs;
     end
     result = prdata;
     report.check(!pslverr, $sformatf("PSLVERR at 0x%03h", addr), cycle);
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // One transfer, with the cycle of its access phase
+  task automatic apb_timed(input bit write, input logic [11:0] addr, input logic [31:0] value,
+                           output logic [31:0] result, output longint access_cycle);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = value;
+    @(negedge clk);
+    penable = 1'b1;
+    @(posedge clk);
+    access_cycle = cycle;
+    report.check(pready, $sformatf("transfer at 0x%03h not completed at once", addr), cycle);
+    result = prdata;
     @(negedge clk);
     psel    = 1'b0;
     penable = 1'b0;
@@ -526,22 +552,96 @@ module tb_ring_regs;
   endtask
 
   // ==========================================================================
+  // Counter clear against a descriptor beat
+  // ==========================================================================
+
+  // The Interface Specification, section 5.7: a descriptor beat counts in CNT_DESC in the cycle R
+  // of its R handshake. A clear whose access phase W is before R leaves it counted, one in R or
+  // later does not, and a read whose setup phase is R + 3 or later shows it.
+  task automatic count_clear();
+    logic   [31:0] value;
+    longint        access;
+    longint        release_at;
+    int            seen       [2][6];
+    string         spread;
+    int            posted;
+
+    wr(OFS_RES_BASE_LO, RES_BASE_ADDR);
+    wr(OFS_RES_SIZE, RES_LOG);
+    wr(OFS_RING0 + OFS_RING_BASE_LO, RING_BASE_ADDR);
+    wr(OFS_RING0 + OFS_RING_SIZE, RING_LOG);
+    wr(OFS_CTRL, 32'h1);
+    posted = 0;
+    spread = "";
+    for (int round = 0; round < 24; round++) begin
+      bit is_read;
+      int aim;
+      int offset;
+      int bursts;
+
+      is_read = round >= 12;
+      aim = (round % 12) / 2 - 2;
+      wr(OFS_CNT_DESC, 32'd0);
+      r_release = cycle + 1_000_000;
+      bursts = read_bursts;
+      posted++;
+      wr(OFS_RING0 + OFS_RING_PROD, 32'(posted));
+      while (read_bursts == bursts) @(negedge clk);
+      wait_cycles(read_latency + 4);
+      report.check(beats_returned == posted - 1, "descriptor returned before its release", cycle);
+
+      // the beat's R handshake follows one cycle after release_at
+      release_at = cycle + 10;
+      r_release  = release_at;
+      while (cycle < release_at + 1 + aim - 2 + (round % 2)) @(negedge clk);
+      apb_timed(!is_read, OFS_CNT_DESC, 32'd0, value, access);
+      wait_cycles(10);
+      offset = int'(access - last_r_cycle);
+      if (is_read) begin
+        // the setup phase is one cycle before the access phase
+        report.check_eq(value, 32'(offset - 1 >= 3), $sformatf(
+                        "CNT_DESC read with setup phase R %s %0d",
+                        (offset - 1 < 0) ? "-" : "+",
+                        (offset - 1 < 0) ? 1 - offset : offset - 1
+                        ), cycle);
+      end else begin
+        rd(OFS_CNT_DESC, value);
+        report.check_eq(value, 32'(offset < 0), $sformatf(
+                        "CNT_DESC after a clear in R %s %0d",
+                        (offset < 0) ? "-" : "+",
+                        (offset < 0) ? -offset : offset
+                        ), cycle);
+      end
+      if (offset >= -2 && offset <= 3) seen[is_read][offset+2]++;
+      spread = {spread, $sformatf(" %s%0d", is_read ? "r" : "c", offset)};
+    end
+    $display("count_clear: access phase minus R handshake (c clear, r read):%s", spread);
+    report.check(seen[0][1] != 0 && seen[0][2] != 0 && seen[0][3] != 0,
+                 "clears did not land from R - 1 to R + 1", cycle);
+    report.check(seen[1][3] != 0 && seen[1][4] != 0,
+                 "reads did not land with setup phases R + 2 and R + 3", cycle);
+  endtask
+
+  // ==========================================================================
   // Test
   // ==========================================================================
 
   initial begin
-    psel    = 1'b0;
+    psel = 1'b0;
     penable = 1'b0;
-    pwrite  = 1'b0;
-    paddr   = '0;
-    pwdata  = '0;
-    rst_n   = 1'b0;
-    read_latency = $test$plusargs("visible") ? VISIBLE_READ_LATENCY : READ_LATENCY;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    rst_n = 1'b0;
+    read_latency = ($test$plusargs("visible") || $test$plusargs("count_clear")) ?
+        VISIBLE_READ_LATENCY : READ_LATENCY;
     wait_cycles(5);
     rst_n = 1'b1;
     wait_cycles(2);
 
+    r_release = 0;
     if ($test$plusargs("visible")) write_visible();
+    else if ($test$plusargs("count_clear")) count_clear();
     else if ($test$plusargs("size_zero")) size_zero();
     else size_in_flight();
 
