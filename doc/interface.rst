@@ -727,8 +727,13 @@ are reserved and answer PSLVERR.
 5.7 Counters
 ------------
 
-The counters below are 32 bits, wrap, and are cleared by any write. An event in the cycle of
-the clearing write is not counted.
+The counters below are 32 bits, wrap, and are cleared by any write. After a clearing write a
+counter holds exactly the events from the cycle after its access phase on, so an event in the
+cycle of the clearing write is not counted. The events of CNT_DESC, CNT_RECORD and CNT_DROPPED are
+seen at the ports. The event of a descriptor beat is the cycle of its R handshake, that of a record
+write the cycle of its B handshake (section 11.1), and that of a dropped stream beat the cycle of
+its handshake (TVALID and TREADY high). A read whose setup phase is in cycle n shows the descriptor
+beats up to cycle n - 3, the record writes up to n - 2 and the dropped beats up to n - 4.
 
 .. list-table:: Counters
    :header-rows: 1
