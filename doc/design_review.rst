@@ -11,7 +11,7 @@ mid-operation) and by recomputing its budgets. A second reading of the plan and 
 added the cases R2-1 to R2-4, and a review of the reliability gate's rule before its RTL added
 G-1 to G-6. A later review of the interface specification against the requirements added IR-1 to
 IR-9, and the fixes of IR-1 to IR-3 changed the scheduler, the register block and rate recovery.
-Reviews of the RTL against the interface specification added RR-1 to RR-10. Each finding below
+Reviews of the RTL against the interface specification added RR-1 to RR-11. Each finding below
 gives the failing case, its severity, the fix or
 the reason for none, and the test or run that covers it. Test names are those of dv/tests.txt,
 where a name without its seed suffix stands for every seed of that test.
@@ -341,3 +341,13 @@ The findings and their coverage are listed below.
        ENABLE 0 (section 8.4)
      - core_unit_cancel_buffered, core_unit_cancel_buffered_hold, sched_cancel_buffered (with
        CNT_DECODE of dropped groups), sched_abort_disabled, top_abort_disabled
+   * - RR-11
+     - A record's B handshake falls in the access-phase cycle of a write that clears CNT_RECORD.
+       The write completes in that cycle (section 11.1), so it must not be counted (section 5.7),
+       but its count pulse reached the register block one cycle later and the counter read 1.
+       CNT_DESC and CNT_DROPPED counted two and three cycles late in the same way.
+     - Minor
+     - Section 5.7 names the handshake cycle of each of the three events and when a read shows
+       it. The register block drops a count pulse whose event came in or before the cycle of a
+       clear of its counter
+     - writer_event_timing (CNT_RECORD and CNT_DROPPED), regs_count_clear (CNT_DESC)
