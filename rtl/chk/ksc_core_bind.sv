@@ -9,6 +9,8 @@ bind ksc_core ksc_core_chk u_core_chk (
     .drop          (dec.drop),
     .next_full     (next_full),
     .next_cancel   (dec.cancel[group_next_q]),
+    .chan_write    (chan.valid && (chan.core == CORE_W'(CORE_ID))),
+    .code_write    (code_valid_q),
     .busy          (dec.busy),
     .running       (state_q == CORE_RUN),
     .cancel_running(cancel_now),

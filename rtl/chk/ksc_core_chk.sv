@@ -11,6 +11,8 @@ module ksc_core_chk
     input logic                           drop,
     input logic                           next_full,
     input logic                           next_cancel,
+    input logic                           chan_write,
+    input logic                           code_write,
     input logic                           busy,
     input logic                           running,
     input logic                           cancel_running,
@@ -57,6 +59,14 @@ module ksc_core_chk
 
   a_drop_frees :
   assert property (drop |=> !next_full);
+
+  // The buffer is never written while it is complete, so a drop cannot discard rows or code
+  // words of the job that follows it.
+  a_full_no_row :
+  assert property (next_full |-> !chan_write);
+
+  a_full_no_code :
+  assert property (next_full |-> !code_write);
 
   c_drop_busy :
   cover property (drop && running);
