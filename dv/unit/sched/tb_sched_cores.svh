@@ -20,6 +20,9 @@ int          pbch_jobs;
 int          starts;
 int          drops;
 int          busy_drops;
+int          pair_drops;
+int          pop_drops;
+int          push_after_drops;
 int unsigned job_keys   [        $];
 
 always @(posedge clk) begin
@@ -142,6 +145,24 @@ for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
         starts++;
       end
       dec[c].busy <= running || finished;
+    end
+  end
+end
+
+// Drop cases that meet other events: both cores in one cycle, a drop in the cycle its core's
+// result is released, and a group loaded for the core within three cycles of a drop
+logic [NUM_CORES-1:0][2:0] drop_q;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    drop_q <= '0;
+  end else begin
+    if (&dut.core.drop) pair_drops++;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      drop_q[c] <= {drop_q[c][1:0], dut.core.drop[c]};
+      if (dut.core.drop[c] && dut.core.pop[c]) pop_drops++;
+      if ((drop_q[c] != '0) && dut.u_dispatch.load && (dut.u_dispatch.sel_core_q == CORE_W'(c)))
+        push_after_drops++;
     end
   end
 end

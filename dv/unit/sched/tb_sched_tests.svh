@@ -60,6 +60,9 @@ task automatic clear_model();
   starts    = 0;
   drops     = 0;
   busy_drops = 0;
+  pair_drops = 0;
+  pop_drops = 0;
+  push_after_drops = 0;
   err_beats = 0;
   next_cand = 0;
   foreach (code_cnt[i]) code_cnt[i] = 0;
@@ -151,6 +154,8 @@ task automatic final_checks();
   if (!ring.idle) fail("not idle at the end");
   $display("records %0d, jobs %0d, starts %0d, drops %0d (%0d behind a decode), DCI %0d, error codes %0d",
            retired, jobs, starts, drops, busy_drops, code_cnt[RES_DCI_FOUND], errcodes);
+  $display("drops on both cores at once %0d, at a result release %0d, followed by a load within 3 cycles %0d",
+           pair_drops, pop_drops, push_after_drops);
 endtask
 
 // ==========================================================================
