@@ -14,7 +14,7 @@ typedef struct {
   longint              ready_at;
 } buf_t;
 
-buf_t        prep       [NUM_CORES] [$];
+buf_t        prep             [NUM_CORES] [$];
 int          jobs;
 int          pbch_jobs;
 int          starts;
@@ -23,7 +23,7 @@ int          busy_drops;
 int          pair_drops;
 int          pop_drops;
 int          push_after_drops;
-int unsigned job_keys   [        $];
+int unsigned job_keys         [        $];
 
 always @(posedge clk) begin
   if (!rst_n) begin
