@@ -735,6 +735,8 @@ module tb_regs #(
       wr(12'h300 + 12'(4 * n), $urandom);
       expected[n] = 0;
     end
+    // pulses straight after a clear are dropped, which test_counter_clear checks
+    idle(4);
     for (int k = 0; k < 300; k++) begin
       @(negedge clk);
       evt_sched.cnt   = NUM_CNT'($urandom);
@@ -771,6 +773,45 @@ module tb_regs #(
       rd_check(12'h300 + 12'(4 * n), 32'h1, $sformatf("CNT[%0d] wraps past 2^32 - 1", n));
     end
     for (int n = 0; n < NUM_CNT; n++) wr(12'h300 + 12'(4 * n), 32'h0);
+  endtask
+
+  // Interface Specification, section 5.7: CNT_DESC, CNT_RECORD and CNT_DROPPED pulses arrive 2, 1
+  // and 3 cycles after their events, so a pulse up to that many cycles after a clear's access
+  // phase A stands for an event in or before A and is not counted. Other counters take a pulse
+  // from A + 1 on.
+  task automatic test_counter_clear();
+    int          counters[4] = '{CNT_DESC, CNT_DECODE, CNT_RECORD, CNT_DROPPED};
+    int          delays  [4] = '{2, 0, 1, 3};
+    logic [31:0] data;
+    $display("test: counter clear against a pulse");
+    for (int i = 0; i < 4; i++) begin
+      logic [11:0] addr;
+      addr = 12'h300 + 12'(4 * counters[i]);
+      for (int k = 0; k <= 4; k++) begin
+        wr(addr, 32'h0);
+        idle(4);
+        fork
+          wr(addr, 32'h0);
+          begin
+            @(posedge apb.penable);
+            repeat (k) @(negedge clk);
+            case (counters[i])
+              CNT_RECORD: evt_writer.cnt[counters[i]] = 1'b1;
+              CNT_DROPPED: evt_softbuf.cnt[counters[i]] = 1'b1;
+              default: evt_sched.cnt[counters[i]] = 1'b1;
+            endcase
+            @(negedge clk);
+            evt_sched.cnt   = '0;
+            evt_softbuf.cnt = '0;
+            evt_writer.cnt  = '0;
+          end
+        join
+        idle(6);
+        rd(addr, data);
+        check_eq(data, 32'(k > delays[i]), $sformatf(
+                 "CNT[%0d] after a pulse in A + %0d", counters[i], k));
+      end
+    end
   endtask
 
   // STATUS follows the idle, full, context and abort inputs. IDLE reads 0 while an abort is
@@ -1389,6 +1430,7 @@ module tb_regs #(
     test_w1c_and_irq();
     test_errors();
     test_counters();
+    test_counter_clear();
     test_status();
     apply_reset(2);
     test_commit();
