@@ -350,4 +350,5 @@ The findings and their coverage are listed below.
      - Section 5.7 names the handshake cycle of each of the three events and when a read shows
        it. The register block drops a count pulse whose event came in or before the cycle of a
        clear of its counter
-     - writer_event_timing (CNT_RECORD and CNT_DROPPED), regs_count_clear (CNT_DESC)
+     - writer_event_timing (CNT_RECORD and CNT_DROPPED), regs_count_clear (CNT_DESC), regs
+       (the pulse window of each counter)
