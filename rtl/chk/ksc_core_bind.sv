@@ -11,6 +11,7 @@ bind ksc_core ksc_core_chk u_core_chk (
     .next_cancel   (dec.cancel[group_next_q]),
     .chan_write    (chan.valid && (chan.core == CORE_W'(CORE_ID))),
     .code_write    (code_valid_q),
+    .group_next    (group_next_q),
     .busy          (dec.busy),
     .running       (state_q == CORE_RUN),
     .cancel_running(cancel_now),

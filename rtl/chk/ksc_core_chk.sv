@@ -13,6 +13,7 @@ module ksc_core_chk
     input logic                           next_cancel,
     input logic                           chan_write,
     input logic                           code_write,
+    input logic         [    GROUP_W-1:0] group_next,
     input logic                           busy,
     input logic                           running,
     input logic                           cancel_running,
@@ -67,6 +68,11 @@ module ksc_core_chk
 
   a_full_no_code :
   assert property (next_full |-> !code_write);
+
+  // The registered cancel lookup names the buffered group only when the group number was set at
+  // least one cycle before the buffer became complete.
+  a_full_group_settled :
+  assert property (next_full |-> $stable(group_next));
 
   c_drop_busy :
   cover property (drop && running);
