@@ -32,6 +32,7 @@ module tb_event_timing;
   localparam logic [11:0] OFS_SLOT_NUM = 12'h200;
   localparam logic [11:0] OFS_COMMIT = 12'h214;
   localparam logic [11:0] OFS_REGION = 12'h240;
+  localparam logic [11:0] OFS_CNT_RECORD = 12'h308;
   localparam logic [11:0] OFS_CNT_DROPPED = 12'h31C;
   localparam int IRQ_RESULT = 0;
   localparam int ERR_BIT_STREAM_DROP = 3;
@@ -343,6 +344,55 @@ module tb_event_timing;
     write_reg(OFS_COAL_COUNT, 32'd1);
   endtask
 
+  // Interface Specification, sections 5.7 and 11.1: a write completes in the cycle b of its B
+  // handshake, and a clear of CNT_RECORD in access cycle W leaves it counted only when W < b.
+  task automatic test_record_count_clear();
+    logic   [31:0] value;
+    longint        b;
+    longint        w;
+    for (int offset = -2; offset <= 2; offset++) begin
+      write_reg(OFS_CNT_RECORD, 32'd0);
+      hand_off(1);
+      wait_written(1);
+      b = cycle + 6;
+      fork
+        respond_in(b);
+        begin
+          wait_until(b + offset - 1);
+          apb_write(OFS_CNT_RECORD, 32'd0, w);
+        end
+      join
+      check(w == b + offset, "CNT_RECORD clear not in its cycle");
+      repeat (2) tick();
+      read_reg(OFS_CNT_RECORD, value);
+      check(value == 32'(offset < 0), $sformatf(
+            "CNT_RECORD %0d after a clear in b %s %0d",
+            value,
+            (offset < 0) ? "-" : "+",
+            (offset < 0) ? -offset : offset
+            ));
+      clear_result();
+    end
+
+    // without a clear, a read from b + 2 shows the completion
+    for (int read_offset = 1; read_offset <= 2; read_offset++) begin
+      write_reg(OFS_CNT_RECORD, 32'd0);
+      hand_off(1);
+      wait_written(1);
+      b = cycle + 6;
+      fork
+        respond_in(b);
+        begin
+          wait_until(b + read_offset);
+          read_reg(OFS_CNT_RECORD, value);
+        end
+      join
+      check(value == 32'(read_offset == 2), $sformatf(
+            "CNT_RECORD %0d read from b + %0d", value, read_offset));
+      clear_result();
+    end
+  endtask
+
   // ==========================================================================
   // Stream tests
   // ==========================================================================
@@ -391,6 +441,60 @@ module tb_event_timing;
     end
     write_reg(OFS_ERR_STATUS, 32'hFF);
     write_reg(OFS_CNT_DROPPED, 32'd0);
+    write_reg(OFS_IRQ_STATUS, 32'hF);
+  endtask
+
+  // Interface Specification, section 5.7: a beat dropped at its handshake in cycle t counts in
+  // CNT_DROPPED only when a clear's access cycle W is before t, and a read from t + 4 shows it.
+  // No context is open, so every first beat is dropped.
+  task automatic send_dropped_beat(input longint at);
+    wait_until(at);
+    axis_beat(axis, 1'b1, 1'b1, 0, 0, '0);
+    @(negedge clk);
+    check(axis.tready, "beat not taken in its cycle");
+    tick();
+    axis.tvalid = 1'b0;
+  endtask
+
+  task automatic test_dropped_count_clear();
+    logic   [31:0] value;
+    longint        t;
+    longint        w;
+    for (int offset = -2; offset <= 3; offset++) begin
+      write_reg(OFS_CNT_DROPPED, 32'd0);
+      t = cycle + 6;
+      fork
+        send_dropped_beat(t);
+        begin
+          wait_until(t + offset - 1);
+          apb_write(OFS_CNT_DROPPED, 32'd0, w);
+        end
+      join
+      check(w == t + offset, "CNT_DROPPED clear not in its cycle");
+      repeat (6) tick();
+      read_reg(OFS_CNT_DROPPED, value);
+      check(value == 32'(offset < 0), $sformatf(
+            "CNT_DROPPED %0d after a clear in t %s %0d",
+            value,
+            (offset < 0) ? "-" : "+",
+            (offset < 0) ? -offset : offset
+            ));
+    end
+    for (int read_offset = 3; read_offset <= 4; read_offset++) begin
+      write_reg(OFS_CNT_DROPPED, 32'd0);
+      t = cycle + 6;
+      fork
+        send_dropped_beat(t);
+        begin
+          wait_until(t + read_offset);
+          read_reg(OFS_CNT_DROPPED, value);
+        end
+      join
+      check(value == 32'(read_offset == 4), $sformatf(
+            "CNT_DROPPED %0d read from t + %0d", value, read_offset));
+    end
+    write_reg(OFS_CNT_DROPPED, 32'd0);
+    write_reg(OFS_ERR_STATUS, 32'hFF);
     write_reg(OFS_IRQ_STATUS, 32'hF);
   endtask
 
@@ -474,8 +578,10 @@ module tb_event_timing;
     test_result_latency();
     test_coal_count_lowered();
     test_res_size_boundary();
+    test_record_count_clear();
 
     write_reg(OFS_IRQ_ENABLE, 32'd0);
+    test_dropped_count_clear();
     test_commit_edge();
     test_close_edge();
 
