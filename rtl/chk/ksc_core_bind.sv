@@ -37,7 +37,7 @@ bind ksc_path_mgr ksc_core_path_chk u_path_chk (
     .penalty1   (c1_sched_q ? pen1_q : first_pen1),
     .new_live   (new_live),
     .new_parent (new_parent),
-    .new_bit    (new_bit),
+    .new_take   (new_take),
     .offset     (offset_q)
 );
 

@@ -24,7 +24,7 @@ module ksc_core_path_chk
     input metric_t     [LIST_SIZE-1:0]             penalty1,
     input logic        [LIST_SIZE-1:0]             new_live,
     input logic        [LIST_SIZE-1:0][PATH_W-1:0] new_parent,
-    input logic        [LIST_SIZE-1:0]             new_bit,
+    input logic        [LIST_SIZE-1:0][ CANDS-1:0] new_take,
     input metric_abs_t                             offset
 );
 
@@ -61,15 +61,31 @@ module ksc_core_path_chk
     distinct = 1'b1;
     for (int t = 0; t < LIST_SIZE; t++) begin
       for (int u = t + 1; u < LIST_SIZE; u++) begin
-        if (new_live[t] && new_live[u] && (new_parent[t] == new_parent[u]) && (new_bit[t] == new_bit[u])) begin
-          distinct = 1'b0;
-        end
+        if ((new_take[t] & new_take[u]) != '0) distinct = 1'b0;
       end
     end
   end
 
   a_distinct :
   assert property (commit |-> distinct);
+
+  // A live slot takes exactly one candidate, a child of its parent, and an empty slot none
+  logic take_matches;
+
+  always_comb begin
+    take_matches = 1'b1;
+    for (int t = 0; t < LIST_SIZE; t++) begin
+      if (new_live[t]) begin
+        if (!$onehot(new_take[t])) take_matches = 1'b0;
+        if (!new_take[t][2*new_parent[t]] && !new_take[t][2*new_parent[t]+1]) take_matches = 1'b0;
+      end else if (new_take[t] != '0) begin
+        take_matches = 1'b0;
+      end
+    end
+  end
+
+  a_take_matches :
+  assert property (commit |-> take_matches);
 
   // Every survivor descends from a live path, and a parent keeps its own slot
   logic lineage;

@@ -11,6 +11,7 @@ package ksc_core_pkg;
 
   localparam int PE_COUNT = 64;
   localparam int NODE_BITS = 8;
+  localparam int NODE_POS_W = $clog2(NODE_BITS);
   localparam int NODE_WORD = 32;
   localparam int SUM_W = 13;
   localparam int ACC_W = 15;

@@ -18,7 +18,7 @@ module ksc_core_select
     output logic                                commit,
     output logic    [LIST_SIZE-1:0]             new_live,
     output logic    [LIST_SIZE-1:0][PATH_W-1:0] new_parent,
-    output logic    [LIST_SIZE-1:0]             new_bit,
+    output logic    [LIST_SIZE-1:0][ CANDS-1:0] new_take,
     output metric_t [LIST_SIZE-1:0]             new_metric,
     output metric_t                             min_metric
 );
@@ -27,10 +27,8 @@ module ksc_core_select
   // Cycle one: candidate metrics, ranks and survivors
   // ==========================================================================
 
-  // Candidate c outranks candidate d when its metric is smaller, or equal with c < d. The ranks
-  // are formed here, so that the second cycle only picks the smallest metric and assigns slots.
-  // Compares run on the unsaturated sums: sat(x) <= sat(y) exactly when x <= y or y saturates,
-  // and sat(x) < sat(y) exactly when x < y and x does not saturate.
+  // Compares run on the unsaturated sums, because sat(x) <= sat(y) exactly when x <= y or y
+  // saturates. Ties go to the lower candidate.
   logic    [CANDS-1:0][METRIC_W:0] total;
   logic    [CANDS-1:0]             full;
   metric_t [CANDS-1:0]             cand;
@@ -39,8 +37,7 @@ module ksc_core_select
   logic    [CANDS-1:0]             survive;
   logic    [CANDS-1:0]             best;
 
-  // A scheduled split takes penalty1 and the first split of a small rate-1 node takes
-  // first_penalty1, selected behind the adders
+  // Candidate sums, split penalty selected behind the adders
   always_comb begin
     for (int l = 0; l < LIST_SIZE; l++) begin
       logic [METRIC_W:0] first_total;
@@ -96,21 +93,21 @@ module ksc_core_select
   // Cycle two: slots
   // ==========================================================================
 
-  // A parent's first survivor keeps its slot. Second survivors take the free slots in order.
-  logic    [LIST_SIZE-1:0]           keep;
-  logic    [LIST_SIZE-1:0]           extra;
-  logic    [LIST_SIZE-1:0][PATH_W:0] extra_rank;
-  logic    [LIST_SIZE-1:0][PATH_W:0] free_rank;
+  logic    [LIST_SIZE-1:0]                keep;
+  logic    [LIST_SIZE-1:0]                extra;
+  logic    [LIST_SIZE-1:0][     PATH_W:0] extra_rank;
+  logic    [LIST_SIZE-1:0][     PATH_W:0] free_rank;
+  logic    [LIST_SIZE-1:0][LIST_SIZE-1:0] move;
+  metric_t [    CANDS-1:0]                rebased;
 
-  // Smallest metric and the rebased metrics of all candidates, formed beside the slot assignment
-  metric_t [    CANDS-1:0]           rebased;
-
+  // Rebased candidate metrics
   always_comb begin
     min_metric = '0;
     for (int c = 0; c < CANDS; c++) min_metric = min_metric | (best_q[c] ? cand_q[c] : '0);
     for (int c = 0; c < CANDS; c++) rebased[c] = cand_q[c] - min_metric;
   end
 
+  // Slot assignment, one-hot candidate per slot
   always_comb begin
     for (int l = 0; l < LIST_SIZE; l++) begin
       keep[l]  = survive_q[2*l] || survive_q[2*l+1];
@@ -122,20 +119,33 @@ module ksc_core_select
       extra_rank[l] = (PATH_W + 1)'($countones(extra & below));
       free_rank[l]  = (PATH_W + 1)'($countones(~keep & below));
     end
+
+    // Second survivor of l into free slot t
     for (int t = 0; t < LIST_SIZE; t++) begin
-      new_live[t]   = keep[t];
-      new_parent[t] = PATH_W'(t);
-      new_bit[t]    = !survive_q[2*t];
-      new_metric[t] = survive_q[2*t] ? rebased[2*t] : rebased[2*t+1];
-      if (!keep[t]) begin
-        for (int l = 0; l < LIST_SIZE; l++) begin
-          if (extra[l] && (extra_rank[l] == free_rank[t])) begin
-            new_live[t]   = 1'b1;
-            new_parent[t] = PATH_W'(l);
-            new_bit[t]    = 1'b1;
-            new_metric[t] = rebased[2*l+1];
-          end
+      for (int l = 0; l < LIST_SIZE; l++) begin
+        move[t][l] = !keep[t] && extra[l] && (extra_rank[l] == free_rank[t]);
+      end
+    end
+
+    for (int t = 0; t < LIST_SIZE; t++) begin
+      new_take[t]        = '0;
+      new_take[t][2*t]   = survive_q[2*t];
+      new_take[t][2*t+1] = survive_q[2*t+1] && !survive_q[2*t];
+      new_live[t]        = keep[t];
+      new_parent[t]      = PATH_W'(t);
+      for (int l = 0; l < LIST_SIZE; l++) begin
+        if (move[t][l]) begin
+          new_take[t][2*l+1] = 1'b1;
+          new_live[t]        = 1'b1;
+          new_parent[t]      = PATH_W'(l);
         end
+      end
+    end
+
+    for (int t = 0; t < LIST_SIZE; t++) begin
+      new_metric[t] = '0;
+      for (int c = 0; c < CANDS; c++) begin
+        if (new_take[t][c]) new_metric[t] = new_metric[t] | rebased[c];
       end
     end
   end

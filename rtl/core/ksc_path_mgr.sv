@@ -20,48 +20,51 @@ module ksc_path_mgr
   // Path state
   // ==========================================================================
 
-  logic        [LIST_SIZE-1:0]                     live_q;
-  metric_t     [LIST_SIZE-1:0]                     metric_q;
-  metric_t     [LIST_SIZE-1:0]                     room_q;
-  metric_abs_t                                     offset_q;
+  logic        [ LIST_SIZE-1:0]                                live_q;
+  metric_t     [ LIST_SIZE-1:0]                                metric_q;
+  metric_t     [ LIST_SIZE-1:0]                                room_q;
+  metric_abs_t                                                 offset_q;
 
   // Node context, copied with the path at every commit
-  logic        [LIST_SIZE-1:0][NODE_WORD-1:0]      word_q;
-  logic        [LIST_SIZE-1:0][NODE_BITS-1:0][2:0] order_q;
-  llr_abs_t    [LIST_SIZE-1:0][NODE_BITS-1:0]      order_abs_q;
-  logic        [LIST_SIZE-1:0]                     flip0_q;
+  logic        [ LIST_SIZE-1:0][NODE_BITS-1:0]                 word_q;
+  logic        [ LIST_SIZE-1:0][NODE_BITS-1:0][NODE_POS_W-1:0] order_q;
+  llr_abs_t    [ LIST_SIZE-1:0][NODE_BITS-1:0]                 order_abs_q;
+  logic        [ LIST_SIZE-1:0]                                flip0_q;
 
   // ==========================================================================
   // Node sequence
   // ==========================================================================
 
-  node_e                                           kind_q;
-  logic        [  N_LOG_W-1:0]                     stage_q;
-  logic        [    POS_W-1:0]                     leaf_q;
-  logic        [          2:0]                     split_q;
-  logic        [          2:0]                     split_last_q;
-  logic                                            c1_sched_q;
-  logic        [          2:0]                     c2_split_q;
-  logic                                            c2_end_q;
+  node_e                                                       kind_q;
+  logic        [   N_LOG_W-1:0]                                stage_q;
+  logic        [     POS_W-1:0]                                leaf_q;
+  logic        [NODE_POS_W-1:0]                                split_q;
+  logic        [NODE_POS_W-1:0]                                split_last_q;
+  logic                                                        c1_sched_q;
+  logic        [NODE_POS_W-1:0]                                c2_split_q;
+  logic                                                        c2_end_q;
 
-  logic                                            c1_fire;
-  logic        [          2:0]                     c1_split;
-  logic        [          2:0]                     c1_last;
-  logic                                            c1_sched_next;
-  logic        [LIST_SIZE-1:0]                     sched_copy_q;
+  logic                                                        c1_fire;
+  logic        [NODE_POS_W-1:0]                                c1_split;
+  logic        [NODE_POS_W-1:0]                                c1_last;
+  logic                                                        c1_sched_next;
+  logic        [ LIST_SIZE-1:0]                                sched_copy_q;
 
   // A rate-1 node of one or two leaves makes its first split in its issue cycle. Every other split
   // is scheduled from the registers, so c1_sched_q alone tells the two apart.
   assign c1_fire  = c1_sched_q || (node.valid && (node.kind == NODE_RATE1) && (node.stage <= N_LOG_W'(1)));
-  assign c1_split = c1_sched_q ? split_q : 3'd0;
-  assign c1_last = c1_sched_q ? split_last_q : ((node.stage == '0) ? 3'd0 : 3'd1);
+  assign c1_split = c1_sched_q ? split_q : '0;
+  assign c1_last = c1_sched_q ? split_last_q : NODE_POS_W'(node.stage != '0);
 
   // Splits per node: rate-1 min(L - 1, S), SPC min(L, S) - 1 starting at p1, repetition one
-  function automatic logic [2:0] last_split(input node_e kind, input logic [N_LOG_W-1:0] stage);
+  function automatic logic [NODE_POS_W-1:0] last_split(input node_e kind,
+                                                       input logic [N_LOG_W-1:0] stage);
     case (kind)
-      NODE_RATE1: return (stage >= N_LOG_W'(3)) ? 3'd6 : 3'((1 << stage) - 1);
-      NODE_SPC:   return (stage >= N_LOG_W'(3)) ? 3'd7 : 3'((1 << stage) - 1);
-      default:    return 3'd0;
+      NODE_RATE1:
+      return (stage >= N_LOG_W'(NODE_POS_W)) ? NODE_POS_W'(LIST_SIZE - 2) : NODE_POS_W'((1 << stage) - 1);
+      NODE_SPC:
+      return (stage >= N_LOG_W'(NODE_POS_W)) ? NODE_POS_W'(LIST_SIZE - 1) : NODE_POS_W'((1 << stage) - 1);
+      default: return '0;
     endcase
   endfunction
 
@@ -96,32 +99,32 @@ module ksc_path_mgr
     for (int l = 0; l < LIST_SIZE; l++) begin
       metric_t next_abs;
       metric_t least_abs;
-      next_abs      = metric_t'(order_abs_q[l][c2_split_q+3'd1]);
+      next_abs      = metric_t'(order_abs_q[l][c2_split_q+NODE_POS_W'(1)]);
       least_abs     = metric_t'(order_abs_q[l][0]);
       next_plus[l]  = (kind_q == NODE_SPC) ? next_abs + least_abs : next_abs;
       next_minus[l] = next_abs - least_abs;
     end
   end
 
-  // Context of each parent's two children, formed ahead of the parent select because the
-  // select arrives late in the commit cycle
-  logic    [LIST_SIZE-1:0][NODE_WORD-1:0] zero_word;
-  logic    [LIST_SIZE-1:0][NODE_WORD-1:0] one_word;
-  logic    [LIST_SIZE-1:0]                one_flip0;
-  metric_t [LIST_SIZE-1:0]                zero_pen1;
-  metric_t [LIST_SIZE-1:0]                one_pen1;
+  // Child context per candidate. It is formed from registers, so a commit only selects it with
+  // the late new_take bits and drives no decoder of the parent index.
+  logic    [CANDS-1:0][NODE_BITS-1:0] cand_word;
+  logic    [CANDS-1:0]                cand_flip0;
+  metric_t [CANDS-1:0]                cand_pen1;
 
   always_comb begin
     for (int l = 0; l < LIST_SIZE; l++) begin
-      logic [NODE_WORD-1:0] flip;
+      logic [NODE_BITS-1:0] flip;
       flip = '0;
-      flip[5'(order_q[l][c2_split_q])] = 1'b1;
-      if (kind_q == NODE_SPC) flip[5'(order_q[l][0])] = 1'b1;
-      zero_word[l] = (kind_q == NODE_REP) ? '0 : word_q[l];
-      one_word[l]  = (kind_q == NODE_REP) ? '1 : word_q[l] ^ flip;
-      one_flip0[l] = flip0_q[l] ^ (kind_q == NODE_SPC);
-      zero_pen1[l] = ((kind_q == NODE_SPC) && flip0_q[l]) ? next_minus[l] : next_plus[l];
-      one_pen1[l]  = ((kind_q == NODE_SPC) && one_flip0[l]) ? next_minus[l] : next_plus[l];
+      flip[order_q[l][c2_split_q]] = 1'b1;
+      if (kind_q == NODE_SPC) flip[order_q[l][0]] = 1'b1;
+      cand_word[2*l]    = (kind_q == NODE_REP) ? '0 : word_q[l];
+      cand_word[2*l+1]  = (kind_q == NODE_REP) ? '1 : word_q[l] ^ flip;
+      cand_flip0[2*l]   = flip0_q[l];
+      cand_flip0[2*l+1] = flip0_q[l] ^ (kind_q == NODE_SPC);
+      for (int b = 0; b < 2; b++) begin
+        cand_pen1[2*l+b] = ((kind_q == NODE_SPC) && cand_flip0[2*l+b]) ? next_minus[l] : next_plus[l];
+      end
     end
   end
 
@@ -132,7 +135,7 @@ module ksc_path_mgr
   logic                                commit;
   logic    [LIST_SIZE-1:0]             new_live;
   logic    [LIST_SIZE-1:0][PATH_W-1:0] new_parent;
-  logic    [LIST_SIZE-1:0]             new_bit;
+  logic    [LIST_SIZE-1:0][ CANDS-1:0] new_take;
   metric_t [LIST_SIZE-1:0]             new_metric;
   metric_t                             min_metric;
 
@@ -149,7 +152,7 @@ module ksc_path_mgr
       .commit        (commit),
       .new_live      (new_live),
       .new_parent    (new_parent),
-      .new_bit       (new_bit),
+      .new_take      (new_take),
       .new_metric    (new_metric),
       .min_metric    (min_metric)
   );
@@ -308,12 +311,12 @@ module ksc_path_mgr
         stage_q <= node.stage;
         leaf_q <= node.leaf;
         split_last_q <= last_split(node.kind, node.stage);
-        split_q <= (node.kind == NODE_SPC) ? 3'd1 : 3'd0;
+        split_q <= NODE_POS_W'(node.kind == NODE_SPC);
         zero_sum_q <= node.kind == NODE_RATE0;
       end
 
       if (c1_fire) begin
-        split_q    <= c1_split + 3'd1;
+        split_q    <= c1_split + NODE_POS_W'(1);
         c2_split_q <= c1_split;
         c2_end_q   <= c1_split == c1_last;
       end
@@ -363,7 +366,7 @@ module ksc_path_mgr
       for (int l = 0; l < LIST_SIZE; l++) begin
         order_q[l]     <= path.order[l];
         order_abs_q[l] <= path.order_abs[l];
-        word_q[l]      <= NODE_WORD'(path.hard[l]);
+        word_q[l]      <= path.hard[l];
         flip0_q[l]     <= 1'b0;
         pen0_q[l]      <= '0;
         pen1_q[l]      <= metric_t'(path.least_abs[l]);
@@ -377,19 +380,30 @@ module ksc_path_mgr
             pen1_q[l] <= path.parity[l] ?
                 metric_t'(path.order_abs[l][1]) - metric_t'(path.least_abs[l]) :
                 metric_t'(path.order_abs[l][1]) + metric_t'(path.least_abs[l]);
-            if (path.parity[l]) word_q[l][5'(path.order[l][0])] <= !path.hard[l][path.order[l][0]];
+            if (path.parity[l]) word_q[l][path.order[l][0]] <= !path.hard[l][path.order[l][0]];
           end
           default: ;
         endcase
       end
     end else if (commit) begin
       for (int t = 0; t < LIST_SIZE; t++) begin
-        logic [PATH_W-1:0] p;
-        p = new_parent[t];
-        flip0_q[t] <= new_bit[t] ? one_flip0[p] : flip0_q[p];
-        word_q[t]  <= new_bit[t] ? one_word[p] : zero_word[p];
+        logic    [NODE_BITS-1:0] word;
+        logic                    flip0;
+        metric_t                 pen1;
+        word  = '0;
+        flip0 = 1'b0;
+        pen1  = '0;
+        for (int c = 0; c < CANDS; c++) begin
+          if (new_take[t][c]) begin
+            word  = word | cand_word[c];
+            flip0 = flip0 | cand_flip0[c];
+            pen1  = pen1 | cand_pen1[c];
+          end
+        end
+        word_q[t]  <= word;
+        flip0_q[t] <= flip0;
         pen0_q[t]  <= '0;
-        pen1_q[t]  <= new_bit[t] ? one_pen1[p] : zero_pen1[p];
+        pen1_q[t]  <= pen1;
       end
     end else if (a_valid_q) begin
       for (int t = 0; t < LIST_SIZE; t++) begin
@@ -432,8 +446,8 @@ module ksc_path_mgr
       default:    end_count = '0;
     endcase
     for (int l = 0; l < LIST_SIZE; l++) begin
-      end_word[l] = word_q[l];
-      end_bits[l] = polar8(word_q[l][NODE_BITS-1:0] & word_mask);
+      end_word[l] = (kind_q == NODE_REP) ? {NODE_WORD{word_q[l][0]}} : NODE_WORD'(word_q[l]);
+      end_bits[l] = polar8(word_q[l] & word_mask);
       if (kind_q == NODE_SPC) end_bits[l] = end_bits[l] >> 1;
       if (kind_q == NODE_REP) end_bits[l] = {7'b0, word_q[l][0]};
     end
