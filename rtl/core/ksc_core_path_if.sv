@@ -12,32 +12,34 @@ interface ksc_core_path_if;
   localparam int PE_COUNT = 64;
   localparam int NODE_SORT = 8;
   localparam int SUM_W = 13;
+  localparam int SORT_POS_W = $clog2(NODE_SORT);
+  localparam int BEAT_W = $clog2(N_MAX / 2 / PE_COUNT);
 
   // step in its read and PE cycles
-  logic                                           step_valid;
-  logic [  N_LOG_W-1:0]                           step_stage;
-  logic [          1:0]                           step_beat;
-  logic                                           pe_valid;
-  logic                                           pe_gstep;
-  logic [  N_LOG_W-1:0]                           pe_stage;
-  logic [LIST_SIZE-1:0][ PE_COUNT-1:0]            beta;
+  logic                                                step_valid;
+  logic [  N_LOG_W-1:0]                                step_stage;
+  logic [   BEAT_W-1:0]                                step_beat;
+  logic                                                pe_valid;
+  logic                                                pe_gstep;
+  logic [  N_LOG_W-1:0]                                pe_stage;
+  logic [LIST_SIZE-1:0][ PE_COUNT-1:0]                 beta;
 
   // registered node statistics
-  logic                                           alpha_valid;
-  logic                                           alpha_first;
-  logic [LIST_SIZE-1:0][    SUM_W-1:0]            neg_sum;
-  logic [LIST_SIZE-1:0][    SUM_W-1:0]            pos_sum;
-  logic [LIST_SIZE-1:0][NODE_SORT-1:0]            hard;
-  logic [LIST_SIZE-1:0][NODE_SORT-1:0][      2:0] order;
-  logic [LIST_SIZE-1:0][NODE_SORT-1:0][LLR_W-2:0] order_abs;
-  logic [LIST_SIZE-1:0][    LLR_W-2:0]            least_abs;
-  logic [LIST_SIZE-1:0]                           parity;
-  logic [LIST_SIZE-1:0][    LLR_W-2:0]            parity_abs;
+  logic                                                alpha_valid;
+  logic                                                alpha_first;
+  logic [LIST_SIZE-1:0][    SUM_W-1:0]                 neg_sum;
+  logic [LIST_SIZE-1:0][    SUM_W-1:0]                 pos_sum;
+  logic [LIST_SIZE-1:0][NODE_SORT-1:0]                 hard;
+  logic [LIST_SIZE-1:0][NODE_SORT-1:0][SORT_POS_W-1:0] order;
+  logic [LIST_SIZE-1:0][NODE_SORT-1:0][     LLR_W-2:0] order_abs;
+  logic [LIST_SIZE-1:0][    LLR_W-2:0]                 least_abs;
+  logic [LIST_SIZE-1:0]                                parity;
+  logic [LIST_SIZE-1:0][    LLR_W-2:0]                 parity_abs;
 
   // path copies
-  logic                                           copy_valid;
-  logic [LIST_SIZE-1:0][   PATH_W-1:0]            copy_parent;
-  logic [LIST_SIZE-1:0]                           live;
+  logic                                                copy_valid;
+  logic [LIST_SIZE-1:0][   PATH_W-1:0]                 copy_parent;
+  logic [LIST_SIZE-1:0]                                live;
 
   modport array(
       output step_valid, step_stage, step_beat, pe_valid, pe_gstep, pe_stage, alpha_valid,

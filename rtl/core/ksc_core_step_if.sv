@@ -7,10 +7,13 @@
 interface ksc_core_step_if;
   import ksc_pkg::*;
 
+  localparam int PE_COUNT = 64;
+  localparam int BEAT_W = $clog2(N_MAX / 2 / PE_COUNT);
+
   logic               valid;
   logic               gstep;
   logic [N_LOG_W-1:0] stage;
-  logic [        1:0] beat;
+  logic [ BEAT_W-1:0] beat;
   logic               first;
 
   modport ctrl(output valid, gstep, stage, beat, first);

@@ -84,18 +84,18 @@ module ksc_llr_array
   // ==========================================================================
 
   // PE stage registers, declared here for the bank writes
-  logic                                         pe_valid_q;
-  logic                                         pe_gstep_q;
-  logic [  N_LOG_W-1:0]                         pe_stage_q;
-  logic [          1:0]                         pe_beat_q;
-  logic                                         pe_first_q;
-  llr_t [LIST_SIZE-1:0][ PE_COUNT-1:0]          pe_a_q;
-  llr_t [LIST_SIZE-1:0][ PE_COUNT-1:0]          pe_b_q;
-  llr_t [LIST_SIZE-1:0][ PE_COUNT-1:0]          pe_out;
+  logic                                           pe_valid_q;
+  logic                                           pe_gstep_q;
+  logic [    N_LOG_W-1:0]                         pe_stage_q;
+  logic [STEP_BEAT_W-1:0]                         pe_beat_q;
+  logic                                           pe_first_q;
+  llr_t [  LIST_SIZE-1:0][ PE_COUNT-1:0]          pe_a_q;
+  llr_t [  LIST_SIZE-1:0][ PE_COUNT-1:0]          pe_b_q;
+  llr_t [  LIST_SIZE-1:0][ PE_COUNT-1:0]          pe_out;
 
   // win[s][q] is the pair (a, b) of the step that reads stage s from bank set q. Stage 0 is
   // never a parent, so leaf LLRs live only in the PE output register.
-  llr_t [   STAGES-1:0][LIST_SIZE-1:0][WIN-1:0] win;
+  llr_t [     STAGES-1:0][LIST_SIZE-1:0][WIN-1:0] win;
 
   assign win[0] = '0;
 
@@ -113,7 +113,7 @@ module ksc_llr_array
         for (int l = 0; l < LIST_SIZE; l++) begin
           if (path.live[l]) begin
             for (int b = 0; b < BEATS; b++) begin
-              if (pe_beat_q == 2'(b)) begin
+              if (pe_beat_q == STEP_BEAT_W'(b)) begin
                 for (int i = 0; i < PE_LANES; i++) mem[l][PE_COUNT*b+i] <= pe_out[l][i];
               end
             end
@@ -138,7 +138,7 @@ module ksc_llr_array
         win[s] = '0;
         for (int q = 0; q < LIST_SIZE; q++) begin
           for (int b = 0; b < HALF / PE_COUNT; b++) begin
-            if (step.beat == 2'(b)) begin
+            if (step.beat == STEP_BEAT_W'(b)) begin
               for (int i = 0; i < PE_COUNT; i++) begin
                 win[s][q][i]          = mem[q][PE_COUNT*b+i];
                 win[s][q][PE_COUNT+i] = mem[q][HALF+PE_COUNT*b+i];
@@ -158,7 +158,7 @@ module ksc_llr_array
     for (int n = N_LOG_MIN; n <= N_LOG_MAX; n++) begin
       if (ctl.n_log == N_LOG_W'(n)) begin
         for (int b = 0; b < (((1 << n) / 2 + PE_COUNT - 1) / PE_COUNT); b++) begin
-          if (step.beat == 2'(b)) begin
+          if (step.beat == STEP_BEAT_W'(b)) begin
             for (int i = 0; i < PE_COUNT && i < (1 << n) / 2; i++) begin
               chan_win[i]          = chan_cur[PE_COUNT*b+i];
               chan_win[PE_COUNT+i] = chan_cur[(1<<n)/2+PE_COUNT*b+i];
