@@ -29,11 +29,10 @@ module ksc_core_node_stat
   localparam int POS_GROUPS = REP_LANES / GROUP;
   localparam int PART_W = ABS_W + $clog2(GROUP);
 
-  // Carry-save form of one group sum, a sum word and a carry word
+  // Carry-save group sum
   typedef logic [1:0][PART_W-1:0] part_t;
 
-  // 4:2 carry-save compression. Every word is at most the total of the four, and a group's
-  // total fits PART_W bits, so no carry leaves the top bit.
+  // 4:2 compression, no carry out of PART_W because a group total fits there
   function automatic part_t compress4(input logic [3:0][PART_W-1:0] term);
     logic [PART_W-1:0] sum_low;
     logic [PART_W-1:0] carry_low;
@@ -46,7 +45,7 @@ module ksc_core_node_stat
     return {carry_high, sum_high};
   endfunction
 
-  // Group of 8 lanes, two 4:2 compressions and a third of their words
+  // Group of 8 lanes
   function automatic part_t compress(input logic [GROUP-1:0][PART_W-1:0] term);
     part_t low;
     part_t high;
@@ -71,8 +70,6 @@ module ksc_core_node_stat
   // PE cycle: group sums, pairwise order and the least reliable lane
   // ==========================================================================
 
-  // Sums stop at groups of 8 lanes in carry-save form and the order at pairwise compares. The
-  // node's first cycle finishes both from the registers.
   part_t    [NEG_GROUPS-1:0]                neg_part;
   part_t    [POS_GROUPS-1:0]                pos_part;
   logic     [ NODE_BITS-1:0][      ABS_W:0] key;
@@ -97,7 +94,7 @@ module ksc_core_node_stat
     end
   end
 
-  // Ascending |alpha|, lower lane first on ties. Lanes beyond the node rank after all others.
+  // Ascending |alpha|, lower lane on ties, unused lanes last
   always_comb begin
     for (int i = 0; i < NODE_BITS; i++) begin
       key[i] = lane_on[i] ? {1'b0, magnitude[i]} : {1'b1, {ABS_W{1'b0}}};

@@ -36,7 +36,7 @@ module ksc_core_psum
     logic [LIST_SIZE-1:0][SIZE-1:0] part_next;
     logic [LIST_SIZE-1:0][SIZE-1:0] gain;
 
-    // Block c takes the word of a finished node at block b when (c AND NOT b) is zero.
+    // Block c gains the word of block b when (c AND NOT b) is zero
     always_comb begin
       for (int l = 0; l < LIST_SIZE; l++) begin
         for (int j = 0; j < SIZE; j++) begin
@@ -50,8 +50,7 @@ module ksc_core_psum
       end
     end
 
-    // A finished node XORs its word into every stage at and above its own, so the left child's
-    // word is complete when its sibling's g step reads it.
+    // Copy, node word into every stage above, clear
     always_comb begin
       for (int l = 0; l < LIST_SIZE; l++) begin
         part_next[l] = copy_valid ? part_q[copy_parent[l]] : part_q[l];
@@ -65,8 +64,7 @@ module ksc_core_psum
       part_q <= part_next;
     end
 
-    // beta is taken from the next-state values, so a node that finishes in the read cycle is
-    // already included.
+    // beta is read from the next state, because a node can finish in the read cycle
     always_comb begin
       stage_beta[s] = '0;
       for (int l = 0; l < LIST_SIZE; l++) begin

@@ -21,7 +21,7 @@ module ksc_llr_array
   localparam int WIN = 2 * PE_COUNT;
   localparam int WIDE_W = LLR_W + 1;
 
-  // Magnitude of a non-negative PE sum, saturated to LLR_MAX
+  // Saturated PE magnitude
   function automatic llr_abs_t sat_abs(input logic [WIDE_W-1:0] value);
     return value[LLR_W-1] ? llr_abs_t'(LLR_MAX) : value[ABS_W-1:0];
   endfunction
@@ -30,8 +30,7 @@ module ksc_llr_array
   // Channel buffers
   // ==========================================================================
 
-  // Rate recovery fills the next buffer while the current one is decoded. -128 cannot come
-  // from rate recovery, and it is clamped to keep the internal range symmetric.
+  // -128 never comes from rate recovery, but it is clamped to keep the internal range symmetric
   llr_t [N_MAX-1:0] chan_next;
   llr_t [N_MAX-1:0] chan_cur;
   logic             chan_hit;
@@ -61,7 +60,7 @@ module ksc_llr_array
   // Path pointers
   // ==========================================================================
 
-  // ptr[l][s] names the physical bank set that holds stage s for path l
+  // Bank set per path and stage
   logic [LIST_SIZE-1:0][STAGES-1:0][PATH_W-1:0] ptr_q;
   logic [  N_LOG_W-1:0]                         parent_stage;
 
@@ -83,7 +82,7 @@ module ksc_llr_array
   // Stage banks and read windows
   // ==========================================================================
 
-  // PE stage registers, declared here for the bank writes
+  // PE stage registers
   logic                                           pe_valid_q;
   logic                                           pe_gstep_q;
   logic [    N_LOG_W-1:0]                         pe_stage_q;
@@ -93,8 +92,7 @@ module ksc_llr_array
   llr_t [  LIST_SIZE-1:0][ PE_COUNT-1:0]          pe_b_q;
   llr_t [  LIST_SIZE-1:0][ PE_COUNT-1:0]          pe_out;
 
-  // win[s][q] is the pair (a, b) of the step that reads stage s from bank set q. Stage 0 is
-  // never a parent, so leaf LLRs live only in the PE output register.
+  // Stage 0 is never a parent, so leaf LLRs are kept only in the PE output register
   llr_t [     STAGES-1:0][LIST_SIZE-1:0][WIN-1:0] win;
 
   assign win[0] = '0;
@@ -150,7 +148,7 @@ module ksc_llr_array
     end
   end
 
-  // Channel window for the root's children
+  // Channel window
   llr_t [WIN-1:0] chan_win;
 
   always_comb begin
@@ -169,7 +167,7 @@ module ksc_llr_array
     end
   end
 
-  // Stage select, then crossbar
+  // Stage select and crossbar
   llr_t [LIST_SIZE-1:0][WIN-1:0] stage_win;
   llr_t [LIST_SIZE-1:0][WIN-1:0] path_win;
 
@@ -223,21 +221,16 @@ module ksc_llr_array
   // Processing elements
   // ==========================================================================
 
-  // Each PE also gives the magnitude and sign of its output for the node statistics, and its
-  // magnitude split by sign for their sums. The f step splits by pe_sign, which may be set on a
-  // zero magnitude, which the sums do not mind and which saves the zero test on their path.
-  // pe_neg is the exact sign for the hard decisions.
+  // Outputs and statistics inputs
   llr_abs_t [LIST_SIZE-1:0][PE_COUNT-1:0] pe_mag;
   logic     [LIST_SIZE-1:0][PE_COUNT-1:0] pe_neg;
   llr_abs_t [LIST_SIZE-1:0][PE_COUNT-1:0] pe_neg_mag;
   llr_abs_t [LIST_SIZE-1:0][PE_COUNT-1:0] pe_pos_mag;
   logic     [LIST_SIZE-1:0][PE_COUNT-1:0] pe_sign;
 
-  // The g step adds b and +-a as signed values, and the negated sums are formed beside them, so
-  // that no negation follows the pick and the statistics sums start early. beta arrives late in
-  // the cycle, so every output is formed for both of its values from the registers and beta only
-  // makes the last pick. The f step takes |a| when b + a and b - a have the same sign, which holds
-  // when |a| < |b|, and either pick is right when the two are equal.
+  // beta arrives late, so both outputs of every PE are formed from the registers and beta makes
+  // only the last pick. The f step splits its sums by pe_sign, which can be set on a zero output
+  // and saves the zero test there, while pe_neg is the exact sign for the hard decisions.
   always_comb begin
     for (int l = 0; l < LIST_SIZE; l++) begin
       for (int i = 0; i < PE_COUNT; i++) begin
@@ -262,12 +255,13 @@ module ksc_llr_array
         a_mag         = llr_abs(a);
         b_mag         = llr_abs(b);
 
-        // Signed sums for beta = 0 and 1, and their negations
+        // g sums and negations
         sum[0]        = b_wide + a_wide;
         sum[1]        = b_wide - a_wide;
         sum_inv[0]    = -b_wide - a_wide;
         sum_inv[1]    = a_wide - b_wide;
 
+        // f minimum, |a| < |b| when both sums share a sign
         a_less        = sum[0][WIDE_W-1] == sum[1][WIDE_W-1];
         low           = a_less ? a_mag : b_mag;
 
@@ -291,7 +285,7 @@ module ksc_llr_array
         pe_neg_mag[l][i] = neg_mag[path.beta[l][i]];
         pe_pos_mag[l][i] = pos_mag[path.beta[l][i]];
 
-        // Saturated to +-LLR_MAX, as the magnitude is
+        // Signed output
         pe_out[l][i] = pe_neg[l][i] ? -llr_t'({1'b0, pe_mag[l][i]}) : llr_t'({1'b0, pe_mag[l][i]});
       end
     end
@@ -308,8 +302,7 @@ module ksc_llr_array
   // Node statistics
   // ==========================================================================
 
-  // Started from the PE outputs in the PE cycle and finished from registers in the node's first
-  // cycle, so that a node can use them at once.
+  // Finished in the node's first cycle
   for (genvar l = 0; l < LIST_SIZE; l++) begin : g_stat
     ksc_core_node_stat u_stat (
         .clk          (clk),

@@ -25,7 +25,7 @@ module ksc_path_mgr
   metric_t     [ LIST_SIZE-1:0]                                room_q;
   metric_abs_t                                                 offset_q;
 
-  // Node context, copied with the path at every commit
+  // Node context
   logic        [ LIST_SIZE-1:0][NODE_BITS-1:0]                 word_q;
   logic        [ LIST_SIZE-1:0][NODE_BITS-1:0][NODE_POS_W-1:0] order_q;
   llr_abs_t    [ LIST_SIZE-1:0][NODE_BITS-1:0]                 order_abs_q;
@@ -50,13 +50,13 @@ module ksc_path_mgr
   logic                                                        c1_sched_next;
   logic        [ LIST_SIZE-1:0]                                sched_copy_q;
 
-  // A rate-1 node of one or two leaves makes its first split in its issue cycle. Every other split
-  // is scheduled from the registers, so c1_sched_q alone tells the two apart.
+  // A rate-1 node of one or two leaves splits in its issue cycle, every other split comes from
+  // c1_sched_q
   assign c1_fire  = c1_sched_q || (node.valid && (node.kind == NODE_RATE1) && (node.stage <= N_LOG_W'(1)));
   assign c1_split = c1_sched_q ? split_q : '0;
   assign c1_last = c1_sched_q ? split_last_q : NODE_POS_W'(node.stage != '0);
 
-  // Splits per node: rate-1 min(L - 1, S), SPC min(L, S) - 1 starting at p1, repetition one
+  // Index of the last split
   function automatic logic [NODE_POS_W-1:0] last_split(input node_e kind,
                                                        input logic [N_LOG_W-1:0] stage);
     case (kind)
@@ -72,10 +72,6 @@ module ksc_path_mgr
   // Penalties
   // ==========================================================================
 
-  // The penalties of each scheduled split are registered ahead of it: at the node's first cycle
-  // for its first split and at each commit for the next, copied with the path. A rate-1 node of
-  // one or two leaves takes its first penalty from the node statistics. pen0_q is cleared at the
-  // start and at every commit, and only a repetition node sets it.
   metric_t [LIST_SIZE-1:0]             pen0_q;
   metric_t [LIST_SIZE-1:0]             pen1_q;
   metric_t [LIST_SIZE-1:0]             next_plus;
@@ -86,15 +82,15 @@ module ksc_path_mgr
   logic    [LIST_SIZE-1:0][METRIC_W:0] zero_total_q;
   logic                                zero_add_q;
 
-  // pen0_q is zero outside a repetition node's split, so the first split of a rate-1 node can
-  // take it as it is
+  // First split of a small rate-1 node. pen0_q is zero there, because only a repetition node
+  // sets it.
   metric_t [LIST_SIZE-1:0]             first_pen1;
 
   always_comb begin
     for (int l = 0; l < LIST_SIZE; l++) first_pen1[l] = metric_t'(path.least_abs[l]);
   end
 
-  // Flip penalty of the split after the one being committed, per parent slot
+  // Next split's flip penalty
   always_comb begin
     for (int l = 0; l < LIST_SIZE; l++) begin
       metric_t next_abs;
@@ -172,14 +168,10 @@ module ksc_path_mgr
   assign spc_start = node.valid && (node.kind == NODE_SPC);
   assign add_now   = zero_add_q || spc_start;
 
-  // A rate-0 node's sums come registered from the cycle before. The smallest live sum, lowest
-  // slot on ties, comes from pairwise compares of the sums, and the rebased metrics are the
-  // pairwise differences, so no subtraction follows the choice. The differences are formed for
-  // both sources and selected behind the subtractors, because zero_add_q has a large fanout.
-  // The compares alone drive the selects, and the slower differences only feed the selected data.
-  // The SPC sums are read through room_q, the headroom METRIC_MAX - metric kept beside each
-  // metric, so that the wide fanout of metric_q stays off the compares. A sum saturates when its
-  // penalty reaches the headroom, and the pairwise differences take the headrooms reversed.
+  // The rebased metrics are pairwise differences picked by pairwise compares, so no subtraction
+  // follows the choice of the smallest sum. Both sources are formed and selected late, because
+  // zero_add_q has a large fanout. The SPC sums are read through the headroom room_q to keep the
+  // fanout of metric_q off the compares.
   always_comb begin
     logic        [LIST_SIZE-1:0][LIST_SIZE-1:0]               add_ge;
     logic signed [LIST_SIZE-1:0][LIST_SIZE-1:0][METRIC_W+1:0] zero_diff;
@@ -189,7 +181,7 @@ module ksc_path_mgr
     for (int l = 0; l < LIST_SIZE; l++) begin
       spc_pen[l] = path.parity_abs[l];
     end
-    // One sum of four terms per pair, so that a single carry chain follows the adder tree
+    // Pairwise differences
     for (int l = 0; l < LIST_SIZE; l++) begin
       for (int m = 0; m < LIST_SIZE; m++) begin
         zero_diff[l][m] = (METRIC_W + 2)'(zero_total_q[l]) - (METRIC_W + 2)'(zero_total_q[m]);
@@ -204,7 +196,7 @@ module ksc_path_mgr
           (metric_t'(spc_pen[l]) >= room_q[l]);
       diff[l] = zero_add_q ? zero_diff[l] : spc_diff[l];
     end
-    // Compares as parallel-prefix trees, of each pair in one order
+    // Pairwise compares
     add_ge = '0;
     for (int l = 0; l < LIST_SIZE; l++) begin
       for (int m = 0; m < l; m++) begin
@@ -240,8 +232,7 @@ module ksc_path_mgr
     end
   end
 
-  // Headroom copy of the metrics. It is left out of the reset, so that synthesis keeps it apart
-  // from metric_q instead of joining the two as complements.
+  // Metric headroom. It has no reset, so that synthesis does not merge it with metric_q.
   always_ff @(posedge clk) begin
     if (ctl.init) begin
       room_q <= '1;
@@ -252,7 +243,7 @@ module ksc_path_mgr
     end
   end
 
-  // The offset takes the amount one cycle later, off the compare path
+  // Deferred offset update
   logic    offset_wait_q;
   metric_t offset_amount_q;
 
@@ -260,9 +251,8 @@ module ksc_path_mgr
   // Sequencer and path registers
   // ==========================================================================
 
-  // The selection reads its own copy of c1_sched_q per path, each cleared while its path is
-  // dead, because a single register there drives nearly a hundred loads. A dead path's candidates
-  // are never ranked, and the metric that they leave in a dead slot is never read.
+  // The selection takes one copy of c1_sched_q per path, cleared for a dead path, because one
+  // register would drive nearly a hundred loads
   always_comb begin
     c1_sched_next = c1_sched_q;
     if (node.valid) begin
@@ -336,9 +326,7 @@ module ksc_path_mgr
     if (add_now) offset_amount_q <= add_min;
   end
 
-  // Rate-0 sums over the beats of the node's step. The penalty is registered in the node's first
-  // cycle and added to the metric in the next, and the rebasing follows in the third. The next
-  // node uses the metrics two cycles later at the earliest.
+  // Rate-0 sums
   always_ff @(posedge clk) begin
     for (int l = 0; l < LIST_SIZE; l++) begin
       logic [ACC_W-1:0] total;
@@ -349,16 +337,14 @@ module ksc_path_mgr
     end
   end
 
-  // Copy stage A, declared here for the deferred order copy
+  // Copy stage A registers
   logic                             a_valid_q;
   logic [LIST_SIZE-1:0][PATH_W-1:0] a_parent_q;
   logic [LIST_SIZE-1:0]             a_live_q;
   logic                             a_end_q;
 
-  // Node context: loaded from the node statistics, copied and flipped at each commit. The
-  // orders are copied one cycle later from the registered parents, because the parent select
-  // arrives late and drives every copied bit. Nothing reads them in that cycle, since a commit
-  // or a node start never follows a commit directly.
+  // The orders are copied one cycle after the commit, from the registered parents. Nothing reads
+  // them in that cycle, because neither a commit nor a node start follows a commit directly.
   always_ff @(posedge clk) begin
     if (ctl.init) begin
       pen0_q <= '0;
@@ -507,7 +493,7 @@ module ksc_path_mgr
   assign bits.metric   = metric_q;
   assign bits.offset   = offset_q;
 
-  // Payload bits, placed by the index that the code table carries
+  // Payload bits
   logic [NODE_BITS-1:0][A_MAX-1:0] pay_hit;
   logic [LIST_SIZE-1:0][A_MAX-1:0] payload_q;
 
@@ -545,9 +531,7 @@ module ksc_path_mgr
   // Node boundary
   // ==========================================================================
 
-  // A rate-0 node ends with its rebasing and every other node with its last commit, and done
-  // follows one cycle later. After a rebasing the offset takes its amount only at the end of that
-  // cycle, so best adds it.
+  // After a rebasing the offset is updated one cycle late, so best adds the pending amount
   logic             done_q;
   logic [POS_W-1:0] frozen_q;
 
@@ -578,9 +562,8 @@ module ksc_path_mgr
   assign path.copy_parent = new_parent;
   assign path.live = commit ? new_live : live_q;
 
-  // The offset of a rate-0 node's rebasing lands at the end of the idle cycle, and the survivor
-  // choice reads it no earlier than the cycle after, so the drain after a final rate-0 node takes
-  // no more cycles than after any other node.
+  // A pending offset update does not hold off idle, because the survivor choice reads the offset
+  // a cycle later at the earliest
   assign node.idle = !node.valid && !c1_sched_q && !commit && !zero_sum_q && !zero_add_q && !a_valid_q && !b_valid_q;
 
 endmodule
