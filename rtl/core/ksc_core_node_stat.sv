@@ -6,21 +6,21 @@ module ksc_core_node_stat
   import ksc_pkg::*;
   import ksc_core_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          load,
-    input  llr_abs_t [ PE_COUNT-1:0]      magnitude,
-    input  logic     [ PE_COUNT-1:0]      negative,
-    input  llr_abs_t [ PE_COUNT-1:0]      neg_magnitude,
-    input  llr_abs_t [ PE_COUNT-1:0]      pos_magnitude,
-    input  logic     [  N_LOG_W-1:0]      stage,
-    output logic     [    SUM_W-1:0]      neg_sum,
-    output logic     [    SUM_W-1:0]      pos_sum,
-    output logic     [NODE_BITS-1:0]      hard,
-    output logic     [NODE_BITS-1:0][2:0] order,
-    output llr_abs_t [NODE_BITS-1:0]      order_abs,
-    output llr_abs_t                      least_abs,
-    output logic                          parity,
-    output llr_abs_t                      parity_abs
+    input  logic                                     clk,
+    input  logic                                     load,
+    input  llr_abs_t [ PE_COUNT-1:0]                 magnitude,
+    input  logic     [ PE_COUNT-1:0]                 negative,
+    input  llr_abs_t [ PE_COUNT-1:0]                 neg_magnitude,
+    input  llr_abs_t [ PE_COUNT-1:0]                 pos_magnitude,
+    input  logic     [  N_LOG_W-1:0]                 stage,
+    output logic     [    SUM_W-1:0]                 neg_sum,
+    output logic     [    SUM_W-1:0]                 pos_sum,
+    output logic     [NODE_BITS-1:0]                 hard,
+    output logic     [NODE_BITS-1:0][NODE_POS_W-1:0] order,
+    output llr_abs_t [NODE_BITS-1:0]                 order_abs,
+    output llr_abs_t                                 least_abs,
+    output logic                                     parity,
+    output llr_abs_t                                 parity_abs
 );
 
   localparam int REP_LANES = REP_MAX;
@@ -153,18 +153,18 @@ module ksc_core_node_stat
   end
 
   always_comb begin
-    logic [NODE_BITS-1:0][2:0] rank;
+    logic [NODE_BITS-1:0][NODE_POS_W-1:0] rank;
     for (int i = 0; i < NODE_BITS; i++) begin
       logic [NODE_BITS-1:0] beaten_by;
       for (int j = 0; j < NODE_BITS; j++) beaten_by[j] = ahead_q[j][i];
-      rank[i] = 3'($countones(beaten_by));
+      rank[i] = NODE_POS_W'($countones(beaten_by));
     end
     for (int r = 0; r < NODE_BITS; r++) begin
       order[r]     = '0;
       order_abs[r] = '0;
       for (int i = 0; i < NODE_BITS; i++) begin
-        if (rank[i] == 3'(r)) begin
-          order[r]     = order[r] | 3'(i);
+        if (rank[i] == NODE_POS_W'(r)) begin
+          order[r]     = order[r] | NODE_POS_W'(i);
           order_abs[r] = order_abs[r] | key_q[i][ABS_W-1:0];
         end
       end

@@ -12,6 +12,7 @@ package ksc_core_pkg;
   localparam int PE_COUNT = 64;
   localparam int NODE_BITS = 8;
   localparam int NODE_POS_W = $clog2(NODE_BITS);
+  localparam int NODE_COUNT_W = $clog2(NODE_BITS + 1);
   localparam int NODE_WORD = 32;
   localparam int SUM_W = 13;
   localparam int ACC_W = 15;

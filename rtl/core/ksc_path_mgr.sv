@@ -417,25 +417,25 @@ module ksc_path_mgr
     end
   end
 
-  logic [LIST_SIZE-1:0][NODE_WORD-1:0] end_word;
-  logic [LIST_SIZE-1:0][          7:0] end_bits;
-  logic [          3:0]                end_count;
-  logic [NODE_BITS-1:0]                word_mask;
+  logic [   LIST_SIZE-1:0][NODE_WORD-1:0] end_word;
+  logic [   LIST_SIZE-1:0][NODE_BITS-1:0] end_bits;
+  logic [NODE_COUNT_W-1:0]                end_count;
+  logic [   NODE_BITS-1:0]                word_mask;
 
   always_comb begin
     for (int i = 0; i < NODE_BITS; i++) word_mask[i] = i < (1 << stage_q);
     end_count = '0;
     case (kind_q)
-      NODE_RATE1: end_count = 4'(1 << stage_q);
-      NODE_SPC:   end_count = 4'((1 << stage_q) - 1);
-      NODE_REP:   end_count = 4'd1;
+      NODE_RATE1: end_count = NODE_COUNT_W'(1 << stage_q);
+      NODE_SPC:   end_count = NODE_COUNT_W'((1 << stage_q) - 1);
+      NODE_REP:   end_count = NODE_COUNT_W'(1);
       default:    end_count = '0;
     endcase
     for (int l = 0; l < LIST_SIZE; l++) begin
       end_word[l] = (kind_q == NODE_REP) ? {NODE_WORD{word_q[l][0]}} : NODE_WORD'(word_q[l]);
       end_bits[l] = polar8(word_q[l] & word_mask);
       if (kind_q == NODE_SPC) end_bits[l] = end_bits[l] >> 1;
-      if (kind_q == NODE_REP) end_bits[l] = {7'b0, word_q[l][0]};
+      if (kind_q == NODE_REP) end_bits[l] = NODE_BITS'(word_q[l][0]);
     end
   end
 
@@ -459,12 +459,12 @@ module ksc_path_mgr
   // Copy stage B: decided information bits
   // ==========================================================================
 
-  logic                             b_valid_q;
-  logic [LIST_SIZE-1:0][PATH_W-1:0] b_parent_q;
-  logic [LIST_SIZE-1:0]             b_live_q;
-  logic                             b_end_q;
-  logic [          3:0]             b_count_q;
-  logic [LIST_SIZE-1:0][       7:0] b_bits_q;
+  logic                                   b_valid_q;
+  logic [   LIST_SIZE-1:0][   PATH_W-1:0] b_parent_q;
+  logic [   LIST_SIZE-1:0]                b_live_q;
+  logic                                   b_end_q;
+  logic [NODE_COUNT_W-1:0]                b_count_q;
+  logic [   LIST_SIZE-1:0][NODE_BITS-1:0] b_bits_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
