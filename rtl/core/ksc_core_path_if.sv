@@ -2,10 +2,6 @@
 // ksc_core_path_if.sv : LLR array and path manager exchange
 // ----------------------------------------------------------------------------
 
-// The array names the step in its read cycle (step_*) and in its PE cycle (pe_*). The path
-// manager returns the partial sums of the step (beta) in its PE cycle. The node statistics of
-// the PE outputs are valid in the cycle after the PE cycle. A copy replaces
-// each live path's pointer row by its parent's row at the end of the cycle.
 interface ksc_core_path_if;
   import ksc_pkg::*;
 
@@ -15,7 +11,7 @@ interface ksc_core_path_if;
   localparam int SORT_POS_W = $clog2(NODE_SORT);
   localparam int BEAT_W = $clog2(N_MAX / 2 / PE_COUNT);
 
-  // step in its read and PE cycles
+  // Step in its read and PE cycles, beta in the PE cycle
   logic                                                step_valid;
   logic [  N_LOG_W-1:0]                                step_stage;
   logic [   BEAT_W-1:0]                                step_beat;
@@ -24,7 +20,7 @@ interface ksc_core_path_if;
   logic [  N_LOG_W-1:0]                                pe_stage;
   logic [LIST_SIZE-1:0][ PE_COUNT-1:0]                 beta;
 
-  // registered node statistics
+  // Node statistics, a cycle after the PE cycle
   logic                                                alpha_valid;
   logic                                                alpha_first;
   logic [LIST_SIZE-1:0][    SUM_W-1:0]                 neg_sum;
@@ -36,7 +32,7 @@ interface ksc_core_path_if;
   logic [LIST_SIZE-1:0]                                parity;
   logic [LIST_SIZE-1:0][    LLR_W-2:0]                 parity_abs;
 
-  // path copies
+  // Path copies, at the end of the cycle
   logic                                                copy_valid;
   logic [LIST_SIZE-1:0][   PATH_W-1:0]                 copy_parent;
   logic [LIST_SIZE-1:0]                                live;

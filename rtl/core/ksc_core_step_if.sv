@@ -2,14 +2,13 @@
 // ksc_core_step_if.sv : f and g step issue to the LLR array
 // ----------------------------------------------------------------------------
 
-// One beat per cycle in the read cycle of the step. stage is the child stage that the step
-// writes, beat selects 64 of its LLRs.
 interface ksc_core_step_if;
   import ksc_pkg::*;
 
   localparam int PE_COUNT = 64;
   localparam int BEAT_W = $clog2(N_MAX / 2 / PE_COUNT);
 
+  // One beat of PE_COUNT LLRs of the child stage per cycle
   logic               valid;
   logic               gstep;
   logic [N_LOG_W-1:0] stage;
