@@ -174,12 +174,16 @@ mutants: $(BUILD)/frames
 	dv/mutants/run.sh
 
 # ============================================================================
-# Synthesis of the default build with a timing summary
+# Synthesis of one build with a timing summary
 # ============================================================================
+
+# Build of make synth, one of BUILDS. Only the default build's netlist is read by make gls.
+SYNTH_BUILD ?= default
+SYNTH_DIR   := $(BUILD)/synth$(if $(filter-out default,$(SYNTH_BUILD)),_$(SYNTH_BUILD))
 
 # The soft-bit RAM macros are cells of their Liberty; nothing else is kept as a black box
 synth:
-	MACROS=fakeram7_256x32 tools/synth.sh $(TOP) rtl/ksc_default.f $(BUILD)/synth
+	MACROS=fakeram7_256x32 tools/synth.sh $(TOP) rtl/ksc_$(SYNTH_BUILD).f $(SYNTH_DIR)
 
 # ============================================================================
 # Layout unit by unit, equivalence of each routed netlist, gate-level runs
