@@ -6,21 +6,21 @@ module ksc_core_node_stat
   import ksc_pkg::*;
   import ksc_core_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          load,
-    input  llr_abs_t [ PE_COUNT-1:0]      magnitude,
-    input  logic     [ PE_COUNT-1:0]      negative,
-    input  llr_abs_t [ PE_COUNT-1:0]      neg_magnitude,
-    input  llr_abs_t [ PE_COUNT-1:0]      pos_magnitude,
-    input  logic     [  N_LOG_W-1:0]      stage,
-    output logic     [    SUM_W-1:0]      neg_sum,
-    output logic     [    SUM_W-1:0]      pos_sum,
-    output logic     [NODE_BITS-1:0]      hard,
-    output logic     [NODE_BITS-1:0][2:0] order,
-    output llr_abs_t [NODE_BITS-1:0]      order_abs,
-    output llr_abs_t                      least_abs,
-    output logic                          parity,
-    output llr_abs_t                      parity_abs
+    input  logic                                     clk,
+    input  logic                                     load,
+    input  llr_abs_t [ PE_COUNT-1:0]                 magnitude,
+    input  logic     [ PE_COUNT-1:0]                 negative,
+    input  llr_abs_t [ PE_COUNT-1:0]                 neg_magnitude,
+    input  llr_abs_t [ PE_COUNT-1:0]                 pos_magnitude,
+    input  logic     [  N_LOG_W-1:0]                 stage,
+    output logic     [    SUM_W-1:0]                 neg_sum,
+    output logic     [    SUM_W-1:0]                 pos_sum,
+    output logic     [NODE_BITS-1:0]                 hard,
+    output logic     [NODE_BITS-1:0][NODE_POS_W-1:0] order,
+    output llr_abs_t [NODE_BITS-1:0]                 order_abs,
+    output llr_abs_t                                 least_abs,
+    output logic                                     parity,
+    output llr_abs_t                                 parity_abs
 );
 
   localparam int REP_LANES = REP_MAX;
@@ -29,11 +29,10 @@ module ksc_core_node_stat
   localparam int POS_GROUPS = REP_LANES / GROUP;
   localparam int PART_W = ABS_W + $clog2(GROUP);
 
-  // Carry-save form of one group sum, a sum word and a carry word
+  // Carry-save group sum
   typedef logic [1:0][PART_W-1:0] part_t;
 
-  // 4:2 carry-save compression. Every word is at most the total of the four, and a group's
-  // total fits PART_W bits, so no carry leaves the top bit.
+  // 4:2 compression, no carry out of PART_W because a group total fits there
   function automatic part_t compress4(input logic [3:0][PART_W-1:0] term);
     logic [PART_W-1:0] sum_low;
     logic [PART_W-1:0] carry_low;
@@ -46,7 +45,7 @@ module ksc_core_node_stat
     return {carry_high, sum_high};
   endfunction
 
-  // Group of 8 lanes, two 4:2 compressions and a third of their words
+  // Group of 8 lanes
   function automatic part_t compress(input logic [GROUP-1:0][PART_W-1:0] term);
     part_t low;
     part_t high;
@@ -71,8 +70,6 @@ module ksc_core_node_stat
   // PE cycle: group sums, pairwise order and the least reliable lane
   // ==========================================================================
 
-  // Sums stop at groups of 8 lanes in carry-save form and the order at pairwise compares. The
-  // node's first cycle finishes both from the registers.
   part_t    [NEG_GROUPS-1:0]                neg_part;
   part_t    [POS_GROUPS-1:0]                pos_part;
   logic     [ NODE_BITS-1:0][      ABS_W:0] key;
@@ -97,7 +94,7 @@ module ksc_core_node_stat
     end
   end
 
-  // Ascending |alpha|, lower lane first on ties. Lanes beyond the node rank after all others.
+  // Ascending |alpha|, lower lane on ties, unused lanes last
   always_comb begin
     for (int i = 0; i < NODE_BITS; i++) begin
       key[i] = lane_on[i] ? {1'b0, magnitude[i]} : {1'b1, {ABS_W{1'b0}}};
@@ -156,18 +153,18 @@ module ksc_core_node_stat
   end
 
   always_comb begin
-    logic [NODE_BITS-1:0][2:0] rank;
+    logic [NODE_BITS-1:0][NODE_POS_W-1:0] rank;
     for (int i = 0; i < NODE_BITS; i++) begin
       logic [NODE_BITS-1:0] beaten_by;
       for (int j = 0; j < NODE_BITS; j++) beaten_by[j] = ahead_q[j][i];
-      rank[i] = 3'($countones(beaten_by));
+      rank[i] = NODE_POS_W'($countones(beaten_by));
     end
     for (int r = 0; r < NODE_BITS; r++) begin
       order[r]     = '0;
       order_abs[r] = '0;
       for (int i = 0; i < NODE_BITS; i++) begin
-        if (rank[i] == 3'(r)) begin
-          order[r]     = order[r] | 3'(i);
+        if (rank[i] == NODE_POS_W'(r)) begin
+          order[r]     = order[r] | NODE_POS_W'(i);
           order_abs[r] = order_abs[r] | key_q[i][ABS_W-1:0];
         end
       end

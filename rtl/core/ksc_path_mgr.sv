@@ -20,48 +20,51 @@ module ksc_path_mgr
   // Path state
   // ==========================================================================
 
-  logic        [LIST_SIZE-1:0]                     live_q;
-  metric_t     [LIST_SIZE-1:0]                     metric_q;
-  metric_t     [LIST_SIZE-1:0]                     room_q;
-  metric_abs_t                                     offset_q;
+  logic        [ LIST_SIZE-1:0]                                live_q;
+  metric_t     [ LIST_SIZE-1:0]                                metric_q;
+  metric_t     [ LIST_SIZE-1:0]                                room_q;
+  metric_abs_t                                                 offset_q;
 
-  // Node context, copied with the path at every commit
-  logic        [LIST_SIZE-1:0][NODE_WORD-1:0]      word_q;
-  logic        [LIST_SIZE-1:0][NODE_BITS-1:0][2:0] order_q;
-  llr_abs_t    [LIST_SIZE-1:0][NODE_BITS-1:0]      order_abs_q;
-  logic        [LIST_SIZE-1:0]                     flip0_q;
+  // Node context
+  logic        [ LIST_SIZE-1:0][NODE_BITS-1:0]                 word_q;
+  logic        [ LIST_SIZE-1:0][NODE_BITS-1:0][NODE_POS_W-1:0] order_q;
+  llr_abs_t    [ LIST_SIZE-1:0][NODE_BITS-1:0]                 order_abs_q;
+  logic        [ LIST_SIZE-1:0]                                flip0_q;
 
   // ==========================================================================
   // Node sequence
   // ==========================================================================
 
-  node_e                                           kind_q;
-  logic        [  N_LOG_W-1:0]                     stage_q;
-  logic        [    POS_W-1:0]                     leaf_q;
-  logic        [          2:0]                     split_q;
-  logic        [          2:0]                     split_last_q;
-  logic                                            c1_sched_q;
-  logic        [          2:0]                     c2_split_q;
-  logic                                            c2_end_q;
+  node_e                                                       kind_q;
+  logic        [   N_LOG_W-1:0]                                stage_q;
+  logic        [     POS_W-1:0]                                leaf_q;
+  logic        [NODE_POS_W-1:0]                                split_q;
+  logic        [NODE_POS_W-1:0]                                split_last_q;
+  logic                                                        c1_sched_q;
+  logic        [NODE_POS_W-1:0]                                c2_split_q;
+  logic                                                        c2_end_q;
 
-  logic                                            c1_fire;
-  logic        [          2:0]                     c1_split;
-  logic        [          2:0]                     c1_last;
-  logic                                            c1_sched_next;
-  logic        [LIST_SIZE-1:0]                     sched_copy_q;
+  logic                                                        c1_fire;
+  logic        [NODE_POS_W-1:0]                                c1_split;
+  logic        [NODE_POS_W-1:0]                                c1_last;
+  logic                                                        c1_sched_next;
+  logic        [ LIST_SIZE-1:0]                                sched_copy_q;
 
-  // A rate-1 node of one or two leaves makes its first split in its issue cycle. Every other split
-  // is scheduled from the registers, so c1_sched_q alone tells the two apart.
+  // A rate-1 node of one or two leaves splits in its issue cycle, every other split comes from
+  // c1_sched_q
   assign c1_fire  = c1_sched_q || (node.valid && (node.kind == NODE_RATE1) && (node.stage <= N_LOG_W'(1)));
-  assign c1_split = c1_sched_q ? split_q : 3'd0;
-  assign c1_last = c1_sched_q ? split_last_q : ((node.stage == '0) ? 3'd0 : 3'd1);
+  assign c1_split = c1_sched_q ? split_q : '0;
+  assign c1_last = c1_sched_q ? split_last_q : NODE_POS_W'(node.stage != '0);
 
-  // Splits per node: rate-1 min(L - 1, S), SPC min(L, S) - 1 starting at p1, repetition one
-  function automatic logic [2:0] last_split(input node_e kind, input logic [N_LOG_W-1:0] stage);
+  // Index of the last split
+  function automatic logic [NODE_POS_W-1:0] last_split(input node_e kind,
+                                                       input logic [N_LOG_W-1:0] stage);
     case (kind)
-      NODE_RATE1: return (stage >= N_LOG_W'(3)) ? 3'd6 : 3'((1 << stage) - 1);
-      NODE_SPC:   return (stage >= N_LOG_W'(3)) ? 3'd7 : 3'((1 << stage) - 1);
-      default:    return 3'd0;
+      NODE_RATE1:
+      return (stage >= N_LOG_W'(NODE_POS_W)) ? NODE_POS_W'(LIST_SIZE - 2) : NODE_POS_W'((1 << stage) - 1);
+      NODE_SPC:
+      return (stage >= N_LOG_W'(NODE_POS_W)) ? NODE_POS_W'(LIST_SIZE - 1) : NODE_POS_W'((1 << stage) - 1);
+      default: return '0;
     endcase
   endfunction
 
@@ -69,10 +72,6 @@ module ksc_path_mgr
   // Penalties
   // ==========================================================================
 
-  // The penalties of each scheduled split are registered ahead of it: at the node's first cycle
-  // for its first split and at each commit for the next, copied with the path. A rate-1 node of
-  // one or two leaves takes its first penalty from the node statistics. pen0_q is cleared at the
-  // start and at every commit, and only a repetition node sets it.
   metric_t [LIST_SIZE-1:0]             pen0_q;
   metric_t [LIST_SIZE-1:0]             pen1_q;
   metric_t [LIST_SIZE-1:0]             next_plus;
@@ -83,45 +82,45 @@ module ksc_path_mgr
   logic    [LIST_SIZE-1:0][METRIC_W:0] zero_total_q;
   logic                                zero_add_q;
 
-  // pen0_q is zero outside a repetition node's split, so the first split of a rate-1 node can
-  // take it as it is
+  // First split of a small rate-1 node. pen0_q is zero there, because only a repetition node
+  // sets it.
   metric_t [LIST_SIZE-1:0]             first_pen1;
 
   always_comb begin
     for (int l = 0; l < LIST_SIZE; l++) first_pen1[l] = metric_t'(path.least_abs[l]);
   end
 
-  // Flip penalty of the split after the one being committed, per parent slot
+  // Next split's flip penalty
   always_comb begin
     for (int l = 0; l < LIST_SIZE; l++) begin
       metric_t next_abs;
       metric_t least_abs;
-      next_abs      = metric_t'(order_abs_q[l][c2_split_q+3'd1]);
+      next_abs      = metric_t'(order_abs_q[l][c2_split_q+NODE_POS_W'(1)]);
       least_abs     = metric_t'(order_abs_q[l][0]);
       next_plus[l]  = (kind_q == NODE_SPC) ? next_abs + least_abs : next_abs;
       next_minus[l] = next_abs - least_abs;
     end
   end
 
-  // Context of each parent's two children, formed ahead of the parent select because the
-  // select arrives late in the commit cycle
-  logic    [LIST_SIZE-1:0][NODE_WORD-1:0] zero_word;
-  logic    [LIST_SIZE-1:0][NODE_WORD-1:0] one_word;
-  logic    [LIST_SIZE-1:0]                one_flip0;
-  metric_t [LIST_SIZE-1:0]                zero_pen1;
-  metric_t [LIST_SIZE-1:0]                one_pen1;
+  // Child context per candidate. It is formed from registers, so a commit only selects it with
+  // the late new_take bits and drives no decoder of the parent index.
+  logic    [CANDS-1:0][NODE_BITS-1:0] cand_word;
+  logic    [CANDS-1:0]                cand_flip0;
+  metric_t [CANDS-1:0]                cand_pen1;
 
   always_comb begin
     for (int l = 0; l < LIST_SIZE; l++) begin
-      logic [NODE_WORD-1:0] flip;
+      logic [NODE_BITS-1:0] flip;
       flip = '0;
-      flip[5'(order_q[l][c2_split_q])] = 1'b1;
-      if (kind_q == NODE_SPC) flip[5'(order_q[l][0])] = 1'b1;
-      zero_word[l] = (kind_q == NODE_REP) ? '0 : word_q[l];
-      one_word[l]  = (kind_q == NODE_REP) ? '1 : word_q[l] ^ flip;
-      one_flip0[l] = flip0_q[l] ^ (kind_q == NODE_SPC);
-      zero_pen1[l] = ((kind_q == NODE_SPC) && flip0_q[l]) ? next_minus[l] : next_plus[l];
-      one_pen1[l]  = ((kind_q == NODE_SPC) && one_flip0[l]) ? next_minus[l] : next_plus[l];
+      flip[order_q[l][c2_split_q]] = 1'b1;
+      if (kind_q == NODE_SPC) flip[order_q[l][0]] = 1'b1;
+      cand_word[2*l]    = (kind_q == NODE_REP) ? '0 : word_q[l];
+      cand_word[2*l+1]  = (kind_q == NODE_REP) ? '1 : word_q[l] ^ flip;
+      cand_flip0[2*l]   = flip0_q[l];
+      cand_flip0[2*l+1] = flip0_q[l] ^ (kind_q == NODE_SPC);
+      for (int b = 0; b < 2; b++) begin
+        cand_pen1[2*l+b] = ((kind_q == NODE_SPC) && cand_flip0[2*l+b]) ? next_minus[l] : next_plus[l];
+      end
     end
   end
 
@@ -132,7 +131,7 @@ module ksc_path_mgr
   logic                                commit;
   logic    [LIST_SIZE-1:0]             new_live;
   logic    [LIST_SIZE-1:0][PATH_W-1:0] new_parent;
-  logic    [LIST_SIZE-1:0]             new_bit;
+  logic    [LIST_SIZE-1:0][ CANDS-1:0] new_take;
   metric_t [LIST_SIZE-1:0]             new_metric;
   metric_t                             min_metric;
 
@@ -149,7 +148,7 @@ module ksc_path_mgr
       .commit        (commit),
       .new_live      (new_live),
       .new_parent    (new_parent),
-      .new_bit       (new_bit),
+      .new_take      (new_take),
       .new_metric    (new_metric),
       .min_metric    (min_metric)
   );
@@ -169,14 +168,10 @@ module ksc_path_mgr
   assign spc_start = node.valid && (node.kind == NODE_SPC);
   assign add_now   = zero_add_q || spc_start;
 
-  // A rate-0 node's sums come registered from the cycle before. The smallest live sum, lowest
-  // slot on ties, comes from pairwise compares of the sums, and the rebased metrics are the
-  // pairwise differences, so no subtraction follows the choice. The differences are formed for
-  // both sources and selected behind the subtractors, because zero_add_q has a large fanout.
-  // The compares alone drive the selects, and the slower differences only feed the selected data.
-  // The SPC sums are read through room_q, the headroom METRIC_MAX - metric kept beside each
-  // metric, so that the wide fanout of metric_q stays off the compares. A sum saturates when its
-  // penalty reaches the headroom, and the pairwise differences take the headrooms reversed.
+  // The rebased metrics are pairwise differences picked by pairwise compares, so no subtraction
+  // follows the choice of the smallest sum. Both sources are formed and selected late, because
+  // zero_add_q has a large fanout. The SPC sums are read through the headroom room_q to keep the
+  // fanout of metric_q off the compares.
   always_comb begin
     logic        [LIST_SIZE-1:0][LIST_SIZE-1:0]               add_ge;
     logic signed [LIST_SIZE-1:0][LIST_SIZE-1:0][METRIC_W+1:0] zero_diff;
@@ -186,7 +181,7 @@ module ksc_path_mgr
     for (int l = 0; l < LIST_SIZE; l++) begin
       spc_pen[l] = path.parity_abs[l];
     end
-    // One sum of four terms per pair, so that a single carry chain follows the adder tree
+    // Pairwise differences
     for (int l = 0; l < LIST_SIZE; l++) begin
       for (int m = 0; m < LIST_SIZE; m++) begin
         zero_diff[l][m] = (METRIC_W + 2)'(zero_total_q[l]) - (METRIC_W + 2)'(zero_total_q[m]);
@@ -201,7 +196,7 @@ module ksc_path_mgr
           (metric_t'(spc_pen[l]) >= room_q[l]);
       diff[l] = zero_add_q ? zero_diff[l] : spc_diff[l];
     end
-    // Compares as parallel-prefix trees, of each pair in one order
+    // Pairwise compares
     add_ge = '0;
     for (int l = 0; l < LIST_SIZE; l++) begin
       for (int m = 0; m < l; m++) begin
@@ -237,8 +232,7 @@ module ksc_path_mgr
     end
   end
 
-  // Headroom copy of the metrics. It is left out of the reset, so that synthesis keeps it apart
-  // from metric_q instead of joining the two as complements.
+  // Metric headroom. It has no reset, so that synthesis does not merge it with metric_q.
   always_ff @(posedge clk) begin
     if (ctl.init) begin
       room_q <= '1;
@@ -249,7 +243,7 @@ module ksc_path_mgr
     end
   end
 
-  // The offset takes the amount one cycle later, off the compare path
+  // Deferred offset update
   logic    offset_wait_q;
   metric_t offset_amount_q;
 
@@ -257,9 +251,8 @@ module ksc_path_mgr
   // Sequencer and path registers
   // ==========================================================================
 
-  // The selection reads its own copy of c1_sched_q per path, each cleared while its path is
-  // dead, because a single register there drives nearly a hundred loads. A dead path's candidates
-  // are never ranked, and the metric that they leave in a dead slot is never read.
+  // The selection takes one copy of c1_sched_q per path, cleared for a dead path, because one
+  // register would drive nearly a hundred loads
   always_comb begin
     c1_sched_next = c1_sched_q;
     if (node.valid) begin
@@ -308,12 +301,12 @@ module ksc_path_mgr
         stage_q <= node.stage;
         leaf_q <= node.leaf;
         split_last_q <= last_split(node.kind, node.stage);
-        split_q <= (node.kind == NODE_SPC) ? 3'd1 : 3'd0;
+        split_q <= NODE_POS_W'(node.kind == NODE_SPC);
         zero_sum_q <= node.kind == NODE_RATE0;
       end
 
       if (c1_fire) begin
-        split_q    <= c1_split + 3'd1;
+        split_q    <= c1_split + NODE_POS_W'(1);
         c2_split_q <= c1_split;
         c2_end_q   <= c1_split == c1_last;
       end
@@ -333,9 +326,7 @@ module ksc_path_mgr
     if (add_now) offset_amount_q <= add_min;
   end
 
-  // Rate-0 sums over the beats of the node's step. The penalty is registered in the node's first
-  // cycle and added to the metric in the next, and the rebasing follows in the third. The next
-  // node uses the metrics two cycles later at the earliest.
+  // Rate-0 sums
   always_ff @(posedge clk) begin
     for (int l = 0; l < LIST_SIZE; l++) begin
       logic [ACC_W-1:0] total;
@@ -346,16 +337,14 @@ module ksc_path_mgr
     end
   end
 
-  // Copy stage A, declared here for the deferred order copy
+  // Copy stage A registers
   logic                             a_valid_q;
   logic [LIST_SIZE-1:0][PATH_W-1:0] a_parent_q;
   logic [LIST_SIZE-1:0]             a_live_q;
   logic                             a_end_q;
 
-  // Node context: loaded from the node statistics, copied and flipped at each commit. The
-  // orders are copied one cycle later from the registered parents, because the parent select
-  // arrives late and drives every copied bit. Nothing reads them in that cycle, since a commit
-  // or a node start never follows a commit directly.
+  // The orders are copied one cycle after the commit, from the registered parents. Nothing reads
+  // them in that cycle, because neither a commit nor a node start follows a commit directly.
   always_ff @(posedge clk) begin
     if (ctl.init) begin
       pen0_q <= '0;
@@ -363,7 +352,7 @@ module ksc_path_mgr
       for (int l = 0; l < LIST_SIZE; l++) begin
         order_q[l]     <= path.order[l];
         order_abs_q[l] <= path.order_abs[l];
-        word_q[l]      <= NODE_WORD'(path.hard[l]);
+        word_q[l]      <= path.hard[l];
         flip0_q[l]     <= 1'b0;
         pen0_q[l]      <= '0;
         pen1_q[l]      <= metric_t'(path.least_abs[l]);
@@ -377,19 +366,30 @@ module ksc_path_mgr
             pen1_q[l] <= path.parity[l] ?
                 metric_t'(path.order_abs[l][1]) - metric_t'(path.least_abs[l]) :
                 metric_t'(path.order_abs[l][1]) + metric_t'(path.least_abs[l]);
-            if (path.parity[l]) word_q[l][5'(path.order[l][0])] <= !path.hard[l][path.order[l][0]];
+            if (path.parity[l]) word_q[l][path.order[l][0]] <= !path.hard[l][path.order[l][0]];
           end
           default: ;
         endcase
       end
     end else if (commit) begin
       for (int t = 0; t < LIST_SIZE; t++) begin
-        logic [PATH_W-1:0] p;
-        p = new_parent[t];
-        flip0_q[t] <= new_bit[t] ? one_flip0[p] : flip0_q[p];
-        word_q[t]  <= new_bit[t] ? one_word[p] : zero_word[p];
+        logic    [NODE_BITS-1:0] word;
+        logic                    flip0;
+        metric_t                 pen1;
+        word  = '0;
+        flip0 = 1'b0;
+        pen1  = '0;
+        for (int c = 0; c < CANDS; c++) begin
+          if (new_take[t][c]) begin
+            word  = word | cand_word[c];
+            flip0 = flip0 | cand_flip0[c];
+            pen1  = pen1 | cand_pen1[c];
+          end
+        end
+        word_q[t]  <= word;
+        flip0_q[t] <= flip0;
         pen0_q[t]  <= '0;
-        pen1_q[t]  <= new_bit[t] ? one_pen1[p] : zero_pen1[p];
+        pen1_q[t]  <= pen1;
       end
     end else if (a_valid_q) begin
       for (int t = 0; t < LIST_SIZE; t++) begin
@@ -417,25 +417,25 @@ module ksc_path_mgr
     end
   end
 
-  logic [LIST_SIZE-1:0][NODE_WORD-1:0] end_word;
-  logic [LIST_SIZE-1:0][          7:0] end_bits;
-  logic [          3:0]                end_count;
-  logic [NODE_BITS-1:0]                word_mask;
+  logic [   LIST_SIZE-1:0][NODE_WORD-1:0] end_word;
+  logic [   LIST_SIZE-1:0][NODE_BITS-1:0] end_bits;
+  logic [NODE_COUNT_W-1:0]                end_count;
+  logic [   NODE_BITS-1:0]                word_mask;
 
   always_comb begin
     for (int i = 0; i < NODE_BITS; i++) word_mask[i] = i < (1 << stage_q);
     end_count = '0;
     case (kind_q)
-      NODE_RATE1: end_count = 4'(1 << stage_q);
-      NODE_SPC:   end_count = 4'((1 << stage_q) - 1);
-      NODE_REP:   end_count = 4'd1;
+      NODE_RATE1: end_count = NODE_COUNT_W'(1 << stage_q);
+      NODE_SPC:   end_count = NODE_COUNT_W'((1 << stage_q) - 1);
+      NODE_REP:   end_count = NODE_COUNT_W'(1);
       default:    end_count = '0;
     endcase
     for (int l = 0; l < LIST_SIZE; l++) begin
-      end_word[l] = word_q[l];
-      end_bits[l] = polar8(word_q[l][NODE_BITS-1:0] & word_mask);
+      end_word[l] = (kind_q == NODE_REP) ? {NODE_WORD{word_q[l][0]}} : NODE_WORD'(word_q[l]);
+      end_bits[l] = polar8(word_q[l] & word_mask);
       if (kind_q == NODE_SPC) end_bits[l] = end_bits[l] >> 1;
-      if (kind_q == NODE_REP) end_bits[l] = {7'b0, word_q[l][0]};
+      if (kind_q == NODE_REP) end_bits[l] = NODE_BITS'(word_q[l][0]);
     end
   end
 
@@ -459,12 +459,12 @@ module ksc_path_mgr
   // Copy stage B: decided information bits
   // ==========================================================================
 
-  logic                             b_valid_q;
-  logic [LIST_SIZE-1:0][PATH_W-1:0] b_parent_q;
-  logic [LIST_SIZE-1:0]             b_live_q;
-  logic                             b_end_q;
-  logic [          3:0]             b_count_q;
-  logic [LIST_SIZE-1:0][       7:0] b_bits_q;
+  logic                                   b_valid_q;
+  logic [   LIST_SIZE-1:0][   PATH_W-1:0] b_parent_q;
+  logic [   LIST_SIZE-1:0]                b_live_q;
+  logic                                   b_end_q;
+  logic [NODE_COUNT_W-1:0]                b_count_q;
+  logic [   LIST_SIZE-1:0][NODE_BITS-1:0] b_bits_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -493,7 +493,7 @@ module ksc_path_mgr
   assign bits.metric   = metric_q;
   assign bits.offset   = offset_q;
 
-  // Payload bits, placed by the index that the code table carries
+  // Payload bits
   logic [NODE_BITS-1:0][A_MAX-1:0] pay_hit;
   logic [LIST_SIZE-1:0][A_MAX-1:0] payload_q;
 
@@ -531,9 +531,7 @@ module ksc_path_mgr
   // Node boundary
   // ==========================================================================
 
-  // A rate-0 node ends with its rebasing and every other node with its last commit, and done
-  // follows one cycle later. After a rebasing the offset takes its amount only at the end of that
-  // cycle, so best adds it.
+  // After a rebasing the offset is updated one cycle late, so best adds the pending amount
   logic             done_q;
   logic [POS_W-1:0] frozen_q;
 
@@ -564,9 +562,8 @@ module ksc_path_mgr
   assign path.copy_parent = new_parent;
   assign path.live = commit ? new_live : live_q;
 
-  // The offset of a rate-0 node's rebasing lands at the end of the idle cycle, and the survivor
-  // choice reads it no earlier than the cycle after, so the drain after a final rate-0 node takes
-  // no more cycles than after any other node.
+  // A pending offset update does not hold off idle, because the survivor choice reads the offset
+  // a cycle later at the earliest
   assign node.idle = !node.valid && !c1_sched_q && !commit && !zero_sum_q && !zero_add_q && !a_valid_q && !b_valid_q;
 
 endmodule
