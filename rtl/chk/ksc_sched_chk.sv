@@ -240,6 +240,7 @@ module ksc_sched_chk
 
   logic                job_wait_q;
   logic                enable_q;
+  logic                enable_qq;
   logic [ GROUP_W-1:0] job_group_q;
   logic [NUM_RNTI-1:0] job_mask_q;
   logic                rec_wait_q;
@@ -249,10 +250,12 @@ module ksc_sched_chk
     if (!rst_n) begin
       job_wait_q <= 1'b0;
       enable_q   <= 1'b0;
+      enable_qq  <= 1'b0;
       rec_wait_q <= 1'b0;
     end else begin
       job_wait_q <= job_valid && !job_move;
       enable_q   <= enable;
+      enable_qq  <= enable_q;
       rec_wait_q <= rec_valid && !rec_ready;
     end
     job_group_q <= job_group;
@@ -264,9 +267,10 @@ module ksc_sched_chk
   assert property (@(posedge clk) !rst_n || !job_wait_q ||
                    (job_valid && (job_group == job_group_q) && (job_mask == job_mask_q)));
 
-  // A new job is offered only after a dispatch with ENABLE high
+  // A new job is offered two cycles after its dispatch, which needs ENABLE high. ENABLE may fall
+  // in between, so the check looks two cycles back.
   a_no_dispatch_disabled :
-  assert property (@(posedge clk) !rst_n || !job_valid || job_wait_q || enable_q);
+  assert property (@(posedge clk) !rst_n || !job_valid || job_wait_q || enable_qq);
 
   // A waiting record changes only in the cycle after a cancel event of its carrier (and context),
   // only while it holds a decode result, and then to the code of that event
