@@ -19,6 +19,7 @@ module ksc_sched_formal
     input logic rst_n,
 
     // host registers
+    input logic                                        enable_in,
     input logic     [       CAP_W-1:0]                 cap_in,
     input logic     [NUM_CARRIERS-1:0][AXI_ADDR_W-1:0] base_in,
     input logic     [NUM_CARRIERS-1:0]                 prod_write,
@@ -51,8 +52,10 @@ module ksc_sched_formal
     // result writer
     input logic rec_ready_in,
 
-    // watched descriptor
-    input logic watch_pick
+    // watched descriptor and descriptor key
+    input logic                  watch_pick,
+    input logic [ CARRIER_W-1:0] key_ring_in,
+    input logic [RING_IDX_W-1:0] key_idx_in
 );
 
   // ==========================================================================
@@ -148,7 +151,7 @@ module ksc_sched_formal
   end
 
   always_comb begin
-    ring.enable      = 1'b1;
+    ring.enable      = enable_in;
     ring.carrier_cap = cap_in;
     ring.ring_reset  = '0;
     for (int c = 0; c < NUM_CARRIERS; c++) begin
@@ -483,6 +486,36 @@ module ksc_sched_formal
     end
   end
 
+  // One ring index of one ring, free but fixed, is counted through the block. Descriptors that
+  // share it come 2^16 apart and may be in flight together, so the counts, not the order of
+  // hand-offs, decide which records are due.
+  logic [ CARRIER_W-1:0] key_ring_q;
+  logic [RING_IDX_W-1:0] key_idx_q;
+  logic                  key_beat;
+  logic                  key_rec;
+  logic [           2:0] key_open_q;
+  logic [           2:0] key_err_q;
+
+  assign key_beat = r_fire && (rid_q == key_ring_in) && (returned_q[rid_q] == key_idx_in);
+  assign key_rec  = handoff && (rec.rec.carrier == key_ring_in) && (rec.rec.ring_idx == key_idx_in);
+
+  always_ff @(posedge clk) begin
+    key_ring_q <= key_ring_in;
+    key_idx_q  <= key_idx_in;
+    if (!rst_n) begin
+      key_open_q <= '0;
+      key_err_q  <= '0;
+    end else begin
+      key_open_q <= key_open_q + 3'(key_beat) - 3'(key_rec);
+      key_err_q  <= key_err_q + 3'(key_beat && rresp_q[1]) -
+          3'(key_rec && (rec.rec.code == RES_BUS_ERROR));
+    end
+  end
+
+  always_comb begin
+    if (started_q) assume ((key_ring_in == key_ring_q) && (key_idx_in == key_idx_q));
+  end
+
   // ==========================================================================
   // Properties
   // ==========================================================================
@@ -496,19 +529,21 @@ module ksc_sched_formal
   always_comb begin
     if (rst_n) begin
 
-      // nothing invented: a record names a descriptor whose beat was accepted
-      a_rec_fetched :
-      assert (!handoff || ((rec.rec.carrier < CARRIER_W'(RINGS_ON)) &&
-                           (rec.rec.ring_idx < returned_q[rec.rec.carrier])));
+      // every record names an enabled ring
+      a_rec_fetched : assert (!handoff || (rec.rec.carrier < CARRIER_W'(RINGS_ON)));
 
-      // nothing duplicated: the watched descriptor is handed off at most once
-      a_rec_once : assert (!watch_hit || !watch_done_q);
+      // nothing invented or duplicated: a record takes a returned descriptor of its key that
+      // has no record yet
+      a_rec_once : assert (!key_rec || (key_open_q != '0));
 
       // bounded retire: a descriptor that retires at once leaves within the bound
       a_error_retire_bound :
       assert (!watch_q || watch_done_q || !watch_err_q || (watch_wait_q <= COUNT_W'(PORT_BOUND)));
 
-      a_error_code : assert (!watch_hit || !watch_err_q || (rec.rec.code == RES_BUS_ERROR));
+      // a read error, and only a read error, gives BUS_ERROR
+      a_error_code :
+      assert (!key_rec || ((rec.rec.code == RES_BUS_ERROR) ? (key_err_q != '0) :
+                           (key_open_q != key_err_q)));
 
       // each ring entry is read once, in order, and only below the producer index
       a_fetch_in_order :
@@ -517,11 +552,6 @@ module ksc_sched_formal
                                                (AXI_ADDR_W'(fetch_addr_index[axi.arid]) << 4))) &&
                                ((prod_q[axi.arid] - fetched_q[axi.arid]) >
                                 RING_IDX_W'(axi.arlen))));
-
-      // the record's descriptor is among the latest ones returned for its ring
-      a_rec_recent :
-      assert (!handoff || ((ring.cons[rec.rec.carrier] - rec.rec.ring_idx - 1'b1) <
-                           RING_IDX_W'(TABLE_DEPTH + INSERT_LATENCY)));
 
       a_bursts_outstanding : assert (!axi.arvalid || (outstanding < 3'(QUEUE)));
 
@@ -880,11 +910,134 @@ module ksc_sched_formal
       end
     end
 
+    // ==========================================================================
+    // Record invariants
+    // ==========================================================================
+
+    // These make the record properties inductive. The key counts equal the descriptors of the
+    // key in the insert stages and the table, a BUS_ERROR code stays with the entry of a read
+    // error, and each retire stage and the checker's descriptor identity agree with the entry.
+    logic [3:0] key_held;
+    logic [3:0] key_errors;
+
+    always_comb begin
+      key_held   = '0;
+      key_errors = '0;
+      if (u_dut.u_fetch.b0_valid_q && (u_dut.u_fetch.b0_ring_q == key_ring_in) &&
+          (u_dut.u_fetch.b0_idx_q == key_idx_in)) begin
+        key_held += 1'b1;
+        if (u_dut.u_fetch.b0_err_q) key_errors += 1'b1;
+      end
+      if (u_dut.u_check.b1_valid_q && (u_dut.u_check.b1_cand_q.carrier == key_ring_in) &&
+          (u_dut.u_check.b1_cand_q.ring_idx == key_idx_in)) begin
+        key_held += 1'b1;
+        if (u_dut.u_check.b1_code_q == RES_BUS_ERROR) key_errors += 1'b1;
+      end
+      if (u_dut.u_table.i_valid_q && (u_dut.u_table.i_cand_q.carrier == key_ring_in) &&
+          (u_dut.u_table.i_cand_q.ring_idx == key_idx_in)) begin
+        key_held += 1'b1;
+        if (u_dut.u_table.i_code_q == RES_BUS_ERROR) key_errors += 1'b1;
+      end
+      for (int e = 0; e < TABLE_DEPTH; e++) begin
+        if ((table_state[e] != ENT_FREE) && (u_dut.u_table.cand_q[e].carrier == key_ring_in) &&
+            (u_dut.u_table.cand_q[e].ring_idx == key_idx_in)) begin
+          key_held += 1'b1;
+          if (u_dut.u_table.code_q[e] == RES_BUS_ERROR) key_errors += 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        a_inv_key_held : assert (4'(key_open_q) == key_held);
+
+        a_inv_key_errors : assert (4'(key_err_q) == key_errors);
+      end
+    end
+
+    for (genvar e = 0; e < TABLE_DEPTH; e++) begin : g_record_inv
+      logic error_entry;
+
+      assign error_entry = u_dut.u_table.code_q[e] == RES_BUS_ERROR;
+
+      always_comb begin
+        if (rst_n) begin
+          a_inv_error_entry :
+          assert ((table_state[e] == ENT_FREE) || !error_entry ||
+                  (!u_dut.u_table.decoded_q[e] &&
+                   ((table_state[e] == ENT_DONE) || (table_state[e] == ENT_RET))));
+
+          a_inv_stage_error :
+          assert ((!in_stage[1][e] ||
+                   (((u_dut.u_retire.p1_code == RES_BUS_ERROR) == error_entry) &&
+                    (u_dut.u_retire.p1_decoded_q == u_dut.u_table.decoded_q[e]))) &&
+                  (!in_stage[2][e] ||
+                   (((u_dut.u_retire.p2_result == RES_BUS_ERROR) == error_entry) &&
+                    (u_dut.u_retire.p2_decoded_q == u_dut.u_table.decoded_q[e]))) &&
+                  (!in_stage[3][e] ||
+                   (((u_dut.u_retire.out_q.code == RES_BUS_ERROR) == error_entry) &&
+                    (!u_dut.u_retire.out_decoded_q || u_dut.u_table.decoded_q[e]))));
+
+          a_inv_id_entry :
+          assert ((table_state[e] == ENT_FREE) ||
+                  ((u_dut.u_chk.id_q[e].carrier == u_dut.u_table.cand_q[e].carrier) &&
+                   (u_dut.u_chk.id_q[e].idx == u_dut.u_table.cand_q[e].ring_idx)));
+        end
+      end
+    end
+
+    // ==========================================================================
+    // Core buffer invariants
+    // ==========================================================================
+
+    // A core's claim covers its job from the load of the job register to the start of the
+    // decode, in exactly one place: the job register, the core's prepared buffer or the start.
+    // The dispatch queue of a core counts its groups from that load until the release of the
+    // result, and the retire stage releases only a result that the core still presents.
+    for (genvar c = 0; c < NUM_CORES; c++) begin : g_core_inv
+      logic job_here;
+
+      assign job_here = job.valid && (job.core == CORE_W'(c));
+
+      always_comb begin
+        if (rst_n) begin
+          a_inv_core_claim :
+          assert ((u_dut.u_dispatch.claimed_q[c] == (pend_q[c] || start_q[c] || job_here)) &&
+                  ((2'(pend_q[c]) + 2'(start_q[c]) + 2'(job_here)) <= 2'd1));
+
+          a_inv_core_queue :
+          assert ((4'(u_dut.u_dispatch.qcnt_q[c]) ==
+                   (4'(job_here) + 4'(pend_q[c]) + 4'(run_q[c]) + 4'(fin_q[c]) +
+                    4'(res_valid_q[c]))) && !(run_q[c] && fin_q[c]));
+
+          a_inv_core_result :
+          assert ((!u_dut.u_retire.res_ready_q[c] || (res_valid_q[c] && !u_dut.u_retire.act_q)) &&
+                  (!u_dut.u_retire.act_q || (u_dut.u_retire.act_core_q != CORE_W'(c)) ||
+                   res_valid_q[c]));
+        end
+      end
+    end
+
+    for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_id_inv
+      always_comb begin
+        if (rst_n) begin
+          a_inv_id_returned : assert (u_dut.u_chk.returned_q[c] == returned_q[c]);
+        end
+      end
+    end
+
   end
 
   // ==========================================================================
   // Reachability
   // ==========================================================================
+
+  logic enable_seen_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) enable_seen_q <= 1'b0;
+    else if (enable_in) enable_seen_q <= 1'b1;
+  end
 
   always_comb begin
     if (rst_n) begin
@@ -901,6 +1054,11 @@ module ksc_sched_formal
       c_error_retired : cover (watch_hit && watch_err_q);
 
       c_aborted : cover (handoff && (rec.rec.code == RES_ABORTED));
+
+      // aborts with ENABLE low since reset
+      c_aborted_disabled : cover (handoff && (rec.rec.code == RES_ABORTED) && !enable_seen_q);
+
+      c_abort_done_disabled : cover (ring.abort_done[0] && !enable_seen_q && (ring.cons[0] != '0));
     end
   end
 
