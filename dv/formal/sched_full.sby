@@ -1,6 +1,9 @@
 # ----------------------------------------------------------------------------
-# sched_full.sby : scheduler retire properties, 64-entry table
+# sched_full.sby : scheduler properties, 64-entry table, one core
 # ----------------------------------------------------------------------------
+
+# One core only. No group is dispatched within the depth, so the second core would add logic
+# that never leaves reset.
 
 [options]
 mode bmc
@@ -12,7 +15,7 @@ timeout 900
 smtbmc --keep-going bitwuzla
 
 [script]
-read_slang -D FORMAL --unroll-limit 100000 -f dv/formal/ksc_sched_formal.f --top ksc_sched_formal -G RESET_CYCLES=2
+read_slang -D FORMAL --unroll-limit 100000 -f dv/formal/ksc_sched_formal.f --top ksc_sched_formal -G RESET_CYCLES=2 -G NUM_CORES=1
 prep -top ksc_sched_formal
 chformal -remove t:$check c:*a_inv_* %i
 
