@@ -37,7 +37,7 @@ for file in "${antenna_reports[@]}"; do
   [[ $lines -eq 0 ]] || status=1
 done
 
-# Net counts and antenna violations, then the slack of each path group per corner and check
+# Net counts, antenna violations and hold buffers, then the slack per corner and check
 checks=0
 seen=()
 label=
@@ -53,6 +53,9 @@ while IFS= read -r line; do
     echo "antenna violations ${BASH_REMATCH[1]}"
     [[ ${BASH_REMATCH[1]} -eq 0 ]] || status=1
     antenna_seen=1
+  elif [[ $line =~ ^hold\ buffers\ ([0-9]+)$ ]]; then
+    echo "hold buffers ${BASH_REMATCH[1]}"
+    hold_seen=1
   elif [[ $line =~ ^corner\ ([A-Za-z]+)\ (setup|hold)$ ]]; then
     label="${BASH_REMATCH[1]} ${BASH_REMATCH[2]}"
     checks=$((checks + 1))
@@ -71,5 +74,6 @@ done <"$signoff"
 [[ ${routed_seen:-0} -eq 1 ]] || { echo "no routed net count"; status=1; }
 [[ ${unrouted_seen:-0} -eq 1 ]] || { echo "no unrouted net count"; status=1; }
 [[ ${antenna_seen:-0} -eq 1 ]] || { echo "no antenna violation count"; status=1; }
+[[ ${hold_seen:-0} -eq 1 ]] || { echo "no hold buffer count"; status=1; }
 [[ $checks -eq 4 && "${seen[*]}" == "1 1 1 1" ]] || { echo "setup and hold at two corners not all found"; status=1; }
 exit $status

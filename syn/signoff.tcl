@@ -25,10 +25,19 @@ foreach net [[ord::get_db_block] getNets] {
 # Antenna violations of the final wires, the same check as the routers' reports
 set antennas [check_antennas -report_file $::env(REPORTS_DIR)/6_antennas.log]
 
+# Buffers of the hold repair, which the resizer names hold*
+set hold_buffers 0
+foreach inst [[ord::get_db_block] getInsts] {
+  if { [string match hold* [$inst getName]] } {
+    incr hold_buffers
+  }
+}
+
 set out [open $report w]
 puts $out "routed nets $routed"
 puts $out "unrouted nets $unrouted"
 puts $out "antenna violations $antennas"
+puts $out "hold buffers $hold_buffers"
 close $out
 
 # Worst setup and hold slack per corner
@@ -38,5 +47,18 @@ foreach corner $::env(CORNERS) {
     puts $out "corner $corner $check"
     close $out
     report_checks -path_delay $delay -corner $corner -format slack_only -digits 1 >> $report
+  }
+}
+
+# Worst endpoints per corner and check, with their start points
+set paths $::env(REPORTS_DIR)/6_paths.rpt
+close [open $paths w]
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set out [open $paths a]
+    puts $out "corner $corner $check"
+    close $out
+    report_checks -path_delay $delay -corner $corner -group_path_count 30 \
+      -endpoint_path_count 1 -format summary -digits 1 >> $paths
   }
 }
