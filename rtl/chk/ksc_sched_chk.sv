@@ -618,11 +618,11 @@ module ksc_sched_chk
   localparam int RING_SETTLE = 5;
   localparam int RING_WAIT_W = 7;
 
-  logic enable_qq;
+  logic abort_enable_qq;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) enable_qq <= 1'b1;
-    else enable_qq <= enable_q;
+    if (!rst_n) abort_enable_qq <= 1'b1;
+    else abort_enable_qq <= enable_q;
   end
 
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_abort_off
@@ -647,7 +647,7 @@ module ksc_sched_chk
         settle_q     <= '0;
         ring_wait_q  <= '0;
         abort_wait_q <= '0;
-      end else if (abort_evt[c] && !enable_q && !enable_qq) begin
+      end else if (abort_evt[c] && !enable_q && !abort_enable_qq) begin
         off_q        <= 1'b1;
         quiet_seen_q <= abort_quiet[c];
         ring_seen_q  <= ring_done;
