@@ -43,6 +43,7 @@ module ksc_sched_formal
     // front end and cores
     input logic                                                   rr_ready_in,
     input logic                                                   cb_ready_in,
+    input logic         [NUM_CORES-1:0]                           full_go,
     input logic         [NUM_CORES-1:0]                           start_go,
     input logic         [NUM_CORES-1:0]                           done_go,
     input dec_status_e  [NUM_CORES-1:0]                           status_in,
@@ -340,11 +341,16 @@ module ksc_sched_formal
   // Decoder cores
   // ==========================================================================
 
-  // A core holds one prepared buffer, runs one decode and may start the next while its result
-  // waits. The result follows after a free delay, and a cancelled decode ends within
-  // CANCEL_BOUND cycles.
+  // A core holds one input buffer, runs one decode and may start the next while its result
+  // waits. The buffer completes after a free delay. A complete buffer whose group was cancelled
+  // in the previous cycle is dropped at once, also behind a running decode, as the core does
+  // with its registered cancel lookup. The result follows after a free delay, and a cancelled
+  // decode ends within CANCEL_BOUND cycles.
   logic         [NUM_CORES-1:0]                           pend_q;
   logic         [NUM_CORES-1:0][  GROUP_W-1:0]            pend_group_q;
+  logic         [NUM_CORES-1:0]                           full_q;
+  logic         [NUM_CORES-1:0]                           pend_cancel_q;
+  logic         [NUM_CORES-1:0]                           drop_now;
   logic         [NUM_CORES-1:0]                           run_q;
   logic         [NUM_CORES-1:0][  GROUP_W-1:0]            run_group_q;
   logic         [NUM_CORES-1:0]                           fin_q;
@@ -362,6 +368,8 @@ module ksc_sched_formal
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
     assign cancel_now[c]      = dec[c].cancel[run_group_q[c]];
+    assign drop_now[c]        = pend_q[c] && full_q[c] && pend_cancel_q[c];
+    assign dec[c].drop        = drop_now[c];
     assign res_ready[c]       = dec[c].res_ready;
     assign dec[c].start       = start_q[c];
     assign dec[c].start_group = run_group_q[c];
@@ -376,6 +384,8 @@ module ksc_sched_formal
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         pend_q[c]          <= 1'b0;
+        full_q[c]          <= 1'b0;
+        pend_cancel_q[c]   <= 1'b0;
         run_q[c]           <= 1'b0;
         fin_q[c]           <= 1'b0;
         start_q[c]         <= 1'b0;
@@ -384,7 +394,8 @@ module ksc_sched_formal
         cancel_age_q[c]    <= '0;
         second_buffer_q[c] <= 1'b0;
       end else begin
-        start_q[c] <= 1'b0;
+        start_q[c]       <= 1'b0;
+        pend_cancel_q[c] <= dec[c].cancel[pend_group_q[c]];
 
         // result hand-back
         if (res_valid_q[c] && res_ready[c]) res_valid_q[c] <= 1'b0;
@@ -407,18 +418,25 @@ module ksc_sched_formal
           end
         end
 
-        // next buffer
+        // next buffer, complete no earlier than the cycle after its group is set
         if (job_move && (job.core == CORE_W'(c))) begin
           if (pend_q[c]) second_buffer_q[c] <= 1'b1;
           pend_q[c]       <= 1'b1;
+          full_q[c]       <= 1'b0;
           pend_group_q[c] <= job.group;
-        end else if (pend_q[c] && !run_q[c] && !fin_q[c] && start_go[c]) begin
+        end else if (drop_now[c]) begin
+          pend_q[c] <= 1'b0;
+          full_q[c] <= 1'b0;
+        end else if (pend_q[c] && full_q[c] && !run_q[c] && !fin_q[c] && start_go[c]) begin
           pend_q[c]        <= 1'b0;
+          full_q[c]        <= 1'b0;
           start_q[c]       <= 1'b1;
           run_q[c]         <= 1'b1;
           run_group_q[c]   <= pend_group_q[c];
           cancel_seen_q[c] <= 1'b0;
           cancel_age_q[c]  <= '0;
+        end else if (pend_q[c] && full_go[c]) begin
+          full_q[c] <= 1'b1;
         end
       end
     end
@@ -994,10 +1012,63 @@ module ksc_sched_formal
     // decode, in exactly one place: the job register, the core's prepared buffer or the start.
     // The dispatch queue of a core counts its groups from that load until the release of the
     // result, and the retire stage releases only a result that the core still presents.
+    // Queued groups are disjoint sets of dispatched entries, apart from the head group whose
+    // result is being retired or released, whose members may already have left. The claimed
+    // group, offered or buffered, is the tail of its core's queue, so a drop moves only its own
+    // entries back to DONE.
+    entry_vec_t                                  disp_vec;
+    entry_vec_t                                  done_vec;
+    entry_vec_t                                  ret_vec;
+    entry_vec_t [NUM_CORES-1:0]                  tail;
+    entry_vec_t [NUM_CORES-1:0][QUEUE_DEPTH-1:0] slot_vec;
+    entry_vec_t                                  queued_vec;
+
+    always_comb begin
+      for (int e = 0; e < TABLE_DEPTH; e++) begin
+        disp_vec[e] = table_state[e] == ENT_DISP;
+        done_vec[e] = table_state[e] == ENT_DONE;
+        ret_vec[e]  = table_state[e] == ENT_RET;
+      end
+      queued_vec = '0;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        tail[c] = '0;
+        for (int k = 0; k < QUEUE_DEPTH; k++) begin
+          slot_vec[c][k] = ((u_dut.u_dispatch.qcnt_q[c] > QUEUE_CNT_W'(k)) &&
+                            !((k == 0) && (u_dut.u_retire.res_ready_q[c] ||
+                                           (u_dut.u_retire.act_q &&
+                                            (u_dut.u_retire.act_core_q == CORE_W'(c)))))) ?
+              u_dut.u_dispatch.qmem_q[c][k] : '0;
+          queued_vec |= slot_vec[c][k];
+          if (u_dut.u_dispatch.qcnt_q[c] == QUEUE_CNT_W'(k + 1)) tail[c] = slot_vec[c][k];
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        a_inv_queued_disp :
+        assert (((queued_vec & ~disp_vec) == '0) && ((queued_vec & u_dut.ret.members) == '0));
+
+        a_inv_ret_members : assert ((u_dut.ret.members & ~(disp_vec | done_vec | ret_vec)) == '0);
+      end
+    end
+
+    always_comb begin
+      if (rst_n && u_dut.u_table.grp_valid_q) begin
+        a_inv_group_loaded :
+        assert (u_dut.u_dispatch.busy_q &&
+                ((u_dut.u_table.grp_members_q & ~disp_vec) == '0) &&
+                ((u_dut.u_table.grp_members_q & u_dut.ret.members) == '0) &&
+                ((u_dut.u_table.grp_members_q & queued_vec) == '0));
+      end
+    end
+
     for (genvar c = 0; c < NUM_CORES; c++) begin : g_core_inv
       logic job_here;
+      logic claim_open;
 
-      assign job_here = job.valid && (job.core == CORE_W'(c));
+      assign job_here   = job.valid && (job.core == CORE_W'(c));
+      assign claim_open = job_here || pend_q[c];
 
       always_comb begin
         if (rst_n) begin
@@ -1010,10 +1081,30 @@ module ksc_sched_formal
                    (4'(job_here) + 4'(pend_q[c]) + 4'(run_q[c]) + 4'(fin_q[c]) +
                     4'(res_valid_q[c]))) && !(run_q[c] && fin_q[c]));
 
+          a_inv_core_full : assert (!full_q[c] || pend_q[c]);
+
+          a_inv_core_tail :
+          assert (!claim_open || (((tail[c] & ~disp_vec) == '0) &&
+                                  ((tail[c] & u_dut.ret.members) == '0)));
+
           a_inv_core_result :
           assert ((!u_dut.u_retire.res_ready_q[c] || (res_valid_q[c] && !u_dut.u_retire.act_q)) &&
                   (!u_dut.u_retire.act_q || (u_dut.u_retire.act_core_q != CORE_W'(c)) ||
                    res_valid_q[c]));
+        end
+      end
+    end
+
+    for (genvar c = 0; c < NUM_CORES; c++) begin : g_slot_inv
+      for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_slot
+        for (genvar o = 0; o < NUM_CORES; o++) begin : g_other
+          for (genvar j = 0; j < QUEUE_DEPTH; j++) begin : g_other_slot
+            if ((o > c) || ((o == c) && (j > k))) begin : g_pair
+              always_comb begin
+                if (rst_n) a_inv_slot_alone : assert ((slot_vec[c][k] & slot_vec[o][j]) == '0);
+              end
+            end
+          end
         end
       end
     end
@@ -1032,7 +1123,22 @@ module ksc_sched_formal
   // Reachability
   // ==========================================================================
 
-  logic enable_seen_q;
+  logic       enable_seen_q;
+  logic       drop_seen_q;
+  entry_vec_t drop_left_q;
+
+  // Members of the first group dropped behind a running decode, until their records leave
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drop_seen_q <= 1'b0;
+      drop_left_q <= '0;
+    end else if (!drop_seen_q && ((drop_now & run_q) != '0) && (u_dut.disp.drop != '0)) begin
+      drop_seen_q <= 1'b1;
+      drop_left_q <= u_dut.disp.drop;
+    end else if (handoff) begin
+      drop_left_q[u_dut.u_retire.out_idx_q] <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) enable_seen_q <= 1'b0;
@@ -1050,6 +1156,8 @@ module ksc_sched_formal
       c_decoded_record : cover (handoff && (rec.rec.code == RES_DCI_FOUND));
 
       c_second_core : cover (start_q[NUM_CORES-1]);
+
+      c_drop_retired : cover (drop_seen_q && (drop_left_q == '0));
 
       c_error_retired : cover (watch_hit && watch_err_q);
 

@@ -19,6 +19,7 @@ exec -expect-return 0 -- grep -q "GROUP_W = 2;" rtl/pkg/ksc_pkg.sv
 read_slang -D FORMAL --unroll-limit 100000 -f dv/formal/ksc_sched_formal.f --top ksc_sched_formal -G RESET_CYCLES=2
 prep -top ksc_sched_formal
 chformal -assert -remove
+chformal -cover -remove c:*c_drop_retired*
 
 [files]
 rtl rtl
