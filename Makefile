@@ -130,7 +130,14 @@ coverage: $(BUILD)/frames
 # Formal proofs, every .sby in dv/formal, JOBS at a time
 # ============================================================================
 
-FORMAL_PROOFS := $(sort $(wildcard dv/formal/*.sby))
+# The two LLR array proofs each take about 5 GB while the full-size array is read, so the list
+# puts a long scheduler proof between them and two parallel runs never hold both
+FORMAL_ALL    := $(sort $(wildcard dv/formal/*.sby))
+FORMAL_ARRAY  := $(filter dv/formal/llr_array_%,$(FORMAL_ALL))
+FORMAL_OTHER  := $(filter-out $(FORMAL_ARRAY),$(FORMAL_ALL))
+FORMAL_PROOFS := $(word 1,$(FORMAL_ARRAY)) $(word 1,$(FORMAL_OTHER)) \
+                 $(wordlist 2,$(words $(FORMAL_ARRAY)),$(FORMAL_ARRAY)) \
+                 $(wordlist 2,$(words $(FORMAL_OTHER)),$(FORMAL_OTHER))
 FORMAL_NAMES  := $(FORMAL_PROOFS:dv/formal/%.sby=%)
 FORMAL_DIR    := $(BUILD)/formal
 
