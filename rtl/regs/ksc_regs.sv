@@ -236,7 +236,6 @@ module ksc_regs
   reg_hit_t                       hit_q;
   logic        [  APB_DATA_W-1:0] rdata_q;
   logic                           slverr_q;
-  ring_space_t                    prod_step_q;
 
   // ==========================================================================
   // APB phases
@@ -341,27 +340,32 @@ module ksc_regs
   // Producer index capacity check
   // ==========================================================================
 
-  // The step (new - old) is formed in the setup phase and the free space is
-  // registered, so the access phase only compares. A free space one cycle old
-  // is safe because RING_CONS only rises. The step takes its ring from the raw
-  // address bits, since any address outside the rings leaves it unused.
-  logic      [APB_ADDR_W-1:0] setup_offset;
-  logic      [ CARRIER_W-1:0] setup_ring;
-  logic                       prod_write;
-  logic                       prod_accept;
-  ring_idx_t                  prod_old;
+  // The new and old index are registered in the setup phase and the step is formed in the access
+  // phase, to keep PADDR and PWDATA off the subtract. A free space one cycle old is safe because
+  // RING_CONS only rises. The ring comes straight from the address bits, since any address
+  // outside the rings leaves the step unused.
+  if (REG_RING_BASE[RING_STRIDE_LSB+:CARRIER_W] != '0) begin : g_ring_base_align
+    $error("REG_RING_BASE must leave the ring index bits clear");
+  end
+
+  logic        [CARRIER_W-1:0] setup_ring;
+  logic                        prod_write;
+  logic                        prod_accept;
+  ring_idx_t                   prod_new_q;
+  ring_idx_t                   prod_old_q;
+  ring_space_t                 prod_step;
 
   always_comb begin
-    setup_offset = apb.paddr - REG_RING_BASE;
-    setup_ring   = CARRIER_W'(setup_offset >> RING_STRIDE_LSB);
-    prod_old     = ring_prod_q[setup_ring];
-    prod_write   = wr_sel(SEL_RING_PROD);
-    prod_accept  = prod_step_q <= ring_free_q[access_hit.index[CARRIER_W-1:0]];
+    setup_ring  = apb.paddr[RING_STRIDE_LSB+:CARRIER_W];
+    prod_write  = wr_sel(SEL_RING_PROD);
+    prod_step   = RING_SPACE_W'(ring_idx_t'(prod_new_q - prod_old_q));
+    prod_accept = prod_step <= ring_free_q[access_hit.index[CARRIER_W-1:0]];
   end
 
   always_ff @(posedge clk) begin
     if (capture) begin
-      prod_step_q <= RING_SPACE_W'(ring_idx_t'(wdata[RING_IDX_W-1:0] - prod_old));
+      prod_new_q <= wdata[RING_IDX_W-1:0];
+      prod_old_q <= ring_prod_q[setup_ring];
     end
   end
 
