@@ -344,10 +344,6 @@ module ksc_regs
   // phase, to keep PADDR and PWDATA off the subtract. A free space one cycle old is safe because
   // RING_CONS only rises. The ring comes straight from the address bits, since any address
   // outside the rings leaves the step unused.
-  if (REG_RING_BASE[RING_STRIDE_LSB+:CARRIER_W] != '0) begin : g_ring_base_align
-    $error("REG_RING_BASE must leave the ring index bits clear");
-  end
-
   logic        [CARRIER_W-1:0] setup_ring;
   logic                        prod_write;
   logic                        prod_accept;
@@ -472,6 +468,11 @@ module ksc_regs
   // ==========================================================================
   // Descriptor rings
   // ==========================================================================
+
+  // Ring index field of the address, read by the producer step
+  if (REG_RING_BASE[RING_STRIDE_LSB+:CARRIER_W] != '0) begin : g_ring_base_align
+    $error("REG_RING_BASE must leave the ring index bits clear");
+  end
 
   logic [NUM_CARRIERS-1:0] prod_reject;
   logic [NUM_CARRIERS-1:0] abort_start;
