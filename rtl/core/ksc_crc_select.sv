@@ -27,77 +27,77 @@ module ksc_crc_select
     return (1 << CRC_IDX_W)'(acc);
   endfunction
 
-  // Payload columns per path
-  logic [LIST_SIZE-1:0][   CRC_W-1:0] node_xor;
-  logic [LIST_SIZE-1:0][   CRC_W-1:0] acc_next;
-  logic [LIST_SIZE-1:0][NUM_RNTI-1:0] mask_next;
-  logic [LIST_SIZE-1:0]               failed_next;
+  localparam int POS_NUM = 1 << CRC_IDX_W;
+  typedef logic [POS_NUM-1:0] pos_vec_t;
+
+  // Payload columns and node checks per path
+  logic     [LIST_SIZE-1:0][   CRC_W-1:0] node_xor;
+  logic     [LIST_SIZE-1:0][   CRC_W-1:0] acc_next;
+  logic     [LIST_SIZE-1:0][NUM_RNTI-1:0] mask_next;
+  logic     [LIST_SIZE-1:0]               failed_next;
+  pos_vec_t [LIST_SIZE-1:0]               plain_fail0;
+  pos_vec_t [LIST_SIZE-1:0]               plain_fail1;
+  pos_vec_t [LIST_SIZE-1:0][NUM_RNTI-1:0] rnti_fail0;
+  pos_vec_t [LIST_SIZE-1:0][NUM_RNTI-1:0] rnti_fail1;
 
   // The interleaver puts every payload bit that a CRC bit depends on ahead of it, so a later
   // payload bit of the same node has a zero in that CRC bit's column. Every CRC bit of a node
-  // is therefore checked against the accumulator after all of the node's payload bits.
+  // is therefore checked against the accumulator after all of the node's payload bits. The
+  // checks are formed per accumulator position from the child's bits alone, as the positions
+  // that fail with a 0 and with a 1 there, so that only a select follows the parent's mux.
   always_comb begin
-    logic [   PATH_W-1:0] p;
-    logic [CRC_IDX_W-1:0] j;
-    logic                 expect_bit;
-    j          = '0;
-    expect_bit = 1'b0;
+    logic     [CRC_IDX_W-1:0] j;
+    logic     [CRC_IDX_W-1:0] pos;
+    logic                     demand;
+    pos_vec_t                 rnti_need0;
+    pos_vec_t                 rnti_need1;
+    pos_vec_t [ NUM_RNTI-1:0] rnti_bits;
+
+    // RNTI bit at each position
+    for (int q = 0; q < POS_NUM; q++) begin
+      j = CRC_IDX_W'(CRC_W - 1) - CRC_IDX_W'(q);
+      for (int r = 0; r < NUM_RNTI; r++) begin
+        rnti_bits[r][q] = ctl.rnti[r][RNTI_IDX_W'(RNTI_W-1+CRC_UNMASKED)-RNTI_IDX_W'(j)];
+      end
+    end
+
     for (int t = 0; t < LIST_SIZE; t++) begin
-      p              = bits.parent[t];
-      node_xor[t]    = '0;
-      acc_next[t]    = acc_q[p];
-      mask_next[t]   = mask_q[p];
-      failed_next[t] = failed_q[p];
-      if (bits.node_end) begin
-        for (int e = 0; e < NODE_BITS; e++) begin
-          if ((e < int'(bits.count)) && !info.entry[e].is_crc && bits.dbits[t][e]) begin
-            node_xor[t] = node_xor[t] ^ info.entry[e].value;
+      node_xor[t] = '0;
+      plain_fail0[t] = '0;
+      plain_fail1[t] = '0;
+      rnti_need0 = '0;
+      rnti_need1 = '0;
+      // Payload columns of the child
+      for (int e = 0; e < NODE_BITS; e++) begin
+        if (bits.node_end && (e < int'(bits.count)) && !info.entry[e].is_crc &&
+            bits.dbits[t][e]) begin
+          node_xor[t] = node_xor[t] ^ info.entry[e].value;
+        end
+      end
+
+      // CRC bits against the parent
+      for (int e = 0; e < NODE_BITS; e++) begin
+        // CRC bit indices stop at 23, so the padded and cut indices below stay in range
+        j      = info.entry[e].value[CRC_IDX_W-1:0];
+        pos    = CRC_IDX_W'(CRC_W - 1) - j;
+        demand = bits.dbits[t][e] ^ acc_pad(node_xor[t]) [pos];
+        if (bits.node_end && (e < int'(bits.count)) && info.entry[e].is_crc) begin
+          if (ctl.pbch || (j < CRC_IDX_W'(CRC_UNMASKED))) begin
+            if (demand) plain_fail0[t][pos] = 1'b1;
+            else plain_fail1[t][pos] = 1'b1;
+          end else begin
+            if (demand) rnti_need1[pos] = 1'b1;
+            else rnti_need0[pos] = 1'b1;
           end
         end
-        acc_next[t] = acc_next[t] ^ node_xor[t];
-        for (int e = 0; e < NODE_BITS; e++) begin
-          // CRC bit indices stop at 23, so the padded and cut indices below stay in range
-          j          = info.entry[e].value[CRC_IDX_W-1:0];
-          expect_bit = acc_pad(acc_next[t]) [CRC_IDX_W'(CRC_W-1)-j];
-          if ((e < int'(bits.count)) && info.entry[e].is_crc) begin
-            if (ctl.pbch || (j < CRC_IDX_W'(CRC_UNMASKED))) begin
-              if (bits.dbits[t][e] != expect_bit) failed_next[t] = 1'b1;
-            end else begin
-              for (int r = 0; r < NUM_RNTI; r++) begin
-                if (ctl.rnti[r][RNTI_IDX_W'(RNTI_W-1+CRC_UNMASKED)-RNTI_IDX_W'(j)] != (bits.dbits[t][e] ^ expect_bit)) begin
-                  mask_next[t][r] = 1'b0;
-                end
-              end
-            end
-          end
-        end
-        if (!ctl.pbch && (mask_next[t] == '0)) failed_next[t] = 1'b1;
+      end
+
+      for (int r = 0; r < NUM_RNTI; r++) begin
+        rnti_fail0[t][r] = (rnti_need1 & ~rnti_bits[r]) | (rnti_need0 & rnti_bits[r]);
+        rnti_fail1[t][r] = (rnti_need1 & rnti_bits[r]) | (rnti_need0 & ~rnti_bits[r]);
       end
     end
   end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      acc_q    <= '0;
-      mask_q   <= '0;
-      failed_q <= '0;
-      live_q   <= '0;
-    end else if (ctl.init) begin
-      for (int t = 0; t < LIST_SIZE; t++) begin
-        acc_q[t]  <= ctl.pbch ? '0 : ctl.crc_seed;
-        mask_q[t] <= ctl.rnti_mask;
-      end
-      failed_q <= '0;
-      live_q   <= LIST_SIZE'(1);
-    end else if (bits.valid) begin
-      acc_q    <= acc_next;
-      mask_q   <= mask_next;
-      failed_q <= failed_next;
-      live_q   <= bits.live;
-    end
-  end
-
-  assign bits.all_failed = &(failed_q | ~live_q);
 
   // ==========================================================================
   // Survivor choice
@@ -165,5 +165,48 @@ module ksc_crc_select
 
   assign final_res.valid = done_q;
   assign final_res.rnti  = result_q;
+
+  // ==========================================================================
+  // Path update
+  // ==========================================================================
+
+  always_comb begin
+    logic     [PATH_W-1:0] p;
+    pos_vec_t              acc;
+    for (int t = 0; t < LIST_SIZE; t++) begin
+      p              = bits.parent[t];
+      acc            = acc_pad(acc_q[p]);
+      acc_next[t]    = acc_q[p] ^ node_xor[t];
+      failed_next[t] = failed_q[p] || (((acc & plain_fail1[t]) | (~acc & plain_fail0[t])) != '0);
+      for (int r = 0; r < NUM_RNTI; r++) begin
+        mask_next[t][r] = mask_q[p][r] &&
+            (((acc & rnti_fail1[t][r]) | (~acc & rnti_fail0[t][r])) == '0);
+      end
+      if (bits.node_end && !ctl.pbch && (mask_next[t] == '0)) failed_next[t] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acc_q    <= '0;
+      mask_q   <= '0;
+      failed_q <= '0;
+      live_q   <= '0;
+    end else if (ctl.init) begin
+      for (int t = 0; t < LIST_SIZE; t++) begin
+        acc_q[t]  <= ctl.pbch ? '0 : ctl.crc_seed;
+        mask_q[t] <= ctl.rnti_mask;
+      end
+      failed_q <= '0;
+      live_q   <= LIST_SIZE'(1);
+    end else if (bits.valid) begin
+      acc_q    <= acc_next;
+      mask_q   <= mask_next;
+      failed_q <= failed_next;
+      live_q   <= bits.live;
+    end
+  end
+
+  assign bits.all_failed = &(failed_q | ~live_q);
 
 endmodule
