@@ -26,17 +26,21 @@ module ksc_gate
   localparam int MAG_W = LLR_W - 1;
   localparam int ROW_SUM_W = MAG_W + $clog2(CHAN_ROW_LLRS);
   localparam int MASS_W = 16;
-  localparam int MASS_HALF_W = MASS_W / 2;
   localparam int SPAN_W = POS_W + 1;
   localparam int DIST_W = GATE_ORIGIN_W;
   localparam int SQUARE_W = 2 * DIST_W;
   localparam int SLOPE_TERM_W = GATE_AL_SLOPE_W + DIST_W;
   localparam int SLOPE_HALF_W = GATE_AL_SLOPE_W / 2;
   localparam int SLOPE_PART_W = SLOPE_HALF_W + DIST_W;
+  localparam int HALVES = 2;
+  localparam int CURVE_HALF_W = GATE_CURVE_W / HALVES;
+  localparam int CURVE_PART_W = CURVE_HALF_W + DIST_W;
   localparam int Q_W = 35;
   localparam int SLICE_W = 7;
   localparam int SLICES = (Q_W + SLICE_W - 1) / SLICE_W;
-  localparam int PART_W = SLICE_W + MASS_HALF_W;
+  localparam int MASS_PART_W = 4;
+  localparam int MASS_PARTS = MASS_W / MASS_PART_W;
+  localparam int PART_W = SLICE_W + MASS_PART_W;
   localparam int PRODUCT_W = Q_W + MASS_W;
   localparam int PRODUCT_SHIFT = 30;
   localparam int LIMIT_W = PRODUCT_W - PRODUCT_SHIFT;
@@ -167,26 +171,38 @@ module ksc_gate
     curve_d_q    <= curve_q;
   end
 
-  // CURVE x D^2 is taken as two 16 x 9 partial products, because a 16 x 18 product misses
+  // CURVE x D^2 is taken as four 8 x 9 partial products, because a 16 x 9 product misses
   // timing in one cycle.
-  logic [GATE_CURVE_W+DIST_W-1:0] curve_low_q;
-  logic [GATE_CURVE_W+DIST_W-1:0] curve_high_q;
-  logic [       SLOPE_TERM_W-1:0] slope_term_d_q;
-  logic [        GATE_BASE_W-1:0] base_dd_q;
+  logic [      HALVES-1:0][HALVES-1:0][CURVE_PART_W-1:0] curve_part_q;
+  logic [SLOPE_TERM_W-1:0]                               slope_term_d_q;
+  logic [ GATE_BASE_W-1:0]                               base_dd_q;
 
   always_ff @(posedge clk) begin
-    curve_low_q    <= curve_d_q * square_q[DIST_W-1:0];
-    curve_high_q   <= curve_d_q * square_q[SQUARE_W-1:DIST_W];
+    for (int c = 0; c < HALVES; c++) begin
+      for (int h = 0; h < HALVES; h++) begin
+        curve_part_q[c][h] <= CURVE_PART_W'(curve_d_q[CURVE_HALF_W*c+:CURVE_HALF_W]) *
+            CURVE_PART_W'(square_q[DIST_W*h+:DIST_W]);
+      end
+    end
     slope_term_d_q <= SLOPE_TERM_W'(slope_low_q) + (SLOPE_TERM_W'(slope_high_q) << SLOPE_HALF_W);
     base_dd_q      <= base_d_q;
   end
 
   // Q = 2^14 BASE + 2^6 SLOPE D + CURVE D^2
+  logic [Q_W-1:0] q_sum;
   logic [Q_W-1:0] q_next_q;
 
+  always_comb begin
+    q_sum = (Q_W'(base_dd_q) << 14) + (Q_W'(slope_term_d_q) << 6);
+    for (int c = 0; c < HALVES; c++) begin
+      for (int h = 0; h < HALVES; h++) begin
+        q_sum = q_sum + (Q_W'(curve_part_q[c][h]) << (CURVE_HALF_W * c + DIST_W * h));
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
-    q_next_q <= (Q_W'(base_dd_q) << 14) + (Q_W'(slope_term_d_q) << 6) + Q_W'(curve_low_q) +
-        (Q_W'(curve_high_q) << DIST_W);
+    q_next_q <= q_sum;
   end
 
   // ==========================================================================
@@ -208,28 +224,29 @@ module ksc_gate
     if (start) q_q <= q_next_q;
   end
 
-  // T = floor(Q x M / 2^30), as ten 7 x 8 partial products in the first cycle after start
+  // T = floor(Q x M / 2^30), as twenty 7 x 4 partial products in the first cycle after start
   // and their sum in the second. Both settle before the first boundary, which the walk reaches
   // no earlier than two cycles after start. Wider partial products missed timing in the first
   // cycle.
-  logic [   SLICES-1:0][PART_W-1:0] part_low_q;
-  logic [   SLICES-1:0][PART_W-1:0] part_high_q;
-  logic [PRODUCT_W-1:0]             product;
-  logic [  LIMIT_W-1:0]             limit_q;
+  logic [   SLICES-1:0][MASS_PARTS-1:0][PART_W-1:0] part_q;
+  logic [PRODUCT_W-1:0]                             product;
+  logic [  LIMIT_W-1:0]                             limit_q;
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < SLICES; s++) begin
-      part_low_q[s] <= PART_W'(SLICE_W'(q_q >> (SLICE_W * s))) * PART_W'(mass_q[MASS_HALF_W-1:0]);
-      part_high_q[s] <= PART_W'(SLICE_W'(q_q >> (SLICE_W * s))) *
-          PART_W'(mass_q[MASS_W-1:MASS_HALF_W]);
+      for (int m = 0; m < MASS_PARTS; m++) begin
+        part_q[s][m] <= PART_W'(SLICE_W'(q_q >> (SLICE_W * s))) *
+            PART_W'(mass_q[MASS_PART_W*m+:MASS_PART_W]);
+      end
     end
   end
 
   always_comb begin
     product = '0;
     for (int s = 0; s < SLICES; s++) begin
-      product = product + (PRODUCT_W'(part_low_q[s]) << (SLICE_W * s));
-      product = product + (PRODUCT_W'(part_high_q[s]) << (SLICE_W * s + MASS_HALF_W));
+      for (int m = 0; m < MASS_PARTS; m++) begin
+        product = product + (PRODUCT_W'(part_q[s][m]) << (SLICE_W * s + MASS_PART_W * m));
+      end
     end
   end
 
