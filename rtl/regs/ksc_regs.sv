@@ -685,102 +685,169 @@ module ksc_regs
   // Read data
   // ==========================================================================
 
-  // Read data and PSLVERR are formed in the setup phase and held, to keep the
-  // read mux off the bus outputs. Array indices come from the raw address bits,
-  // so that only the register select waits for the full decode.
-  logic      [    APB_DATA_W-1:0] read_value;
-  logic      [     CARRIER_W-1:0] read_ring;
-  logic      [     CARRIER_W-1:0] read_region;
-  logic      [     CARRIER_W-1:0] read_deadline;
-  logic      [       INDEX_W-1:0] read_rnti;
-  logic      [   CNT_INDEX_W-1:0] read_cnt;
-  logic      [       INDEX_W-1:0] read_gate_al_index;
-  logic      [GATE_AL_WORD_W-1:0] read_gate_al_word;
-  logic      [   GATE_AL_NUM-1:0] read_gate_al_sel;
-  axi_addr_t                      read_base;
+  // Read data and PSLVERR are formed in the setup phase and held, to keep the read mux off the
+  // bus outputs. The read mux takes a one-hot select decoded straight from the address, and
+  // array indices come from the raw address bits, because the encoded decode of the write side
+  // in front of the mux missed timing.
+  localparam int SEL_NUM = int'(SEL_SLOT_CTRL) + 1;
+  localparam int ARR_NUM = int'(ARR_GATE_AL) + 1;
 
+  typedef logic [SEL_NUM-1:0] sel_vec_t;
+  typedef logic [ARR_NUM-1:0] arr_vec_t;
+
+  typedef struct packed {
+    sel_vec_t sel;
+    arr_vec_t arr;
+  } reg_match_t;
+
+  // One-hot form of reg_decode
+  function automatic reg_match_t reg_match(input logic [APB_ADDR_W-1:0] addr);
+    reg_match_t                       match;
+    logic                             aligned;
+    logic                             in_ring;
+    logic       [RING_STRIDE_LSB-1:0] ring_offset;
+    logic       [     APB_ADDR_W-1:0] ring_reg;
+    match = '0;
+    aligned = addr[WORD_LSB-1:0] == '0;
+    in_ring = aligned && in_array(addr, REG_RING_BASE, NUM_CARRIERS, REG_RING_STRIDE);
+    ring_offset = RING_STRIDE_LSB'(addr - REG_RING_BASE);
+    ring_reg = APB_ADDR_W'(ring_offset[RING_STRIDE_LSB-1:0]);
+
+    // single registers
+    match.sel[SEL_ID] = addr == REG_ID;
+    match.sel[SEL_BUILD] = addr == REG_BUILD;
+    match.sel[SEL_CTRL] = addr == REG_CTRL;
+    match.sel[SEL_STATUS] = addr == REG_STATUS;
+    match.sel[SEL_IRQ_STATUS] = addr == REG_IRQ_STATUS;
+    match.sel[SEL_IRQ_ENABLE] = addr == REG_IRQ_ENABLE;
+    match.sel[SEL_ERR_STATUS] = addr == REG_ERR_STATUS;
+    match.sel[SEL_ERR_ADDR_LO] = addr == REG_ERR_ADDR_LO;
+    match.sel[SEL_ERR_ADDR_HI] = addr == REG_ERR_ADDR_HI;
+    match.sel[SEL_CARRIER_CAP] = addr == REG_CARRIER_CAP;
+    match.sel[SEL_ABORT] = addr == REG_ABORT;
+    match.sel[SEL_SLOT_DONE] = addr == REG_SLOT_DONE;
+    match.sel[SEL_ABORT_DONE] = addr == REG_ABORT_DONE;
+    match.sel[SEL_PROD_OVF] = addr == REG_PROD_OVF;
+    match.sel[SEL_RES_BASE_LO] = addr == REG_RES_BASE_LO;
+    match.sel[SEL_RES_BASE_HI] = addr == REG_RES_BASE_HI;
+    match.sel[SEL_RES_SIZE] = addr == REG_RES_SIZE;
+    match.sel[SEL_RES_PROD] = addr == REG_RES_PROD;
+    match.sel[SEL_RES_CONS] = addr == REG_RES_CONS;
+    match.sel[SEL_COAL_COUNT] = addr == REG_COAL_COUNT;
+    match.sel[SEL_COAL_TIMER] = addr == REG_COAL_TIMER;
+    match.sel[SEL_SLOT_NUM] = addr == REG_SLOT_NUM;
+    match.sel[SEL_SLOT_CTRL] = addr == REG_SLOT_CTRL;
+    match.arr[ARR_COMMIT] = addr == REG_COMMIT;
+    match.arr[ARR_CTX_STATUS] = addr == REG_CTX_STATUS;
+
+    // descriptor rings
+    match.sel[SEL_RING_BASE_LO] = in_ring && (ring_reg == RING_BASE_LO);
+    match.sel[SEL_RING_BASE_HI] = in_ring && (ring_reg == RING_BASE_HI);
+    match.sel[SEL_RING_SIZE] = in_ring && (ring_reg == RING_SIZE);
+    match.sel[SEL_RING_PROD] = in_ring && (ring_reg == RING_PROD);
+    match.sel[SEL_RING_CONS] = in_ring && (ring_reg == RING_CONS);
+
+    // per-carrier and per-entry arrays
+    match.arr[ARR_REGION] = aligned && in_array(addr, REG_REGION, NUM_CARRIERS, REG_BYTES);
+    match.arr[ARR_DEADLINE] = aligned && in_array(addr, REG_DEADLINE, NUM_CARRIERS, REG_BYTES);
+    match.arr[ARR_RNTI] = aligned && in_array(addr, REG_RNTI, NUM_RNTI, REG_BYTES);
+    match.arr[ARR_CNT] = aligned && in_array(addr, REG_CNT, NUM_CNT, REG_BYTES);
+    match.arr[ARR_GATE_AL] = aligned &&
+        in_array(addr, REG_GATE_AL, GATE_AL_NUM, REG_GATE_AL_STRIDE);
+    return match;
+  endfunction
+
+  reg_match_t                                      read_match;
+  logic       [       SEL_NUM-1:0][APB_DATA_W-1:0] sel_word;
+  logic       [       ARR_NUM-1:0][APB_DATA_W-1:0] arr_word;
+  logic       [    APB_DATA_W-1:0]                 read_value;
+  logic       [     CARRIER_W-1:0]                 read_ring;
+  logic       [     CARRIER_W-1:0]                 read_region;
+  logic       [     CARRIER_W-1:0]                 read_deadline;
+  logic       [       INDEX_W-1:0]                 read_rnti;
+  logic       [   CNT_INDEX_W-1:0]                 read_cnt;
+  logic       [       INDEX_W-1:0]                 read_gate_al_index;
+  logic       [GATE_AL_WORD_W-1:0]                 read_gate_al_word;
+  logic       [   GATE_AL_NUM-1:0]                 read_gate_al_sel;
+  axi_addr_t                                       read_base;
+
+  // Register words
   always_comb begin
-    read_ring          = setup_ring;
-    read_region        = CARRIER_W'(word_index(apb.paddr, REG_REGION));
-    read_deadline      = CARRIER_W'(word_index(apb.paddr, REG_DEADLINE));
-    read_rnti          = word_index(apb.paddr, REG_RNTI);
-    read_cnt           = CNT_INDEX_W'(word_index(apb.paddr, REG_CNT));
+    read_match = reg_match(apb.paddr);
+    read_ring = setup_ring;
+    read_region = CARRIER_W'(word_index(apb.paddr, REG_REGION));
+    read_deadline = CARRIER_W'(word_index(apb.paddr, REG_DEADLINE));
+    read_rnti = word_index(apb.paddr, REG_RNTI);
+    read_cnt = CNT_INDEX_W'(word_index(apb.paddr, REG_CNT));
     read_gate_al_index = word_index(apb.paddr, REG_GATE_AL);
-    read_gate_al_word  = read_gate_al_index[GATE_AL_WORD_W-1:0];
-    read_gate_al_sel   = GATE_AL_NUM'(1) << (read_gate_al_index >> GATE_AL_WORD_W);
-    read_base          = {ring_base_q[read_ring], RING_BASE_LSB'(0)};
-    read_value         = '0;
-    unique case (setup_hit.sel)
-      SEL_ID: begin
-        read_value[ID_BLOCK_LSB+:ID_BLOCK_W]   = ID_BLOCK;
-        read_value[ID_MAJOR_LSB+:ID_RELEASE_W] = ID_MAJOR;
-        read_value[ID_MINOR_LSB+:ID_RELEASE_W] = ID_MINOR;
-      end
-      SEL_BUILD: begin
-        read_value[BUILD_CORES_LSB+:BUILD_CORES_W] = BUILD_CORES_W'(NUM_CORES);
-        read_value[BUILD_PBCH_BIT]                 = PBCH_EN;
-        read_value[BUILD_GATE_BIT]                 = GATE_EN;
-      end
-      SEL_CTRL:         read_value[CTRL_ENABLE_BIT] = enable_q;
-      SEL_STATUS: begin
-        read_value[STATUS_IDLE_BIT] = ring.idle && res.idle && (abort_locked == '0);
-        read_value[STATUS_RES_FULL_BIT] = res.full;
-        read_value[STATUS_CTX_OPEN_LSB+:NUM_CTX] = ctx_valid_q | ctx_open_q;
-        read_value[STATUS_ABORT_PEND_LSB+:NUM_CARRIERS] = ring.abort_pending;
-      end
-      SEL_IRQ_STATUS:   read_value[IRQ_W-1:0] = irq_status_q;
-      SEL_IRQ_ENABLE:   read_value[IRQ_W-1:0] = irq_enable_q;
-      SEL_ERR_STATUS:   read_value[ERR_W-1:0] = err_status_q;
-      SEL_ERR_ADDR_LO:  read_value = err_addr_q[ADDR_LO_W-1:0];
-      SEL_ERR_ADDR_HI:  read_value[ADDR_HI_W-1:0] = err_addr_q[AXI_ADDR_W-1:ADDR_LO_W];
-      SEL_CARRIER_CAP:  read_value[CAP_W-1:0] = carrier_cap_q;
-      SEL_SLOT_DONE:    read_value[NUM_CTX-1:0] = slot_done_q;
-      SEL_ABORT_DONE:   read_value[NUM_CARRIERS-1:0] = abort_done_q;
-      SEL_PROD_OVF:     read_value[NUM_CARRIERS-1:0] = prod_ovf_q;
-      SEL_RES_BASE_LO:  read_value[ADDR_LO_W-1:RES_BASE_LSB] = res_base_q[ADDR_LO_W-1:RES_BASE_LSB];
-      SEL_RES_BASE_HI:  read_value[ADDR_HI_W-1:0] = res_base_q[AXI_ADDR_W-1:ADDR_LO_W];
-      SEL_RES_SIZE:     read_value[RING_LOG_W-1:0] = res_size_q;
-      // The writer clears RES_PROD one cycle after a RES_SIZE write
-      SEL_RES_PROD:     read_value[RING_IDX_W-1:0] = res_ring_reset_q ? '0 : res.prod;
-      SEL_RES_CONS:     read_value[RING_IDX_W-1:0] = res_cons_q;
-      SEL_COAL_COUNT:   read_value[COAL_COUNT_W-1:0] = coal_count_q;
-      SEL_COAL_TIMER:   read_value[COAL_TIMER_W-1:0] = coal_timer_q;
-      SEL_RING_BASE_LO: read_value = read_base[ADDR_LO_W-1:0];
-      SEL_RING_BASE_HI: read_value[ADDR_HI_W-1:0] = read_base[AXI_ADDR_W-1:ADDR_LO_W];
-      SEL_RING_SIZE:    read_value[RING_LOG_W-1:0] = ring_size_q[read_ring];
-      SEL_RING_PROD:    read_value[RING_IDX_W-1:0] = ring_prod_q[read_ring];
-      SEL_RING_CONS:    read_value[RING_IDX_W-1:0] = ring.cons[read_ring];
-      SEL_SLOT_NUM:     read_value[SLOT_W-1:0] = shadow_q.slot;
-      SEL_SLOT_CTRL: begin
-        read_value[SLOT_CTRL_ET_BIT]   = shadow_q.et_en;
-        read_value[SLOT_CTRL_GATE_BIT] = shadow_q.gate_en;
-      end
-      default:          ;
-    endcase
+    read_gate_al_word = read_gate_al_index[GATE_AL_WORD_W-1:0];
+    read_gate_al_sel = GATE_AL_NUM'(1) << (read_gate_al_index >> GATE_AL_WORD_W);
+    read_base = {ring_base_q[read_ring], RING_BASE_LSB'(0)};
+    sel_word = '0;
+    arr_word = '0;
 
-    unique case (setup_hit.arr)
-      ARR_CTX_STATUS: begin
-        read_value[NUM_CTX-1:0] = ctx_valid_q | ctx_open_q;
-        for (int x = 0; x < NUM_CTX; x++) begin
-          read_value[CTX_STATUS_SLOT_LSB+SLOT_W*x+:SLOT_W] = cfg_q[x].slot;
-        end
+    sel_word[SEL_ID][ID_BLOCK_LSB+:ID_BLOCK_W] = ID_BLOCK;
+    sel_word[SEL_ID][ID_MAJOR_LSB+:ID_RELEASE_W] = ID_MAJOR;
+    sel_word[SEL_ID][ID_MINOR_LSB+:ID_RELEASE_W] = ID_MINOR;
+    sel_word[SEL_BUILD][BUILD_CORES_LSB+:BUILD_CORES_W] = BUILD_CORES_W'(NUM_CORES);
+    sel_word[SEL_BUILD][BUILD_PBCH_BIT] = PBCH_EN;
+    sel_word[SEL_BUILD][BUILD_GATE_BIT] = GATE_EN;
+    sel_word[SEL_CTRL][CTRL_ENABLE_BIT] = enable_q;
+    sel_word[SEL_STATUS][STATUS_IDLE_BIT] = ring.idle && res.idle && (abort_locked == '0);
+    sel_word[SEL_STATUS][STATUS_RES_FULL_BIT] = res.full;
+    sel_word[SEL_STATUS][STATUS_CTX_OPEN_LSB+:NUM_CTX] = ctx_valid_q | ctx_open_q;
+    sel_word[SEL_STATUS][STATUS_ABORT_PEND_LSB+:NUM_CARRIERS] = ring.abort_pending;
+    sel_word[SEL_IRQ_STATUS][IRQ_W-1:0] = irq_status_q;
+    sel_word[SEL_IRQ_ENABLE][IRQ_W-1:0] = irq_enable_q;
+    sel_word[SEL_ERR_STATUS][ERR_W-1:0] = err_status_q;
+    sel_word[SEL_ERR_ADDR_LO] = err_addr_q[ADDR_LO_W-1:0];
+    sel_word[SEL_ERR_ADDR_HI][ADDR_HI_W-1:0] = err_addr_q[AXI_ADDR_W-1:ADDR_LO_W];
+    sel_word[SEL_CARRIER_CAP][CAP_W-1:0] = carrier_cap_q;
+    sel_word[SEL_SLOT_DONE][NUM_CTX-1:0] = slot_done_q;
+    sel_word[SEL_ABORT_DONE][NUM_CARRIERS-1:0] = abort_done_q;
+    sel_word[SEL_PROD_OVF][NUM_CARRIERS-1:0] = prod_ovf_q;
+    sel_word[SEL_RES_BASE_LO][ADDR_LO_W-1:RES_BASE_LSB] = res_base_q[ADDR_LO_W-1:RES_BASE_LSB];
+    sel_word[SEL_RES_BASE_HI][ADDR_HI_W-1:0] = res_base_q[AXI_ADDR_W-1:ADDR_LO_W];
+    sel_word[SEL_RES_SIZE][RING_LOG_W-1:0] = res_size_q;
+    // The writer clears RES_PROD one cycle after a RES_SIZE write
+    sel_word[SEL_RES_PROD][RING_IDX_W-1:0] = res_ring_reset_q ? '0 : res.prod;
+    sel_word[SEL_RES_CONS][RING_IDX_W-1:0] = res_cons_q;
+    sel_word[SEL_COAL_COUNT][COAL_COUNT_W-1:0] = coal_count_q;
+    sel_word[SEL_COAL_TIMER][COAL_TIMER_W-1:0] = coal_timer_q;
+    sel_word[SEL_RING_BASE_LO] = read_base[ADDR_LO_W-1:0];
+    sel_word[SEL_RING_BASE_HI][ADDR_HI_W-1:0] = read_base[AXI_ADDR_W-1:ADDR_LO_W];
+    sel_word[SEL_RING_SIZE][RING_LOG_W-1:0] = ring_size_q[read_ring];
+    sel_word[SEL_RING_PROD][RING_IDX_W-1:0] = ring_prod_q[read_ring];
+    sel_word[SEL_RING_CONS][RING_IDX_W-1:0] = ring.cons[read_ring];
+    sel_word[SEL_SLOT_NUM][SLOT_W-1:0] = shadow_q.slot;
+    sel_word[SEL_SLOT_CTRL][SLOT_CTRL_ET_BIT] = shadow_q.et_en;
+    sel_word[SEL_SLOT_CTRL][SLOT_CTRL_GATE_BIT] = shadow_q.gate_en;
+
+    arr_word[ARR_CTX_STATUS][NUM_CTX-1:0] = ctx_valid_q | ctx_open_q;
+    for (int x = 0; x < NUM_CTX; x++) begin
+      arr_word[ARR_CTX_STATUS][CTX_STATUS_SLOT_LSB+SLOT_W*x+:SLOT_W] = cfg_q[x].slot;
+    end
+    arr_word[ARR_REGION][REGION_BASE_LSB+:REGION_BASE_W] = shadow_q.region_base[read_region];
+    arr_word[ARR_REGION][REGION_SIZE_LSB+:CCE_CNT_W] = shadow_q.region_size[read_region];
+    arr_word[ARR_DEADLINE][DEADLINE_W-1:0] = shadow_q.deadline[read_deadline];
+    arr_word[ARR_RNTI][RNTI_W-1:0] = shadow_q.rnti[read_rnti];
+    arr_word[ARR_CNT] = cnt_q[read_cnt];
+    for (int a = 0; a < GATE_AL_NUM; a++) begin
+      if (read_gate_al_sel[a]) begin
+        arr_word[ARR_GATE_AL] = gate_al_read(shadow_q.gate_al[a], read_gate_al_word);
       end
-      ARR_REGION: begin
-        read_value[REGION_BASE_LSB+:REGION_BASE_W] = shadow_q.region_base[read_region];
-        read_value[REGION_SIZE_LSB+:CCE_CNT_W]     = shadow_q.region_size[read_region];
-      end
-      ARR_DEADLINE: read_value[DEADLINE_W-1:0] = shadow_q.deadline[read_deadline];
-      ARR_RNTI:     read_value[RNTI_W-1:0] = shadow_q.rnti[read_rnti];
-      ARR_CNT:      read_value = cnt_q[read_cnt];
-      ARR_GATE_AL: begin
-        for (int a = 0; a < GATE_AL_NUM; a++) begin
-          if (read_gate_al_sel[a]) begin
-            read_value = gate_al_read(shadow_q.gate_al[a], read_gate_al_word);
-          end
-        end
-      end
-      default:      ;
-    endcase
+    end
+  end
+
+  // AND-OR mux over the words
+  always_comb begin
+    sel_vec_t sel_column;
+    arr_vec_t arr_column;
+    for (int b = 0; b < APB_DATA_W; b++) begin
+      for (int i = 0; i < SEL_NUM; i++) sel_column[i] = sel_word[i][b];
+      for (int i = 0; i < ARR_NUM; i++) arr_column[i] = arr_word[i][b];
+      read_value[b] = ((read_match.sel & sel_column) != '0) || ((read_match.arr & arr_column) != '0);
+    end
   end
 
   always_ff @(posedge clk) begin
