@@ -40,6 +40,9 @@ module ksc_sched_retire
   logic                        act_q;
   logic        [   CORE_W-1:0] act_core_q;
   entry_vec_t                  rem_q;
+  entry_vec_t                  rem_now;
+  logic                        fired_q;
+  entry_idx_t                  fired_idx_q;
   dec_status_e                 status_q;
   logic        [NUM_CORES-1:0] res_ready_q;
   logic        [NUM_CORES-1:0] offer;
@@ -61,8 +64,12 @@ module ksc_sched_retire
     accept = !act_q && (offer != '0);
   end
 
+  // A hand-off clears its member from rem_q one cycle later, through rem_now, to keep the
+  // writer's ready off the 64 member flops. No clear is pending after an accept.
+  assign rem_now   = rem_q & ~(fired_q ? (entry_vec_t'(1) << fired_idx_q) : '0);
+
   // Result accept and release
-  assign last_fire = act_q && fire && ((rem_q & ~fire_vec) == '0);
+  assign last_fire = act_q && fire && ((rem_now & ~fire_vec) == '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -85,15 +92,15 @@ module ksc_sched_retire
     if (accept) begin
       rem_q    <= core.head_members[accept_core];
       status_q <= core.res_status[accept_core];
-    end else if (fire) begin
-      rem_q <= rem_q & ~fire_vec;
+    end else begin
+      rem_q <= rem_now;
     end
   end
 
   // Core and table ports
   assign core.res_ready = res_ready_q;
   assign core.pop       = res_ready_q;
-  assign ret.members    = act_q ? rem_q : '0;
+  assign ret.members    = act_q ? rem_now : '0;
 
   // ==========================================================================
   // Best RNTI order of the active result
@@ -374,6 +381,19 @@ module ksc_sched_retire
   assign free.valid   = fire;
   assign free.idx     = out_idx_q;
   assign free.carrier = out_q.carrier;
+
+  // Member clear of rem_now
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fired_q <= 1'b0;
+    end else begin
+      fired_q <= fire && !accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fired_idx_q <= out_idx_q;
+  end
 
   logic early_q;
   logic gate_q;
