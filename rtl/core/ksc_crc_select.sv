@@ -27,75 +27,75 @@ module ksc_crc_select
     return (1 << CRC_IDX_W)'(acc);
   endfunction
 
-  localparam int POS_NUM = 1 << CRC_IDX_W;
-  typedef logic [POS_NUM-1:0] pos_vec_t;
-
-  // Payload columns and node checks per path
-  logic     [LIST_SIZE-1:0][   CRC_W-1:0] node_xor;
-  logic     [LIST_SIZE-1:0][   CRC_W-1:0] acc_next;
-  logic     [LIST_SIZE-1:0][NUM_RNTI-1:0] mask_next;
-  logic     [LIST_SIZE-1:0]               failed_next;
-  pos_vec_t [LIST_SIZE-1:0]               plain_fail0;
-  pos_vec_t [LIST_SIZE-1:0]               plain_fail1;
-  pos_vec_t [LIST_SIZE-1:0][NUM_RNTI-1:0] rnti_fail0;
-  pos_vec_t [LIST_SIZE-1:0][NUM_RNTI-1:0] rnti_fail1;
+  // Payload columns and CRC entries of the node
+  logic [LIST_SIZE-1:0][    CRC_W-1:0]               node_xor;
+  logic [LIST_SIZE-1:0][    CRC_W-1:0]               acc_next;
+  logic [LIST_SIZE-1:0][ NUM_RNTI-1:0]               mask_next;
+  logic [LIST_SIZE-1:0]                              failed_next;
+  logic [NODE_BITS-1:0]                              check_plain;
+  logic [NODE_BITS-1:0]                              check_rnti;
+  logic [LIST_SIZE-1:0][NODE_BITS-1:0]               acc_bit;
+  logic [LIST_SIZE-1:0][NODE_BITS-1:0]               demand;
+  logic [LIST_SIZE-1:0][NODE_BITS-1:0][NUM_RNTI-1:0] rnti_want;
 
   // The interleaver puts every payload bit that a CRC bit depends on ahead of it, so a later
   // payload bit of the same node has a zero in that CRC bit's column. Every CRC bit of a node
-  // is therefore checked against the accumulator after all of the node's payload bits. The
-  // checks are formed per accumulator position from the child's bits alone, as the positions
-  // that fail with a 0 and with a 1 there, so that only a select follows the parent's mux.
+  // is therefore checked against the accumulator after all of the node's payload bits. Each
+  // entry's accumulator bit is read from every path, and the value that it must hold is formed
+  // from the child's bits, so that only a select and a compare follow the parent's index.
   always_comb begin
-    logic     [CRC_IDX_W-1:0] j;
-    logic     [CRC_IDX_W-1:0] pos;
-    logic                     demand;
-    pos_vec_t                 rnti_need0;
-    pos_vec_t                 rnti_need1;
-    pos_vec_t [ NUM_RNTI-1:0] rnti_bits;
-
-    // RNTI bit at each position
-    for (int q = 0; q < POS_NUM; q++) begin
-      j = CRC_IDX_W'(CRC_W - 1) - CRC_IDX_W'(q);
-      for (int r = 0; r < NUM_RNTI; r++) begin
-        rnti_bits[r][q] = ctl.rnti[r][RNTI_IDX_W'(RNTI_W-1+CRC_UNMASKED)-RNTI_IDX_W'(j)];
+    logic [CRC_IDX_W-1:0] j;
+    logic [CRC_IDX_W-1:0] pos;
+    logic [ NUM_RNTI-1:0] rnti_bit;
+    logic [NODE_BITS-1:0] is_check;
+    logic [NODE_BITS-1:0] payload;
+    logic [NODE_BITS-1:0] column;
+    // Payload columns
+    for (int e = 0; e < NODE_BITS; e++) begin
+      payload[e] = bits.node_end && (e < int'(bits.count)) && !info.entry[e].is_crc;
+    end
+    for (int t = 0; t < LIST_SIZE; t++) begin
+      node_xor[t] = '0;
+      for (int e = 0; e < NODE_BITS; e++) begin
+        if (payload[e] && bits.dbits[t][e]) node_xor[t] = node_xor[t] ^ info.entry[e].value;
       end
     end
 
-    for (int t = 0; t < LIST_SIZE; t++) begin
-      node_xor[t] = '0;
-      plain_fail0[t] = '0;
-      plain_fail1[t] = '0;
-      rnti_need0 = '0;
-      rnti_need1 = '0;
-      // Payload columns of the child
-      for (int e = 0; e < NODE_BITS; e++) begin
-        if (bits.node_end && (e < int'(bits.count)) && !info.entry[e].is_crc &&
-            bits.dbits[t][e]) begin
-          node_xor[t] = node_xor[t] ^ info.entry[e].value;
-        end
-      end
-
-      // CRC bits against the parent
-      for (int e = 0; e < NODE_BITS; e++) begin
-        // CRC bit indices stop at 23, so the padded and cut indices below stay in range
-        j      = info.entry[e].value[CRC_IDX_W-1:0];
-        pos    = CRC_IDX_W'(CRC_W - 1) - j;
-        demand = bits.dbits[t][e] ^ acc_pad(node_xor[t]) [pos];
-        if (bits.node_end && (e < int'(bits.count)) && info.entry[e].is_crc) begin
-          if (ctl.pbch || (j < CRC_IDX_W'(CRC_UNMASKED))) begin
-            if (demand) plain_fail0[t][pos] = 1'b1;
-            else plain_fail1[t][pos] = 1'b1;
-          end else begin
-            if (demand) rnti_need1[pos] = 1'b1;
-            else rnti_need0[pos] = 1'b1;
-          end
-        end
-      end
-
+    // CRC bits of the node
+    for (int e = 0; e < NODE_BITS; e++) begin
+      // CRC bit indices stop at 23, so the padded and cut indices below stay in range
+      j              = info.entry[e].value[CRC_IDX_W-1:0];
+      pos            = CRC_IDX_W'(CRC_W - 1) - j;
+      is_check[e]    = bits.node_end && (e < int'(bits.count)) && info.entry[e].is_crc;
+      check_plain[e] = is_check[e] && (ctl.pbch || (j < CRC_IDX_W'(CRC_UNMASKED)));
+      check_rnti[e]  = is_check[e] && !(ctl.pbch || (j < CRC_IDX_W'(CRC_UNMASKED)));
       for (int r = 0; r < NUM_RNTI; r++) begin
-        rnti_fail0[t][r] = (rnti_need1 & ~rnti_bits[r]) | (rnti_need0 & rnti_bits[r]);
-        rnti_fail1[t][r] = (rnti_need1 & rnti_bits[r]) | (rnti_need0 & ~rnti_bits[r]);
+        rnti_bit[r] = ctl.rnti[r][RNTI_IDX_W'(RNTI_W-1+CRC_UNMASKED)-RNTI_IDX_W'(j)];
       end
+      for (int c = 0; c < NODE_BITS; c++) column[c] = acc_pad(info.entry[c].value) [pos];
+      for (int l = 0; l < LIST_SIZE; l++) acc_bit[l][e] = acc_pad(acc_q[l]) [pos];
+      for (int t = 0; t < LIST_SIZE; t++) begin
+        demand[t][e]    = bits.dbits[t][e] ^ (^(payload & bits.dbits[t] & column));
+        rnti_want[t][e] = rnti_bit ^ {NUM_RNTI{demand[t][e]}};
+      end
+    end
+  end
+
+  // Parent select
+  always_comb begin
+    logic [  PATH_W-1:0] p;
+    logic [NUM_RNTI-1:0] keep;
+    for (int t = 0; t < LIST_SIZE; t++) begin
+      p              = bits.parent[t];
+      acc_next[t]    = acc_q[p] ^ node_xor[t];
+      failed_next[t] = failed_q[p];
+      keep           = '1;
+      for (int e = 0; e < NODE_BITS; e++) begin
+        if (check_plain[e] && (acc_bit[p][e] != demand[t][e])) failed_next[t] = 1'b1;
+        if (check_rnti[e]) keep = keep & ~(rnti_want[t][e] ^{NUM_RNTI{acc_bit[p][e]}});
+      end
+      mask_next[t] = mask_q[p] & keep;
+      if (bits.node_end && !ctl.pbch && (mask_next[t] == '0)) failed_next[t] = 1'b1;
     end
   end
 
@@ -167,24 +167,8 @@ module ksc_crc_select
   assign final_res.rnti  = result_q;
 
   // ==========================================================================
-  // Path update
+  // Path registers
   // ==========================================================================
-
-  always_comb begin
-    logic     [PATH_W-1:0] p;
-    pos_vec_t              acc;
-    for (int t = 0; t < LIST_SIZE; t++) begin
-      p              = bits.parent[t];
-      acc            = acc_pad(acc_q[p]);
-      acc_next[t]    = acc_q[p] ^ node_xor[t];
-      failed_next[t] = failed_q[p] || (((acc & plain_fail1[t]) | (~acc & plain_fail0[t])) != '0);
-      for (int r = 0; r < NUM_RNTI; r++) begin
-        mask_next[t][r] = mask_q[p][r] &&
-            (((acc & rnti_fail1[t][r]) | (~acc & rnti_fail0[t][r])) == '0);
-      end
-      if (bits.node_end && !ctl.pbch && (mask_next[t] == '0)) failed_next[t] = 1'b1;
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
