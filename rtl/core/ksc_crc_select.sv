@@ -27,77 +27,77 @@ module ksc_crc_select
     return (1 << CRC_IDX_W)'(acc);
   endfunction
 
-  // Payload columns per path
-  logic [LIST_SIZE-1:0][   CRC_W-1:0] node_xor;
-  logic [LIST_SIZE-1:0][   CRC_W-1:0] acc_next;
-  logic [LIST_SIZE-1:0][NUM_RNTI-1:0] mask_next;
-  logic [LIST_SIZE-1:0]               failed_next;
+  // Payload columns and CRC entries of the node
+  logic [LIST_SIZE-1:0][    CRC_W-1:0]               node_xor;
+  logic [LIST_SIZE-1:0][    CRC_W-1:0]               acc_next;
+  logic [LIST_SIZE-1:0][ NUM_RNTI-1:0]               mask_next;
+  logic [LIST_SIZE-1:0]                              failed_next;
+  logic [NODE_BITS-1:0]                              check_plain;
+  logic [NODE_BITS-1:0]                              check_rnti;
+  logic [LIST_SIZE-1:0][NODE_BITS-1:0]               acc_bit;
+  logic [LIST_SIZE-1:0][NODE_BITS-1:0]               demand;
+  logic [LIST_SIZE-1:0][NODE_BITS-1:0][NUM_RNTI-1:0] rnti_want;
 
   // The interleaver puts every payload bit that a CRC bit depends on ahead of it, so a later
   // payload bit of the same node has a zero in that CRC bit's column. Every CRC bit of a node
-  // is therefore checked against the accumulator after all of the node's payload bits.
+  // is therefore checked against the accumulator after all of the node's payload bits. Each
+  // entry's accumulator bit is read from every path, and the value that it must hold is formed
+  // from the child's bits, so that only a select and a compare follow the parent's index.
   always_comb begin
-    logic [   PATH_W-1:0] p;
     logic [CRC_IDX_W-1:0] j;
-    logic                 expect_bit;
-    j          = '0;
-    expect_bit = 1'b0;
+    logic [CRC_IDX_W-1:0] pos;
+    logic [ NUM_RNTI-1:0] rnti_bit;
+    logic [NODE_BITS-1:0] is_check;
+    logic [NODE_BITS-1:0] payload;
+    logic [NODE_BITS-1:0] column;
+    // Payload columns
+    for (int e = 0; e < NODE_BITS; e++) begin
+      payload[e] = bits.node_end && (e < int'(bits.count)) && !info.entry[e].is_crc;
+    end
+    for (int t = 0; t < LIST_SIZE; t++) begin
+      node_xor[t] = '0;
+      for (int e = 0; e < NODE_BITS; e++) begin
+        if (payload[e] && bits.dbits[t][e]) node_xor[t] = node_xor[t] ^ info.entry[e].value;
+      end
+    end
+
+    // CRC bits of the node
+    for (int e = 0; e < NODE_BITS; e++) begin
+      // CRC bit indices stop at 23, so the padded and cut indices below stay in range
+      j              = info.entry[e].value[CRC_IDX_W-1:0];
+      pos            = CRC_IDX_W'(CRC_W - 1) - j;
+      is_check[e]    = bits.node_end && (e < int'(bits.count)) && info.entry[e].is_crc;
+      check_plain[e] = is_check[e] && (ctl.pbch || (j < CRC_IDX_W'(CRC_UNMASKED)));
+      check_rnti[e]  = is_check[e] && !(ctl.pbch || (j < CRC_IDX_W'(CRC_UNMASKED)));
+      for (int r = 0; r < NUM_RNTI; r++) begin
+        rnti_bit[r] = ctl.rnti[r][RNTI_IDX_W'(RNTI_W-1+CRC_UNMASKED)-RNTI_IDX_W'(j)];
+      end
+      for (int c = 0; c < NODE_BITS; c++) column[c] = acc_pad(info.entry[c].value) [pos];
+      for (int l = 0; l < LIST_SIZE; l++) acc_bit[l][e] = acc_pad(acc_q[l]) [pos];
+      for (int t = 0; t < LIST_SIZE; t++) begin
+        demand[t][e]    = bits.dbits[t][e] ^ (^(payload & bits.dbits[t] & column));
+        rnti_want[t][e] = rnti_bit ^ {NUM_RNTI{demand[t][e]}};
+      end
+    end
+  end
+
+  // Parent select
+  always_comb begin
+    logic [  PATH_W-1:0] p;
+    logic [NUM_RNTI-1:0] keep;
     for (int t = 0; t < LIST_SIZE; t++) begin
       p              = bits.parent[t];
-      node_xor[t]    = '0;
-      acc_next[t]    = acc_q[p];
-      mask_next[t]   = mask_q[p];
+      acc_next[t]    = acc_q[p] ^ node_xor[t];
       failed_next[t] = failed_q[p];
-      if (bits.node_end) begin
-        for (int e = 0; e < NODE_BITS; e++) begin
-          if ((e < int'(bits.count)) && !info.entry[e].is_crc && bits.dbits[t][e]) begin
-            node_xor[t] = node_xor[t] ^ info.entry[e].value;
-          end
-        end
-        acc_next[t] = acc_next[t] ^ node_xor[t];
-        for (int e = 0; e < NODE_BITS; e++) begin
-          // CRC bit indices stop at 23, so the padded and cut indices below stay in range
-          j          = info.entry[e].value[CRC_IDX_W-1:0];
-          expect_bit = acc_pad(acc_next[t]) [CRC_IDX_W'(CRC_W-1)-j];
-          if ((e < int'(bits.count)) && info.entry[e].is_crc) begin
-            if (ctl.pbch || (j < CRC_IDX_W'(CRC_UNMASKED))) begin
-              if (bits.dbits[t][e] != expect_bit) failed_next[t] = 1'b1;
-            end else begin
-              for (int r = 0; r < NUM_RNTI; r++) begin
-                if (ctl.rnti[r][RNTI_IDX_W'(RNTI_W-1+CRC_UNMASKED)-RNTI_IDX_W'(j)] != (bits.dbits[t][e] ^ expect_bit)) begin
-                  mask_next[t][r] = 1'b0;
-                end
-              end
-            end
-          end
-        end
-        if (!ctl.pbch && (mask_next[t] == '0)) failed_next[t] = 1'b1;
+      keep           = '1;
+      for (int e = 0; e < NODE_BITS; e++) begin
+        if (check_plain[e] && (acc_bit[p][e] != demand[t][e])) failed_next[t] = 1'b1;
+        if (check_rnti[e]) keep = keep & ~(rnti_want[t][e] ^{NUM_RNTI{acc_bit[p][e]}});
       end
+      mask_next[t] = mask_q[p] & keep;
+      if (bits.node_end && !ctl.pbch && (mask_next[t] == '0)) failed_next[t] = 1'b1;
     end
   end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      acc_q    <= '0;
-      mask_q   <= '0;
-      failed_q <= '0;
-      live_q   <= '0;
-    end else if (ctl.init) begin
-      for (int t = 0; t < LIST_SIZE; t++) begin
-        acc_q[t]  <= ctl.pbch ? '0 : ctl.crc_seed;
-        mask_q[t] <= ctl.rnti_mask;
-      end
-      failed_q <= '0;
-      live_q   <= LIST_SIZE'(1);
-    end else if (bits.valid) begin
-      acc_q    <= acc_next;
-      mask_q   <= mask_next;
-      failed_q <= failed_next;
-      live_q   <= bits.live;
-    end
-  end
-
-  assign bits.all_failed = &(failed_q | ~live_q);
 
   // ==========================================================================
   // Survivor choice
@@ -165,5 +165,32 @@ module ksc_crc_select
 
   assign final_res.valid = done_q;
   assign final_res.rnti  = result_q;
+
+  // ==========================================================================
+  // Path registers
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acc_q    <= '0;
+      mask_q   <= '0;
+      failed_q <= '0;
+      live_q   <= '0;
+    end else if (ctl.init) begin
+      for (int t = 0; t < LIST_SIZE; t++) begin
+        acc_q[t]  <= ctl.pbch ? '0 : ctl.crc_seed;
+        mask_q[t] <= ctl.rnti_mask;
+      end
+      failed_q <= '0;
+      live_q   <= LIST_SIZE'(1);
+    end else if (bits.valid) begin
+      acc_q    <= acc_next;
+      mask_q   <= mask_next;
+      failed_q <= failed_next;
+      live_q   <= bits.live;
+    end
+  end
+
+  assign bits.all_failed = &(failed_q | ~live_q);
 
 endmodule
