@@ -170,8 +170,17 @@ $(FORMAL_DIR)/%.rc: dv/formal/%.sby
 # Mutants, each on a copy of the tree, against the test named in its row
 # ============================================================================
 
+# Equivalence proofs are left to make mutants-equiv, and their rows are reported as not proved.
+# Tests that pass in make test of the same tree are not run again on the unchanged copy.
+MUTANT_PROOF_ROWS := $(sort $(basename $(notdir $(wildcard dv/mutants/equiv/M*.eqy dv/mutants/equiv/M*.ys))))
+
+.PHONY: mutants-equiv
+
 mutants: $(BUILD)/frames
-	dv/mutants/run.sh
+	BASE_SIM=$(SIM_BUILD) dv/mutants/run.sh
+
+mutants-equiv: $(BUILD)/frames
+	PROVE=1 ONLY="^($(subst $(eval) ,|,$(MUTANT_PROOF_ROWS)))$$" dv/mutants/run.sh
 
 # ============================================================================
 # Synthesis of the default build with a timing summary

@@ -4,6 +4,9 @@
 # ----------------------------------------------------------------------------
 # Usage: run.sh [UNIT_REGEX]; ONLY=ID_REGEX picks rows, JOBS sets the parallel runs (default:
 # the number of processors), MUTANT_TIMEOUT the wall-clock limit of one test run in seconds.
+# PROVE=1 runs the equivalence proofs of dv/mutants/equiv, which are skipped otherwise.
+# BASE_SIM names the log folder of a make test run of this tree, whose passes stand for the runs
+# on the unchanged copy.
 # The rows are deliberate test bugs. Each is applied to its own copy of the tree under
 # build/mutants/ID, and the product sources are never changed. Exits 1 on any row that neither
 # is killed, nor proved equivalent, nor waived, on a row that does not build and on a test that
@@ -16,6 +19,9 @@ filter=${1:-.}
 only=${ONLY:-.}
 jobs=${JOBS:-$(nproc)}
 limit=${MUTANT_TIMEOUT:-600}
+prove=${PROVE:-0}
+base_sim=${BASE_SIM:-}
+[[ -z $base_sim ]] || base_sim=$(realpath -m "$base_sim")
 run_sim=tools/run_sim.sh
 root=$PWD
 out=$root/build/mutants
@@ -39,6 +45,16 @@ if [[ ${1:-} == --run ]]; then
   copy=$out/$row
   if [[ $row != base && -f $copy/killed ]]; then
     echo "skipped, row already killed" >"$copy/verdict/$name"
+    exit 0
+  fi
+  # A pass of make test on this tree stands for the unchanged copy, when no source is newer
+  # than its log. Anything else runs again.
+  reused=$base_sim/$name.log
+  if [[ $row == base && -n $base_sim && -f $reused ]] &&
+    read -r status secs 2>/dev/null <"$base_sim/$name.status" && ((status == 0)) &&
+    grep -q "TEST PASSED" "$reused" &&
+    [[ -z $(find rtl dv tools Makefile build/frames -newer "$reused" -print -quit) ]]; then
+    echo "passed 0 $secs reused" >"$copy/verdict/$name"
     exit 0
   fi
   start=$(date +%s)
@@ -180,7 +196,7 @@ for id in "${rows[@]}"; do
   done
   targets+=("${runs[@]}")
   proof=$(ls dv/mutants/equiv/"$id".{eqy,ys} 2>/dev/null)
-  [[ -n $proof ]] || continue
+  [[ -n $proof && $prove == 1 ]] || continue
   proofs+=("$id")
   rules+=("$id/prove: ${runs[*]}" "	+@$root/dv/mutants/run.sh --prove $id $proof")
 done
@@ -213,13 +229,15 @@ for name in "${!base_tests[@]}"; do
     base_failed=1
   fi
 done
+reused=$(grep -l " reused$" "$out"/base/verdict/* 2>/dev/null | wc -l)
+((reused == 0)) || echo "$reused tests on the unchanged tree take their pass from make test in $base_sim"
 waived_count=$(grep -cE '^M[0-9]+ ' "$waived" 2>/dev/null)
 if ((${waived_count:-0} > 2)); then
   echo "waived.txt holds $waived_count rows, at most two may be waived"
   base_failed=1
 fi
 
-killed=0 equivalent=0 waived_rows=0 survived=0 nobuild=0 timeouts=0
+killed=0 equivalent=0 unproved=0 waived_rows=0 survived=0 nobuild=0 timeouts=0
 for id in "${rows[@]}"; do
   copy=$out/$id
   IFS=$'\t' read -r _ unit file new <"$copy/row"
@@ -245,7 +263,11 @@ for id in "${rows[@]}"; do
   [[ $all == *" missing "* ]] && note="$note (a test left no verdict)"
   [[ $all == *" crashed "* ]] && note="$note (a test ended without a check failing, no kill)"
   proof=$(ls dv/mutants/equiv/"$id".{eqy,ys} 2>/dev/null)
-  if [[ -n $proof ]]; then
+  if [[ -n $proof && $prove != 1 && -z $note ]]; then
+    echo "NOT PROVED $id $unit, not proved in this run, no test killed it ($proof, make mutants-equiv)"
+    unproved=$((unproved + 1)); continue
+  fi
+  if [[ -n $proof && $prove == 1 ]]; then
     read -r status secs 2>/dev/null <"$copy/proof.status" || status=missing
     if [[ $status == 0 ]] && { [[ -f $copy/equiv/$id/PASS ]] && grep -q "DONE (PASS" "$copy/proof.log" ||
       grep -q "Equivalence successfully proven" "$copy/equiv/yosys.log" 2>/dev/null; }; then
@@ -263,7 +285,7 @@ for id in "${rows[@]}"; do
 done
 
 echo "rows $((${#rows[@]} + ${#gone[@]} + ${#broken[@]})): killed $killed, equivalent $equivalent," \
-  "waived $waived_rows, survived $survived ($timeouts with a time-out), not built $nobuild," \
+  "not proved in this run $unproved, waived $waived_rows, survived $survived ($timeouts with a time-out), not built $nobuild," \
   "gone ${#gone[@]}, not decided ${#broken[@]}; $(($(date +%s) - start_all))s"
 ((${#gone[@]} == 0)) || echo "gone rows must leave the table: ${gone[*]}"
 ((${#rows[@]} + ${#broken[@]} > 0)) || { echo "no mutant ran"; exit 1; }
