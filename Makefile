@@ -53,8 +53,12 @@ test-header:
 	@mkdir -p $(BUILD)/header
 	$(PYTHON) dv/unit/regs/check_header.py
 
+# With SIM_ONCE=1 the simulator runs only the tests that the coverage run leaves out, and the
+# coverage run checks the rest. make sets it when test and coverage are both goals.
+SIM_ONCE ?= $(if $(and $(filter test test-sim,$(MAKECMDGOALS)),$(filter coverage,$(MAKECMDGOALS))),1)
+
 test-sim: $(BUILD)/frames
-	dv/run_tests.sh dv/tests.txt "$(TESTS)"
+	RUN_ONLY="$(if $(SIM_ONCE),$(COVERAGE_OMIT))" dv/run_tests.sh dv/tests.txt "$(TESTS)"
 
 # Full use cases 2 and 3, outside continuous integration
 full: $(BUILD)/frames
@@ -120,8 +124,12 @@ elab-%:
 # Coverage in Verilator, the test list of test-sim, JOBS at a time
 # ============================================================================
 
-# Tests left out of the coverage run, with the reason in dv/coverage.rst
-COVERAGE_OMIT ?= top_one_core_uc1|top_one_core_uc3|top_no_gate_uc1|top_no_gate_uc3
+# Tests left out of the coverage run, with the reason in dv/coverage.rst. They are the tests that
+# the simulator runs when SIM_ONCE is set.
+COVERAGE_OMIT_TESTS := top_one_core_uc1 top_one_core_uc3 top_no_gate_uc1 top_no_gate_uc3 \
+                       top_no_pbch_abort_stalled top_no_pbch_uc1 top_no_pbch_uc3 top_no_pbch_pbch \
+                       ring_size_inflight ring_size_zero regs_write_visible
+COVERAGE_OMIT       ?= $(subst $(eval) ,|,$(strip $(COVERAGE_OMIT_TESTS)))
 
 coverage: $(BUILD)/frames
 	COVERAGE_OMIT="$(COVERAGE_OMIT)" dv/coverage.sh dv/tests.txt "$(TESTS)"

@@ -7,10 +7,13 @@
 # the simulator exits 0 and the log holds the line "TEST PASSED". A test named in the README's
 # known-issues list as "Failing test ``NAME``" may fail without failing the run; it is reported
 # either way. Tests run JOBS at a time (default: the number of processors), the longest first
-# by the seconds in dv/test_seconds.txt, and a test missing there first of all.
+# by the seconds in dv/test_seconds.txt, and a test missing there first of all. When RUN_ONLY
+# is set (a regular expression matched in full), the other selected tests are only listed,
+# because the coverage run checks them (SIM_ONCE in the Makefile).
 set -u
 list=$1
 filter=${2:-}
+run_only=${RUN_ONLY:-}
 run_sim=${RUN_SIM:-tools/run_sim.sh}
 out=${SIM_BUILD:-build/sim}
 jobs=${JOBS:-$(nproc)}
@@ -19,12 +22,17 @@ known_names=$(tr '\n' ' ' <README.rst 2>/dev/null | grep -oE 'Failing test +``[^
 mkdir -p "$out"
 
 # Selected tests
-selected=()
+selected=() elsewhere=()
 while read -r name rest; do
   [[ -z "$name" || "$name" == \#* ]] && continue
   [[ -n "$filter" && ! "$name" =~ $filter ]] && continue
+  if [[ -n "$run_only" && ! "$name" =~ ^($run_only)$ ]]; then elsewhere+=("$name"); continue; fi
   selected+=("$name $rest")
 done <"$list"
+if (( ${#elsewhere[@]} > 0 )); then
+  echo "${#elsewhere[@]} tests are checked by the coverage run, not here: ${elsewhere[*]}"
+  (( ${#selected[@]} > 0 )) || exit 0
+fi
 (( ${#selected[@]} > 0 )) || { echo "no test selected"; exit 1; }
 
 # Results of an earlier run are removed first, so that a run that leaves none fails
