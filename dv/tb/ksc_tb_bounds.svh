@@ -45,7 +45,6 @@ class ksc_tb_bounds extends ksc_tb_rules;
 
     begin_test(200000);
     env.sb.cancel_check  = 1;
-    env.sb.cancel_strict = 1;
     ksc_tb_log::check(env.num_cores == 2, "the cancel bound test needs both cores");
     for (int round = 0; round < 3; round++) begin
       ksc_tb_ctx       ctx = env.new_ctx();

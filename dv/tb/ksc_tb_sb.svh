@@ -106,13 +106,11 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
 
   // cancel-to-record latency in cycles in which the writer can accept
   bit                   cancel_check;
-  bit                   cancel_strict;
   int                   cancel_bound = 300;
   int                   arrival_bound = 68;
   int                   ready_count[$];
   longint unsigned      ready_base;
   int                   cancel_measured;
-  int                   cancel_behind;
   int                   cancel_worst = -1;
   int                   arrival_worst = -1;
   string                cancel_worst_text;
@@ -521,25 +519,6 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     end
     latency = ready_between(start, aw);
 
-    // A decode that is not cancelled is not stopped, and a cancelled group on its core waits for
-    // it and the release of its result. The core is not visible, so every such decode whose
-    // record was written between the cancel and this record may have been the one, and the
-    // longest of them is added: its walk from the model, the 40 cycles of fixed overhead and the
-    // 68 of the release. The strict check allows no such wait.
-    if (latency > bound && bound == cancel_bound && !cancel_strict) begin
-      int longest = -1;
-      foreach (cands[k]) begin
-        ksc_tb_cand other = cands[k];
-        if (other.writes != 0 && other.code >= CODE_DCI_FOUND && other.code <= CODE_MIB_CRC_FAIL &&
-            other.aw_cycle > start && other.aw_cycle < aw && other.model_cycles > longest)
-          longest = other.model_cycles;
-      end
-      if (longest >= 0) begin
-        bound = cancel_bound + longest + 40 + arrival_bound;
-        cause = {cause, $sformatf(", bound %0d with a running decode of %0d cycles", bound, longest)};
-        cancel_behind++;
-      end
-    end
     text    = $sformatf("%s at %0d, record AW at %0d (%0d cycles, %0d with the writer ready): %s", cause, start, aw,
                         aw - start, latency, rec.describe());
     cancel_measured++;
@@ -553,8 +532,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
 
   function void cancel_report();
     if (!cancel_check) return;
-    ksc_tb_log::info($sformatf("cancel latency: %0d records measured (%0d above %0d allowed behind a running decode), worst %0d of %0d cycles with the writer ready%s",
-                               cancel_measured, cancel_behind, cancel_bound, cancel_worst, cancel_bound,
+    ksc_tb_log::info($sformatf("cancel latency: %0d records measured, worst %0d of %0d cycles with the writer ready%s",
+                               cancel_measured, cancel_worst, cancel_bound,
                                (cancel_worst >= 0) ? {", ", cancel_worst_text} : ""));
     if (arrival_worst >= 0) begin
       ksc_tb_log::info($sformatf("cancel latency of descriptors returned after their cancel: worst %0d of %0d",
