@@ -1321,8 +1321,8 @@ The outcome wherever two requests meet on one address or resource is given below
      - Affect only the shadow set and the next COMMIT
    * - RING_SIZE write while a read burst of the ring is outstanding
      - Ignored, and the ring keeps its size and indices, so the burst's descriptors are counted in
-       the old ring. Software writes RING_SIZE once STATUS.IDLE has read 1 after clearing ENABLE
-       (section 5.5)
+       the old ring. ERR_STATUS.SIZE_IGNORED is set. Software writes RING_SIZE once STATUS.IDLE
+       has read 1 after clearing ENABLE (section 5.5)
    * - RING_BASE or RES_BASE write while the block runs
      - Taken at once. Bursts issued and records handed to the writer before the write use the old
        base. Software changes a base only while STATUS.IDLE is 1
