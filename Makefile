@@ -127,7 +127,7 @@ elab-%:
 # Tests left out of the coverage run, with the reason in dv/coverage.rst. They are the tests that
 # the simulator runs when SIM_ONCE is set.
 COVERAGE_OMIT_TESTS := top_one_core_uc1 top_one_core_uc3 top_no_gate_uc1 top_no_gate_uc3 \
-                       ring_size_inflight ring_size_zero regs_write_visible
+                       ring_size_inflight ring_size_zero regs_write_visible regs_count_clear
 COVERAGE_OMIT       ?= $(subst $(eval) ,|,$(strip $(COVERAGE_OMIT_TESTS)))
 
 coverage: $(BUILD)/frames
