@@ -249,27 +249,6 @@ module tb_ring_regs;
   // APB master
   // ==========================================================================
 
-  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] value,
-                     output logic [31:0] result);
-    @(negedge clk);
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = write;
-    paddr   = addr;
-    pwdata  = value;
-    @(negedge clk);
-    penable = 1'b1;
-    forever begin
-      @(posedge clk);
-      if (pready) break;
-    end
-    result = prdata;
-    report.check(!pslverr, $sformatf("PSLVERR at 0x%03h", addr), cycle);
-    @(negedge clk);
-    psel    = 1'b0;
-    penable = 1'b0;
-  endtask
-
   // One transfer, with the cycle of its access phase
   task automatic apb_timed(input bit write, input logic [11:0] addr, input logic [31:0] value,
                            output logic [31:0] result, output longint access_cycle);
@@ -285,9 +264,16 @@ module tb_ring_regs;
     access_cycle = cycle;
     report.check(pready, $sformatf("transfer at 0x%03h not completed at once", addr), cycle);
     result = prdata;
+    report.check(!pslverr, $sformatf("PSLVERR at 0x%03h", addr), cycle);
     @(negedge clk);
     psel    = 1'b0;
     penable = 1'b0;
+  endtask
+
+  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] value,
+                     output logic [31:0] result);
+    longint unused_cycle;
+    apb_timed(write, addr, value, result, unused_cycle);
   endtask
 
   task automatic wr(input logic [11:0] addr, input logic [31:0] value);
