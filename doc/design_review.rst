@@ -165,8 +165,8 @@ The findings and their coverage are listed below.
        ended before the last leaf at 82.9%, against 90%.
      - Serious
      - A gate check also fails when every live path has failed its CRC. The metric term alone
-       ends 60% of the evaluation noise (make gate-eval), the gate with both terms all 4,000
-       candidates of the full run (make full)
+       ends 60% of the evaluation noise (make gate-eval), the gate with both terms 3,999 of the
+       4,000 candidates of the full run (make full)
      - top_noise, full_uc2_noise_gate, core_unit_gate, gate_unit
    * - G-3
      - Defaults tuned on the pooled DCIs of each aggregation level add 19 and 15 block errors in
@@ -194,8 +194,9 @@ The findings and their coverage are listed below.
        fixed-point decoder fails three times as many frames as the floating-point one (92 against
        28 of 2,000).
      - Serious
-     - The soft-bit interface asks the demapper for 4 units per amplitude, which leaves 29 against
-       23 on the same frames
+     - The soft-bit interface asks the demapper for 4 units per amplitude, which left 29 against
+       23 on the same frames, and 24 against 23 with the de-repetition scale of RR-11 (Interface
+       Specification, section 4.5)
      - top_uc3, full_uc3_lo, full_uc3_mid, full_uc3_hi
    * - IR-1
      - ENABLE is cleared while ring c holds descriptors below the snapshot of an ABORT[c] write.
@@ -220,7 +221,8 @@ The findings and their coverage are listed below.
      - Serious
      - A cancel stops the reads of the group's job and closes its buffer short within 96 cycles,
        and a cancelled job that is offered is taken without a buffer. The bound becomes 300
-       cycles plus the rest of a decode that is not cancelled on the same core
+       cycles plus the rest of a decode that is not cancelled on the same core (superseded by
+       RR-10)
      - front_rate_recovery (cancels at E = 1,728), top_abort_race, top_deadline_race,
        top_abort_repost, top_deadline_decode, top_random
    * - IR-4
@@ -247,13 +249,14 @@ The findings and their coverage are listed below.
        depends on its group.
      - Minor
      - Only the DCI_FOUND result is independent of the group. The code of a member without a
-       survivor can depend on it, as the Decoder Algorithm, section 7.5 now states
+       survivor can depend on it, as the Decoder Algorithm, section 7.5, states
      - top_dedup, top_random
    * - IR-7
      - RES_SIZE is written with 0. The specification said that only 1 to 12 are taken, while the
        register field and the RTL take 0 as a disabled ring.
      - Minor
-     - A write of 0 to 12 is taken, and 0 disables the ring (section 5.4)
+     - A write of 0 to 12 is taken, and 0 disables the ring (Interface Specification, section
+       5.4)
      - regs
    * - IR-8
      - A base register written while the block runs, RES_CONS written past RES_PROD, the context
@@ -275,13 +278,15 @@ The findings and their coverage are listed below.
        later RING_PROD write is refused, so the ring hangs.
      - Serious
      - A RING_SIZE write is ignored while the ring has a burst outstanding. Software clears
-       ENABLE and waits for STATUS.IDLE before it writes RING_SIZE (section 5.5)
+       ENABLE and waits for STATUS.IDLE before it writes RING_SIZE (Interface Specification,
+       section 5.5)
      - ring_size_inflight
    * - RR-2
      - RING_PROD of a ring of size 0 is stepped by 1 and the ring is aborted. The ring is never
        fetched, so the abort never completes and STATUS.IDLE stays 0 until a reset.
      - Serious
-     - A ring of size 0 has no room, so the step is refused with PROD_OVF (section 7.2)
+     - A ring of size 0 has no room, so the step is refused with PROD_OVF (Interface
+       Specification, section 7.2)
      - ring_size_zero
    * - RR-3
      - A RING_SIZE write clears RING_PROD one cycle before RING_CONS, and the scheduler checker
@@ -294,7 +299,7 @@ The findings and their coverage are listed below.
        state or index.
      - Minor
      - The reads follow the write. The abort pending flags are the one stated exception
-       (section 5.1)
+       (Interface Specification, section 5.1)
      - regs_write_visible
    * - RR-5
      - An expiry reaches a candidate in the table's insert stage one cycle before an ABORT write
@@ -306,20 +311,22 @@ The findings and their coverage are listed below.
      - COAL_COUNT is lowered below the number of records already written. The RESULT
        interrupt waits for the next record, which may never come.
      - Minor
-     - The count is compared in every cycle, so RESULT fires at once (section 11.1)
+     - The count is compared in every cycle, so RESULT fires at once (Interface
+       Specification, section 11.1)
      - writer_seed1, writer_event_timing
    * - RR-7
      - A first beat arrives in the cycle of a COMMIT or just before its context closes, or after
        a dropped one-beat packet. The specification gave two outcomes or none.
      - Minor
-     - Section 4.3 states the cycles and the one outcome of each case
+     - The Interface Specification, section 4.3, states the cycles and the one outcome of
+       each case
      - front_softbuf, writer_event_timing, top_close_stream
    * - RR-8
      - A group is cancelled after it is dispatched and before its core starts it. CNT_DECODE
        counts it, and CNT_EARLY counts PBCH decodes and failures at the last node, which the
        counter table did not say.
      - Minor
-     - The counter table states what each counts (section 5.7)
+     - The counter table states what each counts (Interface Specification, section 5.7)
      - top_pbch (CNT_EARLY of PBCH decodes). CNT_DECODE of a dropped group is not checked
    * - RR-9
      - Early termination ends a decode inside a rate-1 node, while the Decoder Algorithm said
@@ -353,12 +360,13 @@ The findings and their coverage are listed below.
      - top_al16, model_self, front_rate_recovery, make gate-eval (per-AL figures)
    * - RR-12
      - A record's B handshake falls in the access-phase cycle of a write that clears CNT_RECORD.
-       The write completes in that cycle (section 11.1), so it must not be counted (section 5.7),
-       but its count pulse reached the register block one cycle later and the counter read 1.
+       The write completes in that cycle (Interface Specification, section 11.1), so it must not
+       be counted (section 5.7), but its count pulse reached the register block one cycle later
+       and the counter read 1.
        CNT_DESC and CNT_DROPPED counted two and three cycles late in the same way.
      - Minor
-     - Section 5.7 names the handshake cycle of each of the three events and when a read shows
-       it. The register block drops a count pulse whose event came in or before the cycle of a
-       clear of its counter
+     - The Interface Specification, section 5.7, names the handshake cycle of each of the three
+       events and when a read shows it. The register block drops a count pulse whose event came
+       in or before the cycle of a clear of its counter
      - writer_event_timing (CNT_RECORD and CNT_DROPPED), regs_count_clear (CNT_DESC), regs
        (the pulse window of each counter)
