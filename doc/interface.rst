@@ -99,7 +99,7 @@ by the integrator to their defaults (normal, non-secure, non-bufferable).
    * - apb_pslverr
      - out
      - 1
-     - Access to an unmapped address
+     - Access to an unmapped or unaligned address (section 5.1)
    * - m_axi_arvalid, m_axi_arready
      - out, in
      - 1
@@ -1389,7 +1389,7 @@ word 1 bits 63:32). Bits 63:57 read as 0 and ignore writes.
      - Value of min(N, E) - K at which D starts
 
 The reset values are listed below. They were tuned with ``make gate-eval`` on frames of their own
-seeds at 4 LLR units per amplitude (section 4.5 and the stimulus description), so that the gate
+seeds at 4 LLR units per amplitude (section 4.5 and Stimulus, section 3), so that the gate
 rejects none of 1,000 correctly decoded DCIs of each code (AL and A) at its 1% point, with Q at
 least 1% above what each of them needs. The
 noise of the tuning is Gaussian with a deviation of 0.5 to 4.2 amplitudes, which spans the noise
