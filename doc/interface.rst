@@ -552,7 +552,8 @@ IRQ_STATUS.ERROR.
      - A RING_PROD write was ignored
    * - 3
      - STREAM_DROP
-     - A packet for no open context or an empty region was dropped
+     - A packet for no open context, or for a region of size 0 or past the end of the bank, was
+       dropped, or a beat without TUSER[11] came while the stream was idle (section 4.3)
    * - 4
      - STREAM_OVERRUN
      - Beats past a region's end, or a second packet for a region
