@@ -107,7 +107,7 @@ The findings and their coverage are listed below.
      - Use cases 2 and 3 in full exceed a ten-minute CI run.
      - Minor
      - CI runs reduced frame counts. The full runs are a separate make target
-     - top_uc1, top_uc3, top_noise_et in make test; make full for the full runs
+     - top_uc1, top_uc3 and top_noise_et in make test, and make full for the full runs
    * - R2-1
      - Slots n and n+1 are committed. Carriers 0 to 3 finish slot n and their rings move on to
        slot n+1, whose soft bits have not arrived. With a cap of 16 they take all 64 entries, and
