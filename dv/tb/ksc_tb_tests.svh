@@ -2024,9 +2024,10 @@ class ksc_tb_tests;
   // AL16 accuracy
   // ==========================================================================
 
-  // AL16 frames of the gate_all set at their 1% points, so the same frames as the per-AL figures
-  // of the interface specification, section 4.5, on a shorter prefix. Block errors are compared
-  // with the model's floating-point L = 8 decoder under the bound of use case 3.
+  // AL16 frames of the gate_all set at their 1% points, the same frames as the per-AL figures of
+  // the interface specification, section 4.5 (all 4,200 with +FRAMES=4200, a prefix otherwise).
+  // Block errors are compared with the model's floating-point L = 8 decoder under the accuracy
+  // bound of that section.
   task t_al16();
     ksc_model_frame frames[$];
     ksc_model_frame chosen[$];
@@ -2038,6 +2039,8 @@ class ksc_tb_tests;
     int             float_errors = 0;
     int             payload_errors[int];
     int             payload_float[int];
+    string          rtl_list = "";
+    string          float_list = "";
     ksc_model_scl   float_scl = new;
     begin_test(4000000);
 
@@ -2058,6 +2061,7 @@ class ksc_tb_tests;
     rtl_errors = env.sb.block_error_frames.size();
     foreach (env.sb.block_error_frames[e]) begin
       foreach (chosen[i]) if (chosen[i].index == env.sb.block_error_frames[e]) payload_errors[chosen[i].a]++;
+      rtl_list = {rtl_list, $sformatf(" %0d", env.sb.block_error_frames[e])};
     end
 
     // floating-point list decoder of the model
@@ -2083,6 +2087,7 @@ class ksc_tb_tests;
       if (!ok) begin
         float_errors++;
         payload_float[chosen[i].a]++;
+        float_list = {float_list, $sformatf(" %0d", chosen[i].index)};
       end
     end
 
@@ -2096,6 +2101,10 @@ class ksc_tb_tests;
     end
     ksc_tb_log::info($sformatf("AL16 at the 1%% points (%0d frames, scale %0d): block errors RTL %0d, model floating-point L = 8 %0d",
                                count, arg_int("LLR_SCALE", 8), rtl_errors, float_errors));
+    ksc_tb_log::info($sformatf("AL16 limit %0d block errors (1.25 x %0d + 3, rounded down)", (5 * float_errors + 12) / 4,
+                               float_errors));
+    ksc_tb_log::info($sformatf("AL16 frames failed by the RTL:%s", rtl_list));
+    ksc_tb_log::info($sformatf("AL16 frames failed by the floating-point decoder:%s", float_list));
     ksc_tb_log::check(env.sb.dci_expected == count, $sformatf("%0d frames decoded, expected %0d", env.sb.dci_expected,
                                                               count));
     ksc_tb_log::check(real'(rtl_errors) <= 1.25 * real'(float_errors) + 3.0,
