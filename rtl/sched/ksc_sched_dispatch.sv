@@ -24,7 +24,6 @@ module ksc_sched_dispatch
 
   logic       [NUM_CORES-1:0]                  claimed_q;
   logic       [NUM_CORES-1:0][QUEUE_CNT_W-1:0] qcnt_q;
-  entry_idx_t [NUM_CORES-1:0][QUEUE_DEPTH-1:0] qlead_q;
   entry_vec_t [NUM_CORES-1:0][QUEUE_DEPTH-1:0] qmem_q;
 
   logic       [NUM_CORES-1:0]                  avail;
@@ -142,12 +141,10 @@ module ksc_sched_dispatch
       slot = qcnt_q[c] - QUEUE_CNT_W'(core.pop[c]);
       if (core.pop[c]) begin
         for (int k = 0; k < QUEUE_DEPTH - 1; k++) begin
-          qlead_q[c][k] <= qlead_q[c][k+1];
           qmem_q[c][k]  <= qmem_q[c][k+1];
         end
       end
       if (push) begin
-        qlead_q[c][slot] <= disp.grp_leader;
         qmem_q[c][slot]  <= disp.grp_members;
       end
     end
@@ -165,15 +162,17 @@ module ksc_sched_dispatch
   // Decode counter
   // ==========================================================================
 
-  logic [1:0] decode_pend_q;
-  logic       decode_q;
-  logic [1:0] decode_total;
+  localparam int DECODE_PEND_W = 2;
+
+  logic [DECODE_PEND_W-1:0] decode_pend_q;
+  logic                     decode_q;
+  logic [DECODE_PEND_W-1:0] decode_total;
 
   // Starts and drops, one pulse each
   always_comb begin
     decode_total = decode_pend_q;
     for (int c = 0; c < NUM_CORES; c++) begin
-      decode_total = decode_total + 2'(core.start[c] || core.drop[c]);
+      decode_total = decode_total + DECODE_PEND_W'(core.start[c] || core.drop[c]);
     end
   end
 
@@ -183,7 +182,7 @@ module ksc_sched_dispatch
       decode_q      <= 1'b0;
     end else begin
       decode_q      <= decode_total != '0;
-      decode_pend_q <= decode_total - 2'(decode_total != '0);
+      decode_pend_q <= decode_total - DECODE_PEND_W'(decode_total != '0);
     end
   end
 
