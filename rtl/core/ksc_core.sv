@@ -29,7 +29,6 @@ module ksc_core
   // Code tables
   // ==========================================================================
 
-
   typedef info_entry_t [INFO_ROWS-1:0][NODE_BITS-1:0] info_table_t;
 
   logic                          code_valid_q;
@@ -274,7 +273,8 @@ module ksc_core
     end else if (start) begin
       verdict_q      <= 1'b0;
       verdict_gate_q <= 1'b0;
-    end else if (!verdict_q && ((state_q == CORE_RUN) || (state_q == CORE_FINAL)) && (early || gate_reject)) begin
+    end else if (!verdict_q && ((state_q == CORE_RUN) || (state_q == CORE_FINAL)) &&
+                 (early || gate_reject)) begin
       verdict_q      <= 1'b1;
       verdict_gate_q <= !early;
     end

@@ -36,6 +36,8 @@ module ksc_gate
   localparam int CURVE_HALF_W = GATE_CURVE_W / HALVES;
   localparam int CURVE_PART_W = CURVE_HALF_W + DIST_W;
   localparam int Q_W = 35;
+  localparam int BASE_SHIFT = 14;
+  localparam int SLOPE_SHIFT = 6;
   localparam int SLICE_W = 7;
   localparam int SLICES = (Q_W + SLICE_W - 1) / SLICE_W;
   localparam int MASS_PART_W = 4;
@@ -193,7 +195,7 @@ module ksc_gate
   logic [Q_W-1:0] q_next_q;
 
   always_comb begin
-    q_sum = (Q_W'(base_dd_q) << 14) + (Q_W'(slope_term_d_q) << 6);
+    q_sum = (Q_W'(base_dd_q) << BASE_SHIFT) + (Q_W'(slope_term_d_q) << SLOPE_SHIFT);
     for (int c = 0; c < HALVES; c++) begin
       for (int h = 0; h < HALVES; h++) begin
         q_sum = q_sum + (Q_W'(curve_part_q[c][h]) << (CURVE_HALF_W * c + DIST_W * h));
