@@ -483,7 +483,8 @@ module ksc_regs
 
   // A RING_SIZE write is ignored from the ring's ABORT write until its abort is done, and while
   // a read burst of the ring is outstanding, because its late beats would count against the new
-  // ring. Every ignored RING_SIZE write raises SIZE_IGNORED. The scheduler clears RING_CONS on the same edge as RING_PROD here.
+  // ring. Every ignored write raises SIZE_IGNORED. The scheduler clears RING_CONS on the edge
+  // that clears RING_PROD here.
   always_comb begin
     prod_reject  = (prod_write && !prod_accept) ? ring_sel : '0;
     abort_locked = abort_req_q | ring.abort_pending;
@@ -635,9 +636,9 @@ module ksc_regs
   localparam int CNT_SOURCES = 3;
   localparam int CNT_STEP_W = $clog2(CNT_SOURCES + 1);
 
-  // Pulse delay from the port handshake of an event to its count pulse here: the descriptor
-  // checks count a beat two cycles after its R handshake, the writer a completion one cycle after
-  // its B handshake, and the soft-bit buffer a dropped beat three cycles after its handshake.
+  // Count pulses arrive up to three cycles after the port handshake of their event (a descriptor
+  // two cycles after its R beat, a record one cycle after its B response, a dropped beat three
+  // cycles after its stream beat).
   localparam int CNT_DELAY_MAX = 3;
 
   function automatic logic [CNT_DELAY_MAX-1:0] delay_window(input int n);
