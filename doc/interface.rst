@@ -309,6 +309,13 @@ beats accepted in cycles C + 1 to k - 2. The outcome for each beat is given in t
      - t >= k - 1
      - Rest of the packet dropped without an error
 
+A truncation takes effect together with the fill level. When the beat that truncates a region
+(the early TLAST beat, or the first beat that ends a stored packet without TLAST) is accepted in
+cycle t, the region reads as truncated from cycle t + 3, the cycle from which its last stored row
+counts (section 4.4). A first beat truncates the old region only while that packet is still stored,
+that is for t <= k - 2 where k is the close of the old packet's context. Section 8.6 gives how the
+candidates of the region take the truncation.
+
 4.4 Buffer sharing
 ------------------
 
@@ -442,8 +449,10 @@ already shows it. The abort pending flags of STATUS are the exception, because t
 the second cycle after the ABORT write's access phase (section 8.6).
 An access to an unmapped or unaligned address returns PSLVERR with read data 0 and has no effect. Writes to
 read-only fields are ignored. Reserved bits read 0. Access types are RW (read and write), RO (read
-only), WO (write only, reads 0) and W1C (write 1 to clear). An event that sets a W1C bit in the
-cycle of a write that clears it leaves the bit set.
+only), WO (write only, reads 0) and W1C (write 1 to clear). Each event that sets a W1C bit has an
+event cycle E, given with the bit (sections 5.3, 6, 7.2, 8.4 and 11). The bit reads 1 from cycle E + 1.
+A W1C write whose access phase is in cycle W clears the events with E <= W - 1, and an event with
+E = W leaves the bit set.
 
 5.2 Global registers
 --------------------
@@ -541,33 +550,50 @@ IRQ_STATUS.ERROR.
    * - Bit
      - Name
      - Event
+     - Event cycle E
    * - 0
      - REC_WRITE
      - A record write returned SLVERR or DECERR
+     - b + 1, b the cycle of its B handshake
    * - 1
      - COMMIT_REJECT
      - COMMIT found no free context, or an open context with the same slot number
+     - Access phase of the COMMIT write
    * - 2
      - PROD_OVERFLOW
      - A RING_PROD write was ignored
+     - Access phase of the RING_PROD write
    * - 3
      - STREAM_DROP
      - A packet for no open context or an empty region was dropped
+     - t + 3, t the handshake of the beat that section 4.3 names for the case
    * - 4
      - STREAM_OVERRUN
      - Beats past a region's end, or a second packet for a region
+     - t + 3, as for STREAM_DROP
    * - 5
      - STREAM_TRUNC
      - A packet ended before its region was full
+     - t + 3, t the handshake of the beat that truncates the region
    * - 6
      - DESC_BUS
      - A descriptor read returned SLVERR or DECERR
+     - R + 2, R the cycle of the R handshake
    * - 7
      - DESC_INVALID
      - A descriptor retired as BAD_DESCRIPTOR, STALE_SLOT or UNSUPPORTED
+     - R + 3, R the cycle of the R handshake
    * - 8
      - SIZE_IGNORED
      - A RING_SIZE write was ignored (section 5.5)
+     - Access phase of the RING_SIZE write
+
+A bit reads 1 from cycle E + 1, and a W1C write of ERR_STATUS follows the rule of section 5.1. An
+event seen at the ports up to three cycles before the access phase of a W1C write can therefore
+leave its bit set, for example a dropped beat accepted in cycle W - 3. IRQ_STATUS.ERROR is set in
+cycle E when the bit reads 0 in cycle E or is cleared by a write in cycle E, and an event whose bit
+is already set and not being cleared does not set it. ERR_ADDR_LO and ERR_ADDR_HI take the address
+of a failed record write in cycle b + 1 and show it from b + 2.
 
 5.4 Result ring registers
 -------------------------
@@ -790,6 +816,31 @@ A context closes when all eight of its carriers have expired and none of its can
 candidate table. Closing sets SLOT_DONE[x] and IRQ_STATUS.SLOT_DONE. A context that closes in the
 same cycle as a COMMIT write is not yet free for that COMMIT.
 
+Let C be the access phase of the COMMIT write that opened x and T the latest of the cycles
+C + 2 + DEADLINE[c]. Context x closes in cycle k = n + 1, where n is the first cycle from T + 2 on
+that no descriptor holds. A descriptor whose data returns in cycle R holds cycle R + 1 when it
+carries the slot number of x, whatever the outcome of its checks. A descriptor that is checked
+against x (section 8.6) also holds every cycle up to H + 1, where H is the cycle in which its
+record is handed to the result writer. A context that no descriptor reaches therefore closes in
+cycle C + 5 + max DEADLINE[c]. The hand-off is not seen at the ports, so a testbench takes k from
+the registers or the interrupt, as the table below gives.
+
+.. list-table:: Close of context x in cycle k
+   :header-rows: 1
+
+   * - Item
+     - Cycle
+   * - Event cycle E of SLOT_DONE[x] and IRQ_STATUS.SLOT_DONE (section 5.1)
+     - k, so both read 1 from k + 1
+   * - ``irq`` high, when IRQ_ENABLE.SLOT_DONE is 1
+     - From k + 1
+   * - Context open in STATUS and CTX_STATUS
+     - From C + 1 to k
+   * - COMMIT write that sees x open (same slot number, or no free context)
+     - Access phase from C + 1 to k
+   * - Bank x free for a COMMIT write
+     - Access phase from k + 1
+
 7 Descriptors and Rings
 =======================
 
@@ -846,7 +897,8 @@ block. The host may overwrite an entry only once RING_CONS has passed it.
 
 A RING_PROD write is accepted only if (new - old) mod 2^16 is at most
 C - ((old - RING_CONS) mod 2^16), which forbids both overfilling and moving backwards.
-Otherwise it is ignored and PROD_OVF[c] and ERR_STATUS.PROD_OVERFLOW are set. The capacity C is
+Otherwise it is ignored and PROD_OVF[c] and ERR_STATUS.PROD_OVERFLOW are set, with the write's
+access phase as their event cycle (section 5.1). The capacity C is
 2^RING_SIZE, and 0 for a ring of size 0, which is never fetched. A write to a ring of size 0 is
 therefore accepted only if it leaves RING_PROD unchanged, and an abort of such a ring completes
 without a fetch.
@@ -970,6 +1022,13 @@ rises to its last beat) and every descriptor of ring c that has returned has bee
 result writer. The abort can complete earlier, because entries of carrier c that it did not cancel
 do not hold it.
 
+The cycle X in which the flag clears (STATUS shows it clear from X) is the event cycle E of
+ABORT_DONE[c] and IRQ_STATUS.ABORT_DONE (section 5.1), so both read 1 from X + 1, ``irq`` is high
+from X + 1 when IRQ_ENABLE.ABORT_DONE is 1, and a W1C write whose access phase is in X leaves the
+bit set. The flag clears in exactly X = A + 6 when, in cycle A, RING_CONS equals RING_PROD, no read
+of ring c is outstanding and the record write of every descriptor of ring c that has returned has
+completed (B handshake), and RING_PROD of ring c is not written before X.
+
 While ENABLE is 0 from the ABORT write on, the descriptors of ring c below the snapshot retire by
 the descriptor checks, and Q comes at the latest in the cycle after the later of two cycles. The
 first is the 68th cycle in which the result writer is ready from cycle R + 5 on, where R is the
@@ -1046,16 +1105,21 @@ table below, with the cycle of the request's handshake at the ports.
      - Abort event of carrier c in cycle A + 2, pending flag set from A + 2
    * - COMMIT write that opens context x
      - C, the APB access phase
-     - Timer of context x reads 0 in cycle C + 2 and k in cycle C + 2 + k
+     - Timer of context x reads 0 in cycle C + 2 and j in cycle C + 2 + j
    * - Timer of context x reaches DEADLINE[c]
      - T = C + 2 + DEADLINE[c]
      - Expiry event of carrier c of context x in cycle T + 1, expired flag set from T + 2
    * - Stream beat that is stored
      - t, TVALID and TREADY high
      - Counts in the fill level from cycle t + 3 (section 4.4)
+   * - Stream beat that truncates a region (section 4.3)
+     - t, TVALID and TREADY high
+     - Region truncated from cycle t + 3. A waiting candidate of the region takes the truncation
+       at the edge that ends cycle t + 4
    * - Descriptor read data
      - R, RVALID and RREADY high
-     - Descriptor checks see the pending flag of cycle R + 1 and the expired flags of cycle R + 2
+     - Descriptor checks see the pending flags and the open contexts of cycle R + 1, and the
+       expired flags, the fill levels and the truncated regions of cycle R + 2
 
 The rules below follow from these cycles and apply to every candidate, whatever stage holds it.
 
@@ -1073,6 +1137,19 @@ The rules below follow from these cycles and apply to every candidate, whatever 
   it is accepted in cycle V - 4 or earlier.
 * An event in cycle V changes the records handed to the result writer in cycle V + 1 or later.
   A record handed off in cycle V keeps its code.
+* A descriptor whose data arrives in cycle R is checked against context x when
+  C + 1 <= R <= k - 2, where C is the access phase of the COMMIT write that opened x and k the
+  cycle in which x closes (section 6). A descriptor with R <= C or R >= k - 1 finds no open
+  context with its slot number and retires as STALE_SLOT, unless an earlier check decides it.
+  These are the cycles of a first stream beat in section 4.3.
+* A truncation by a beat accepted in cycle t is applied by the descriptor checks (check 8 of
+  section 7.3) to a descriptor with R >= t + 1, whose code is then final. So an abort or expiry in
+  cycle V <= R + 1 decides the code of such a descriptor by the earlier checks, and a later event
+  leaves it TRUNCATED.
+* A candidate with R <= t that the region does not cover retires as TRUNCATED at the edge that
+  ends cycle t + 4, unless an abort or an expiry of its carrier in cycle V <= t + 4 cancels it
+  first. An event in cycle t + 4 wins over the truncation, and an event in cycle t + 5 or later
+  leaves the code TRUNCATED. A candidate that the region covers is not affected.
 
 9 Records and Result Ring
 =========================
@@ -1235,6 +1312,10 @@ IRQ_STATUS bits are listed below.
      - ERROR
      - An ERR_STATUS bit becomes set
 
+SLOT_DONE, ABORT_DONE and ERROR are set in the event cycles E of sections 6, 8.4 and 5.3. Each
+reads 1 from cycle E + 1, ``irq`` is high from E + 1 when the bit is enabled, and a W1C write of
+IRQ_STATUS follows the rule of section 5.1. Section 11.1 gives the cycles of RESULT.
+
 11.1 Result coalescing
 ----------------------
 
@@ -1310,6 +1391,13 @@ The outcome wherever two requests meet on one address or resource is given below
        later beat of a stored packet is dropped without an error (section 4.3)
    * - Two cores finish in the same cycle
      - Core 0's result is retired first
+   * - Truncation of a region and an abort or expiry that cancels a waiting candidate of it
+     - The first to act decides the code. A truncation by a beat accepted in cycle t acts at the
+       end of cycle t + 4, and an event in that cycle wins (section 8.6)
+   * - Event that sets a W1C bit or counts in a counter, and a write that clears it
+     - A W1C bit stays set when its event cycle E is the access phase of the write or later
+       (section 5.1). A counter takes the events from the cycle after the access phase (section
+       5.7)
    * - Cancel event in the cycle in which a core starts the cancelled group
      - The decode starts and is stopped as a running decode, which reports the cancel (Decoder
        Algorithm, section 8)
