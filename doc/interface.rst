@@ -1139,9 +1139,9 @@ The rules below follow from these cycles and apply to every candidate, whatever 
   A record handed off in cycle V keeps its code.
 * A descriptor whose data arrives in cycle R is checked against context x when
   C + 1 <= R <= k - 2, where C is the access phase of the COMMIT write that opened x and k the
-  cycle in which x closes (section 6). A descriptor with R <= C or R >= k - 1 finds no open
-  context with its slot number and retires as STALE_SLOT, unless an earlier check decides it.
-  These are the cycles of a first stream beat in section 4.3.
+  cycle in which x closes (section 6). A descriptor that lies in this window of no context with
+  its slot number retires as STALE_SLOT, unless an earlier check decides it. These are the cycles
+  of a first stream beat in section 4.3.
 * A truncation by a beat accepted in cycle t is applied by the descriptor checks (check 8 of
   section 7.3) to a descriptor with R >= t + 1, whose code is then final. So an abort or expiry in
   cycle V <= R + 1 decides the code of such a descriptor by the earlier checks, and a later event
