@@ -30,15 +30,16 @@ cpu_seconds() {
   rm -f "$file"
 }
 
-# One build on THREADS threads, with twice as many C++ files when it has more than one. A
-# failed build leaves a marker, so that its tests are reported as not built.
+# One build on THREADS threads, with twice as many C++ files when it has more than one, and its
+# model code compiled at OPT. A failed build leaves a marker, so that its tests are reported as
+# not built.
 if [[ ${1:-} == --build ]]; then
-  obj=$2 threads=$3 filelist=$4 top=$5
-  shift 5
+  obj=$2 threads=$3 opt=$4 filelist=$5 top=$6
+  shift 6
   t0=$(date +%s)
   groups=$((threads > 1 ? 2 * threads : 1))
   if verilator "${vflags[@]}" -j "$threads" --output-groups "$groups" -f "$filelist" \
-    --top-module "$top" "$@" \
+    --top-module "$top" "$@" -MAKEFLAGS "OPT_FAST=$opt" \
     -Mdir "$out/obj/$obj" -o sim >"$out/obj/$obj.build.log" 2>&1; then
     find "$out/obj/$obj" -type f ! -name sim -delete
     cpu_seconds
@@ -111,6 +112,15 @@ start_all=$(date +%s)
 # compiles its C++ in pieces on a quarter of the processors, because as a single file it keeps
 # one gcc busy for most of the run.
 top_threads=$((jobs >= 8 ? jobs / 4 : (jobs >= 2 ? 2 : 1)))
+
+# Model code of a top-level build is compiled at -O1, which ran top_uc1 as fast as the default
+# -Os in half the compile time. The unit testbenches run for seconds, so their model code is
+# compiled without optimisation. Verilator's run-time library is the same in every build, so
+# ccache, where installed, compiles it once.
+top_opt=-O1 unit_opt=-O0
+if command -v ccache >/dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR=$out/ccache CCACHE_NOHASHDIR=1
+fi
 tests=() omitted=() rules=()
 declare -A objs
 while read -r name filelist top dut seed rest; do
@@ -129,9 +139,9 @@ while read -r name filelist top dut seed rest; do
   if [[ -z ${objs[$obj]:-} ]]; then
     objs[$obj]=1
     recipe="	@$script --build $obj"
-    threads=1
-    [[ $filelist == dv/tb/* ]] && threads=$top_threads
-    rules+=("$out/obj/$obj.done:" "$recipe $threads $filelist $top ${params[*]:-}")
+    threads=1 opt=$unit_opt
+    [[ $filelist == dv/tb/* ]] && threads=$top_threads opt=$top_opt
+    rules+=("$out/obj/$obj.done:" "$recipe $threads $opt $filelist $top ${params[*]:-}")
   fi
   rules+=("$out/status/$name: $out/obj/$obj.done"
     "	@$script --run $name $obj $seed ${plusargs[*]:-}")
