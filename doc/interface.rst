@@ -1084,8 +1084,9 @@ cancel acts. Each case ends with the hand-off of its members within 68 cycles on
      - 0, the result is replaced
      - 68
 
-A descriptor that returns after the cancel has its code decided by the descriptor checks and is
-handed off within 68 cycles from its return.
+A group whose cancel acts in its start cycle or in the cycle before is started and then stopped,
+and follows the Decoding row (section 12). A descriptor that returns after the cancel has its
+code decided by the descriptor checks and is handed off within 68 cycles from its return.
 
 8.6 Event timing
 ----------------
@@ -1399,9 +1400,12 @@ The outcome wherever two requests meet on one address or resource is given below
      - A W1C bit stays set when its event cycle E is the access phase of the write or later
        (section 5.1). A counter takes the events from the cycle after the access phase (section
        5.7)
-   * - Cancel event in the cycle in which a core starts the cancelled group
+   * - Cancel event in the cycle in which a core starts the cancelled group, or in the cycle
+       before
      - The decode starts and is stopped as a running decode, which reports the cancel (Decoder
-       Algorithm, section 8)
+       Algorithm, section 8). The core samples the cancel of its next group one cycle late, so a
+       cancel in the cycle before the start does not drop the group. Its hand-off follows the
+       Decoding row of section 8.5
    * - COMMIT and context close in the same cycle
      - The closing context is not free for this COMMIT
    * - RES_CONS write and a full-ring check in the same cycle
