@@ -79,31 +79,61 @@ gate-eval:
 	$(PYTHON) dv/stim/tune_gate.py --sweep --noise $(GATE_FRAMES)/noise_tune.txt --bler $(GATE_FRAMES)/gate_all_tune.txt
 	$(PYTHON) dv/stim/tune_gate.py --noise $(GATE_FRAMES)/noise.txt --bler $(GATE_FRAMES)/gate_all_eval.txt $(GATE_FRAMES)/uc3_mid.txt
 
-# 1% operating points, and the block errors of the stimulus description and of the LLR scale
-# figures of the interface specification, outside continuous integration (several hours)
-POINTS := $(BUILD)/points
+# 1% operating points, the gate tuning inputs and the block errors of the stimulus description
+# and of the LLR scale figures of the interface specification, outside continuous integration.
+# Every part writes its own file in POINTS, so make -j runs them side by side, and the last step
+# merges them into summary.txt and fails on a missing or unparsed part.
+POINTS       := $(BUILD)/points
+POINT_CODES  := $(foreach a,12 24 40 57 70,al1_a$(a)) \
+                $(foreach al,2 4 8 16,$(foreach a,12 24 40 57 70 99 140,al$(al)_a$(a)))
+UC_SETS      := uc1 uc3_lo uc3_mid uc3_hi
+SCALE_SETS   := $(foreach scale,3 4 6 8,$(foreach set,uc3_lo uc3_mid uc3_hi,$(set)_scale$(scale)))
+POINT_PARTS  := $(POINT_CODES:%=$(POINTS)/%.point) \
+                $(POINTS)/gate_all.float $(POINTS)/gate_all.fixed \
+                $(UC_SETS:%=$(POINTS)/%.float) $(UC_SETS:%=$(POINTS)/%.ref) \
+                $(SCALE_SETS:%=$(POINTS)/%.float) $(SCALE_SETS:%=$(POINTS)/%.fixed)
 
-operating-points:
-	@mkdir -p $(POINTS)
-	$(PYTHON) dv/stim/snr_scan.py --al 1 --a 12 24 40 57 70 --find 0.01 --count 3000
-	$(PYTHON) dv/stim/snr_scan.py --al 2 4 8 16 --a 12 24 40 57 70 99 140 --find 0.01 --count 3000
-	$(GEN_GATE) --set noise --out $(POINTS)/noise.txt
-	$(GEN_GATE) --set gate_all --count 19800 --out $(POINTS)/gate_all.txt
-	$(PYTHON) dv/stim/snr_scan.py --frames $(POINTS)/gate_all.txt
-	$(PYTHON) dv/stim/tune_gate.py --noise $(POINTS)/noise.txt --bler $(POINTS)/gate_all.txt
-	@for set in uc1 uc3_lo uc3_mid uc3_hi; do \
-	  $(PYTHON) dv/stim/gen_frames.py --set $$set --out $(POINTS)/$$set.txt && \
-	  $(PYTHON) dv/stim/snr_scan.py --frames $(POINTS)/$$set.txt && \
-	  $(PYTHON) dv/stim/ref_decode.py $(POINTS)/$$set.txt || exit 1; \
-	done
-	@for scale in 3 4 6 8; do \
-	  for set in uc3_lo uc3_mid uc3_hi; do \
-	    file=$(POINTS)/$${set}_scale$$scale.txt; \
-	    $(PYTHON) dv/stim/gen_frames.py --set $$set --scale $$scale --out $$file && \
-	    $(PYTHON) dv/stim/snr_scan.py --frames $$file && \
-	    $(PYTHON) dv/stim/tune_gate.py --noise $(POINTS)/noise.txt --bler $$file || exit 1; \
-	  done; \
-	done
+.SECONDARY: $(addprefix $(POINTS)/,$(addsuffix .txt,noise gate_all $(UC_SETS) $(SCALE_SETS)))
+
+operating-points: $(POINT_PARTS)
+	@$(PYTHON) dv/stim/collect_points.py $(POINTS) >$(POINTS)/summary.txt; \
+	status=$$?; cat $(POINTS)/summary.txt; exit $$status
+
+# One search per AL and payload, each from seed 1
+$(POINTS)/%.point:
+	@mkdir -p $(@D)
+	$(PYTHON) dv/stim/snr_scan.py --al $(subst al,,$(word 1,$(subst _, ,$*))) \
+	  --a $(subst a,,$(word 2,$(subst _, ,$*))) --find 0.01 --count 3000 >$@.tmp
+	@mv $@.tmp $@
+
+# Gate tuning inputs at the specified scale
+$(POINTS)/noise.txt:
+	$(GEN_GATE) --set noise --out $@ || { rm -f $@; exit 1; }
+
+$(POINTS)/gate_all.txt:
+	$(GEN_GATE) --set gate_all --count 19800 --out $@ || { rm -f $@; exit 1; }
+
+# Other sets, at the scale after _scale in the name or else the default
+$(POINTS)/%.txt:
+	$(PYTHON) dv/stim/gen_frames.py --set $(word 1,$(subst _scale, ,$*)) \
+	  $(addprefix --scale ,$(word 2,$(subst _scale, ,$*))) --out $@ || { rm -f $@; exit 1; }
+
+$(POINTS)/%.float: $(POINTS)/%.txt
+	$(PYTHON) dv/stim/snr_scan.py --frames $< >$@.tmp
+	@mv $@.tmp $@
+
+$(POINTS)/%.ref: $(POINTS)/%.txt
+	$(PYTHON) dv/stim/ref_decode.py $< >$@.tmp
+	@mv $@.tmp $@
+
+# tune_gate.py exits 1 when the gate rejects more than its share of correct DCIs. That status
+# is kept in the part and fails the merge, so that every other part still runs.
+$(POINTS)/%.fixed: $(POINTS)/%.txt $(POINTS)/noise.txt
+	@status=0; \
+	echo "$(PYTHON) dv/stim/tune_gate.py --noise $(POINTS)/noise.txt --bler $<"; \
+	$(PYTHON) dv/stim/tune_gate.py --noise $(POINTS)/noise.txt --bler $< >$@.tmp || status=$$?; \
+	grep -q "^# the gate rejected" $@.tmp || exit 1; \
+	echo "# tune_gate exit $$status" >>$@.tmp && mv $@.tmp $@
 
 $(BUILD)/frames:
 	@mkdir -p $@
