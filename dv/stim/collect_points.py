@@ -133,8 +133,8 @@ def main():
             if found is None:
                 continue
             committed = gf.BLER_1PCT_SNR[al][number]
-            rounded = round(found, 1)
-            mark = "" if rounded == committed else f" {rounded - committed:+.1f}"
+            difference = round(round(found, 1) - committed, 1)
+            mark = f" {difference:+.1f}" if difference else ""
             print(f"AL{al} A{a} {found:.2f} {committed:.1f}{mark}")
 
     # Per-AL block errors at 4 units per amplitude
