@@ -381,9 +381,9 @@ fitting log BLER over five points 0.25 dB apart, with 3,000 frames each. The blo
 1% points, measured on the model of the fixed-point decoder with the de-repetition scale of the
 Decoder Algorithm (section 10.1) and on the floating-point decoder with the same soft bits at 4
 units per amplitude, are listed below (600 frames per configuration of the payload sizes 12, 24,
-40, 57, 70, 99 and 140 where K <= E, measured as the stimulus description, section 7, gives). The
-limit is the accuracy bound that the decoder must meet, 1.25 times the floating-point errors plus
-3, rounded down.
+40, 57, 70, 99 and 140 where K <= E, measured by ``make operating-points`` as the stimulus
+description, section 7, gives). The limit is the accuracy bound that the decoder must meet,
+1.25 times the floating-point errors plus 3, rounded down.
 
 .. list-table:: Block errors at the 1% points, 4 LLR units per amplitude
    :header-rows: 1
@@ -426,7 +426,7 @@ On the 2,000 frames of each accuracy set (AL4 with A up to 70, AL8 and AL16, at 
 and 0.5 dB above the 1% points), the fixed-point decoder fails 84, 24 and 3 frames at 4 units per
 amplitude, where the floating-point decoder fails 82, 23 and 3. At the 1% points the
 fixed-point decoder fails 40 of these frames at 8 units, 26 at 6 units and 27 at 3 units, where
-the floating-point decoder fails 28, 22 and 25.
+the floating-point decoder fails 28, 22 and 25 (``make operating-points``).
 
 5 Registers
 ===========
