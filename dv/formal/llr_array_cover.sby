@@ -2,6 +2,8 @@
 # llr_array_cover.sby : LLR array reachability of lazy copies
 # ----------------------------------------------------------------------------
 
+# Unused cells go before prep, whose passes spend minutes and 5 GB on the unreduced array.
+
 [options]
 mode cover
 depth 24
@@ -14,6 +16,7 @@ smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -f dv/formal/ksc_llr_array_formal.f --top ksc_llr_array_formal --blackboxed-module ksc_core_node_stat
+opt_clean
 prep -top ksc_llr_array_formal
 chformal -assert -remove
 

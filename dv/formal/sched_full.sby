@@ -16,6 +16,7 @@ smtbmc --keep-going bitwuzla
 
 [script]
 read_slang -D FORMAL --unroll-limit 100000 -f dv/formal/ksc_sched_formal.f --top ksc_sched_formal -G RESET_CYCLES=2 -G NUM_CORES=1
+opt_clean
 prep -top ksc_sched_formal
 chformal -remove t:$check c:*a_inv_* %i
 

@@ -9,13 +9,14 @@ multiclock off
 timeout 900
 
 [engines]
-smtbmc --keep-going bitwuzla
+smtbmc --keep-going yices
 
 [script]
 exec -- sed -i -e "s/TABLE_DEPTH = 64;/TABLE_DEPTH = 4;/" -e "s/GROUP_W = 6;/GROUP_W = 2;/" rtl/pkg/ksc_pkg.sv
 exec -expect-return 0 -- grep -q "TABLE_DEPTH = 4;" rtl/pkg/ksc_pkg.sv
 exec -expect-return 0 -- grep -q "GROUP_W = 2;" rtl/pkg/ksc_pkg.sv
 read_slang -D FORMAL --unroll-limit 100000 -f dv/formal/ksc_sched_formal.f --top ksc_sched_formal -G RESET_CYCLES=2
+opt_clean
 prep -top ksc_sched_formal
 chformal -assert -remove t:$check c:*a_member_has_leader* %d
 
