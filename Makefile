@@ -137,15 +137,13 @@ coverage: $(BUILD)/frames
 # Formal proofs, every .sby in dv/formal, JOBS at a time
 # ============================================================================
 
-# The two LLR array proofs each take about 5 GB while the full-size array is read, so the list
-# puts a long scheduler proof between them and two parallel runs never hold both
-FORMAL_ALL    := $(sort $(wildcard dv/formal/*.sby))
-FORMAL_ARRAY  := $(filter dv/formal/llr_array_%,$(FORMAL_ALL))
-FORMAL_OTHER  := $(filter-out $(FORMAL_ARRAY),$(FORMAL_ALL))
-FORMAL_PROOFS := $(word 1,$(FORMAL_ARRAY)) $(word 1,$(FORMAL_OTHER)) \
-                 $(wordlist 2,$(words $(FORMAL_ARRAY)),$(FORMAL_ARRAY)) \
-                 $(wordlist 2,$(words $(FORMAL_OTHER)),$(FORMAL_OTHER))
-FORMAL_NAMES  := $(FORMAL_PROOFS:dv/formal/%.sby=%)
+# Longest first, so that the last two proofs end close together
+FORMAL_ORDER  := sched_full sched_cover sched_drop_cover sched_small sched_prove \
+                 llr_array_prove llr_array_cover sched_groups sched_reset
+FORMAL_FOUND  := $(sort $(patsubst dv/formal/%.sby,%,$(wildcard dv/formal/*.sby)))
+FORMAL_NAMES  := $(filter $(FORMAL_FOUND),$(FORMAL_ORDER)) \
+                 $(filter-out $(FORMAL_ORDER),$(FORMAL_FOUND))
+FORMAL_PROOFS := $(FORMAL_NAMES:%=dv/formal/%.sby)
 FORMAL_DIR    := $(BUILD)/formal
 
 .PHONY: formal formal-proofs
@@ -174,6 +172,9 @@ formal:
 	[ -z "$$failed" ] || { echo "failed proofs:$$failed"; exit 1; }
 
 formal-proofs: $(FORMAL_NAMES:%=$(FORMAL_DIR)/%.rc)
+
+# One LLR array proof at a time, because the full-size array is the largest front end
+$(FORMAL_DIR)/llr_array_cover.rc: | $(FORMAL_DIR)/llr_array_prove.rc
 
 $(FORMAL_DIR)/%.rc: dv/formal/%.sby
 	@start=$$(date +%s); \
