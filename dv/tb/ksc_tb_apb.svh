@@ -2,7 +2,14 @@
 // ksc_tb_apb.svh : APB4 master with protocol checks
 // ----------------------------------------------------------------------------
 
+class ksc_tb_apb_listener;
+  virtual function void on_access(longint unsigned cycle, bit write, bit [11:0] addr, bit [31:0] wdata,
+                                  bit [31:0] rdata);
+  endfunction
+endclass
+
 class ksc_tb_apb;
+  ksc_tb_apb_listener   listener;
   virtual ksc_tb_apb_if vif;
   virtual ksc_tb_sys_if sys;
   bit                   busy;
@@ -55,6 +62,7 @@ class ksc_tb_apb;
     slverr            = vif.pslverr;
     last_access_cycle = sys.cycle;
     accesses++;
+    if (listener != null) listener.on_access(sys.cycle, write, addr, wdata, rdata);
     vif.psel    <= 0;
     vif.penable <= 0;
     busy = 0;

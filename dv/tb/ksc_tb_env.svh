@@ -21,6 +21,7 @@ class ksc_tb_env;
   ksc_tb_sb             sb;
   ksc_tb_host           host;
   ksc_tb_sb_beats       beats;
+  ksc_tb_sb_apb         apb_watch;
 
   int                   num_cores;
   bit                   pbch_en;
@@ -48,6 +49,8 @@ class ksc_tb_env;
     sb             = new(sys, num_cores, pbch_en, gate_en);
     host           = new(sys, apb, mem, sb);
     beats          = new(sb);
+    apb_watch      = new(sb);
+    apb.listener   = apb_watch;
     mem.listener   = sb;
     demap.listener = beats;
     default_deadline = arg_int("DEADLINE", 400000);
@@ -91,6 +94,7 @@ class ksc_tb_env;
     int aw_count = 0;
     forever begin
       @(posedge sys.clk);
+      if (sys.rst_n) sb.irq_sample(sys.cycle, sys.irq);
       if (!sys.rst_n) begin
         aw_count = 0;
         if (sb.cancel_check) sb.writer_cycle(sys.cycle, 0);
@@ -438,10 +442,18 @@ class ksc_tb_env;
 
   // End checks shared by every test
   task finish(bit check_counters = 1);
-    bit [31:0] value;
+    bit [31:0]       value;
+    longint unsigned limit;
     ksc_tb_log::info($sformatf("test %s end checks", test));
     wait_drained();
     repeat (32) @(posedge sys.clk);
+
+    // records held for a close that the host has not seen yet
+    limit = sys.cycle + 200000;
+    while (sb.held_records.size() != 0 && sys.cycle < limit) begin
+      repeat (64) @(posedge sys.clk);
+      apb.read(A_SLOT_DONE, value);
+    end
     sb.final_checks();
     sb.cancel_report();
     for (int c = 0; c < 8; c++) begin

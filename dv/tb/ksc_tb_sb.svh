@@ -14,6 +14,17 @@ class ksc_tb_sb_beats extends ksc_tb_beat_listener;
   endfunction
 endclass
 
+class ksc_tb_sb_apb extends ksc_tb_apb_listener;
+  ksc_tb_sb sb;
+  function new(ksc_tb_sb sb);
+    this.sb = sb;
+  endfunction
+  virtual function void on_access(longint unsigned cycle, bit write, bit [11:0] addr, bit [31:0] wdata,
+                                  bit [31:0] rdata);
+    sb.on_apb(cycle, write, addr, wdata, rdata);
+  endfunction
+endclass
+
 typedef struct {
   int              carrier;
   longint unsigned cycle;
@@ -42,7 +53,6 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
   int                   num_cores;
   bit                   pbch_en;
   bit                   gate_en;
-  int                   margin = 24;
 
   int                   epoch;
   ksc_tb_cand           cands[int];
@@ -69,6 +79,21 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
   bit [1:0]             write_resp[int];
   int                   host_accepted;
   int                   host_lost;
+
+  // close cycles from SLOT_DONE reads and irq
+  ksc_tb_ctx            done_unseen[2];
+  longint unsigned      done_read;
+  bit                   irq_low_valid;
+  bit                   irq_low_frozen;
+  longint unsigned      irq_low;
+  longint unsigned      status_write;
+  longint unsigned      status_read;
+  bit [31:0]            status_value;
+  bit [31:0]            enable_now;
+  bit [31:0]            enable_before;
+  longint unsigned      enable_cycle;
+  ksc_tb_record         held_records[$];
+  longint unsigned      held_aw[$];
 
   // open stream packet
   ksc_tb_ctx            open_ctx;
@@ -127,7 +152,6 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     scl.fixed_point = 1;
     cg_record      = new;
     cg_event       = new;
-    margin         = arg_int("MARGIN", 24);
   endfunction
 
   // A block reset starts a new epoch: rings, records and contexts start over
@@ -149,6 +173,19 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     res_cons_history.delete();
     res_cons_cycle.delete();
     write_resp.delete();
+    done_unseen    = '{null, null};
+    done_read      = 0;
+    irq_low_valid  = 0;
+    irq_low_frozen = 0;
+    irq_low        = 0;
+    status_write   = 0;
+    status_read    = 0;
+    status_value   = 0;
+    enable_now     = 0;
+    enable_before  = 0;
+    enable_cycle   = 0;
+    held_records.delete();
+    held_aw.delete();
     open_ctx       = null;
     packet_drop    = 1;
     after_tlast    = 0;
@@ -185,51 +222,134 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     return -1;
   endfunction
 
+  // Called by the host or a test after a SLOT_DONE read that showed the context closed. The
+  // read itself closed it in the scoreboard, through the APB monitor.
   function void ctx_closed(int index);
     ksc_tb_ctx ctx = ctx_by_hw(index);
+    if (done_unseen[index] != null) begin
+      done_unseen[index] = null;
+      return;
+    end
     if (ctx == null) begin
       ksc_tb_log::error($sformatf("SLOT_DONE for context %0d, which the testbench has not seen open", index));
       return;
     end
-    for (int c = 0; c < 8; c++) begin
-      if (ctx.expiry(c) > sys.cycle) begin
-        ksc_tb_log::error($sformatf("context %0d (slot %0d) closed before carrier %0d expired at %0d", index,
-                                    ctx.slot, c, ctx.expiry(c)));
-      end
-    end
-    ctx.closed      = 1;
-    ctx.close_cycle = sys.cycle;
-    cg_event.sample(10);
+    close_ctx(ctx, close_floor(ctx), sys.cycle);
   endfunction
 
-  // Open context for a slot at a cycle: 0 open, 1 not open, 2 either. A stream beat accepted
-  // in cycle t finds context x open from C + 1 to k - 2, C being the COMMIT's access phase and
-  // k the close. The close is seen only through SLOT_DONE, so k lies between the last expiry
-  // event and two cycles before the read that showed it, and only that interval allows either
-  // outcome. The opening of a context for a descriptor's slot check has no stated cycle and
-  // keeps the margin.
-  function int find_ctx(int slot, longint unsigned cycle, output ksc_tb_ctx found, input bit beat = 0);
+  // Earliest close k of a context not yet seen closed. Every carrier expires first, so k is at
+  // least C + 5 + max DEADLINE. A SLOT_DONE read of 0 shows the register of its setup phase, so
+  // k is at least that cycle. Low irq with SLOT_DONE enabled means the bit was 0, unless a
+  // clear took the event first, and the low cycles are not taken after a clear until the next
+  // SLOT_DONE read, which would have seen the close.
+  function longint unsigned close_floor(ksc_tb_ctx ctx);
+    longint unsigned floor = 0;
+    for (int c = 0; c < 8; c++) if (ctx.expiry(c) + 5 > floor) floor = ctx.expiry(c) + 5;
+    if (done_read >= 1 && done_read - 1 > floor) floor = done_read - 1;
+    if (irq_low_valid && irq_low > floor) floor = irq_low;
+    return floor;
+  endfunction
+
+  function void close_ctx(ksc_tb_ctx ctx, longint unsigned low, longint unsigned high);
+    ctx.closed      = 1;
+    ctx.close_low   = low;
+    ctx.close_cycle = high;
+    cg_event.sample(10);
+    ksc_tb_log::debug($sformatf("context %0d (slot %0d) closed in cycle %0d..%0d", ctx.hw_index, ctx.slot, low, high));
+    recheck_held();
+  endfunction
+
+  // ==========================================================================
+  // SLOT_DONE and irq as seen at the ports
+  // ==========================================================================
+
+  function bit [31:0] enable_at(longint unsigned cycle);
+    return (cycle > enable_cycle) ? enable_now : enable_before;
+  endfunction
+
+  // Called once per cycle with irq as sampled at the edge that ends the cycle
+  function void irq_sample(longint unsigned cycle, logic irq);
+    bit [31:0] enable = enable_at(cycle);
+    if (irq !== 1'b1 && enable[IRQ_SLOT_DONE] && !irq_low_frozen) begin
+      irq_low       = cycle;
+      irq_low_valid = 1;
+    end
+  endfunction
+
+  function void on_apb(longint unsigned cycle, bit write, bit [11:0] addr, bit [31:0] wdata, bit [31:0] rdata);
+    if (write && addr == A_IRQ_ENABLE) begin
+      enable_before = enable_at(cycle);
+      enable_now    = wdata;
+      enable_cycle  = cycle;
+    end
+    if (write && addr == A_IRQ_STATUS && wdata[3:0] != 0) begin
+      status_write = cycle;
+      if (wdata[IRQ_SLOT_DONE]) irq_low_frozen = 1;
+    end
+    if (!write && addr == A_IRQ_STATUS && !irq_low_frozen && status_read <= irq_low + 1) begin
+      status_read  = cycle;
+      status_value = rdata;
+    end
+    if (!write && addr == A_SLOT_DONE) slot_done_read(cycle, rdata);
+  endfunction
+
+  // A read in cycle P shows the register of cycle P - 1, so a context it shows closed closed in
+  // cycle P - 2 or earlier. The close is pinned to one cycle when irq rose in cycle L + 1 from
+  // low with SLOT_DONE enabled, the first IRQ_STATUS read after the rise showed SLOT_DONE as the
+  // only enabled bit with no IRQ_STATUS write since L, and this is the first SLOT_DONE read
+  // after the rise and shows one new close. The event that raised irq was then that close.
+  function void slot_done_read(longint unsigned cycle, bit [31:0] value);
+    int        fresh = 0;
+    bit        exact;
+    bit [31:0] enable = enable_at(status_read - 1);
+    for (int x = 0; x < 2; x++) if (value[x] && ctx_by_hw(x) != null) fresh++;
+    exact = irq_low_valid && fresh == 1 && enable_cycle < irq_low && status_write <= irq_low &&
+            status_read >= irq_low + 2 && status_read < cycle && done_read <= irq_low + 1 &&
+            (status_value[3:0] & enable[3:0]) == 4'(1 << IRQ_SLOT_DONE);
+    for (int x = 0; x < 2; x++) begin
+      ksc_tb_ctx       ctx = ctx_by_hw(x);
+      longint unsigned low;
+      longint unsigned high = cycle - 2;
+      if (!value[x] || ctx == null) continue;
+      low = close_floor(ctx);
+      if (exact) begin
+        if (irq_low < low || irq_low > high) begin
+          ksc_tb_log::error($sformatf("context %0d (slot %0d) closed in cycle %0d by irq, outside %0d..%0d from its deadlines and reads",
+                                      x, ctx.slot, irq_low, low, high));
+        end
+        low  = irq_low;
+        high = irq_low;
+      end else if (high < low) begin
+        ksc_tb_log::error($sformatf("context %0d (slot %0d) seen closed by a read in cycle %0d, before its earliest close %0d",
+                                    x, ctx.slot, cycle, low));
+        low = high;
+      end
+      done_unseen[x] = ctx;
+      close_ctx(ctx, low, high);
+    end
+    done_read      = cycle;
+    irq_low_frozen = 0;
+  endfunction
+
+  // Window of the slot check and of a first beat: context x takes a descriptor returned or a
+  // first beat accepted in cycle t when C + 1 <= t <= k - 2. Returns 0 when a context surely
+  // takes it, 1 when none does, and 2 when the close is known only to a range that t + 2 falls
+  // in, or is not yet seen.
+  function int find_ctx(int slot, longint unsigned cycle, output ksc_tb_ctx found);
     int state = 1;
     found = null;
     foreach (ctxs[i]) begin
-      ksc_tb_ctx ctx = ctxs[i];
-      longint unsigned all_expired = 0;
-      if (ctx.slot != slot) continue;
-      for (int c = 0; c < 8; c++) if (ctx.expiry(c) > all_expired) all_expired = ctx.expiry(c);
-      if (beat) begin
-        longint unsigned close_low  = all_expired + EXPIRY_EVENT_DELAY;
-        longint unsigned close_high = ctx.closed ? ctx.close_cycle - 2 : NEVER;
-        if (cycle <= ctx.commit_cycle) continue;
-        if (ctx.closed && cycle + 1 >= close_high) continue;
+      ksc_tb_ctx       ctx = ctxs[i];
+      longint unsigned low;
+      if (ctx.slot != slot || cycle <= ctx.commit_cycle) continue;
+      low = ctx.closed ? ctx.close_low : close_floor(ctx);
+      if (cycle + 2 <= low) begin
         found = ctx;
-        return (cycle + 2 <= close_low) ? 0 : 2;
+        return 0;
       end
-      if (cycle + margin < ctx.commit_cycle) continue;
-      if (ctx.closed && cycle > ctx.close_cycle) continue;
+      if (ctx.closed && cycle + 2 > ctx.close_cycle) continue;
       found = ctx;
-      if (cycle < ctx.commit_cycle + margin) return 2;
-      if (cycle + margin > all_expired) return 2;
-      return 0;
+      state = 2;
     end
     return state;
   endfunction
@@ -265,11 +385,12 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     if (beat == 0 && packet.first_flag) begin
       ksc_tb_ctx ctx;
       int        state;
-      if (open_ctx != null) truncate(open_ctx, open_carrier, cycle);
+      if (open_ctx != null && !(open_ctx.closed && cycle + 2 > open_ctx.close_cycle))
+        truncate(open_ctx, open_carrier, cycle);
       open_ctx    = null;
       packet_drop = 0;
       after_tlast = 0;
-      state = find_ctx(packet.slot, cycle, ctx, 1);
+      state = find_ctx(packet.slot, cycle, ctx);
       if (state == 1 || ctx == null || ctx.region_size[c] == 0 ||
           ROWS_PER_BASE * ctx.region_base[c] + ctx.rows(c) > BANK_ROWS) begin
         packet_drop = 1;
@@ -550,7 +671,16 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     return (cand.writes == 0) ? NEVER : cand.aw_cycle;
   endfunction
 
-  function void check_record(ksc_tb_record rec, longint unsigned aw);
+  // A record whose slot check depends on a close not seen yet is held until the close
+  function void recheck_held();
+    ksc_tb_record    records_[$] = held_records;
+    longint unsigned aws[$] = held_aw;
+    held_records.delete();
+    held_aw.delete();
+    foreach (records_[i]) check_record(records_[i], aws[i], 1);
+  endfunction
+
+  function void check_record(ksc_tb_record rec, longint unsigned aw, bit again = 0);
     ksc_tb_cand      cand;
     ksc_tb_desc      d;
     ksc_tb_ctx       ctx;
@@ -576,6 +706,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     end
     cand = cands[key(rec.carrier, rec.ring_idx)];
     d    = cand.desc;
+    f    = cand.fetch_cycle;
+    if (!again) begin
     cand.writes++;
     cand.aw_cycle = aw;
     cand.seq    = rec.seq;
@@ -589,7 +721,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
       ksc_tb_log::error($sformatf("record before the descriptor was read: %s", cand.describe()));
       return;
     end
-    f = cand.fetch_cycle;
+    end
 
     // bus error
     if (cand.fetch_resp != 0) begin
@@ -645,6 +777,11 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
 
     // check 5, slot
     state = find_ctx(d.slot, f, ctx);
+    if (state == 2 && !ctx.closed) begin
+      held_records.push_back(rec);
+      held_aw.push_back(aw);
+      return;
+    end
     if (state == 1) begin
       expect_codes(cand, rec, 16'(1 << CODE_STALE_SLOT), 0);
       sample(cand, rec.code, 0, cancel_kind);
@@ -679,9 +816,12 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
       end
     end
 
-    // truncation, at arrival or while waiting; its timing is not stated, so the margin stays
-    if (ctx.truncated[cand.carrier] && cov == NEVER) begin
-      trunc_event = (ctx.trunc_cycle[cand.carrier] > f) ? ctx.trunc_cycle[cand.carrier] : f;
+    // truncation by a beat in cycle t. A descriptor returned in t + 1 or later takes it in
+    // check 8, after the events up to R + 1. A waiting one takes it at the end of t + 4, after
+    // the events up to t + 4. Either way it counts as an event one cycle later.
+    if (ctx.truncated[cand.carrier] && cov == NEVER && ctx.trunc_cycle[cand.carrier] < aw) begin
+      longint unsigned t = ctx.trunc_cycle[cand.carrier];
+      trunc_event = (f >= t + 1) ? f + 2 : t + 5;
       cancel_kind = 4;
     end
 
@@ -697,7 +837,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
   endfunction
 
   // Codes of the first cancel. Between an abort and an expiry the first wins and the abort
-  // wins a tie. A truncation within the margin of the winner allows both outcomes.
+  // wins a tie. A truncation loses to an event before its own cycle.
   function bit [15:0] first_codes(const ref longint unsigned events[$], const ref bit [15:0] codes[$],
                                   const ref bit is_abort[$], input longint unsigned trunc_event,
                                   output longint unsigned first);
@@ -711,14 +851,9 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
         abort_first = is_abort[i];
       end
     end
-    if (trunc_event == NEVER) return result;
-    if (first == NEVER || trunc_event + margin < first) begin
-      first = trunc_event;
-      return 16'(1 << CODE_TRUNCATED);
-    end
-    if (trunc_event <= first + margin) result |= 16'(1 << CODE_TRUNCATED);
-    if (trunc_event < first) first = trunc_event;
-    return result;
+    if (trunc_event == NEVER || first < trunc_event) return result;
+    first = trunc_event;
+    return 16'(1 << CODE_TRUNCATED);
   endfunction
 
   function void expect_codes(ksc_tb_cand cand, ksc_tb_record rec, bit [15:0] allowed, bit decode_ok,
@@ -1143,6 +1278,10 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
   endfunction
 
   function void final_checks();
+    foreach (held_records[i]) begin
+      ksc_tb_log::error($sformatf("record not checked, because the close of its context was never seen: %s",
+                                  held_records[i].describe()));
+    end
     foreach (cands[k]) begin
       ksc_tb_cand cand = cands[k];
       if (cand.writes == 0) ksc_tb_log::error($sformatf("never retired: %s", cand.describe()));

@@ -233,6 +233,7 @@ class ksc_tb_ctx;
   int              hw_index;
   longint unsigned commit_cycle;
   bit              closed;
+  longint unsigned close_low   = NEVER;
   longint unsigned close_cycle = NEVER;
   bit              et_en;
   bit              gate_en;
