@@ -12,7 +12,7 @@ class ksc_tb_bounds extends ksc_tb_rules;
 
   task run(string name);
     case (name)
-      "cancel_bound", "size_ignored", "port_rules", "clear_race", "commit_beat", "commit_close": begin
+      "cancel_bound", "size_ignored", "port_rules", "clear_race", "err_clear", "commit_beat", "commit_close": begin
         env.test = name;
         ksc_tb_log::info($sformatf("test %s, %0d cores, PBCH %0d, gate %0d", name, env.num_cores, env.pbch_en,
                                    env.gate_en));
@@ -20,6 +20,7 @@ class ksc_tb_bounds extends ksc_tb_rules;
         else if (name == "size_ignored") t_size_ignored();
         else if (name == "port_rules") t_port_rules();
         else if (name == "clear_race") t_clear_race();
+        else if (name == "err_clear") t_err_clear();
         else if (name == "commit_beat") t_commit_beat();
         else t_commit_close();
       end
@@ -475,6 +476,100 @@ class ksc_tb_bounds extends ksc_tb_rules;
     env.apb.write(A_IRQ_STATUS, 32'hF);
     env.host.consume_request = 1;
     env.finish(0);
+  endtask
+
+  // ==========================================================================
+  // ERR_STATUS events in the cycle of a clearing write (sections 5.1 and 5.3)
+  // ==========================================================================
+
+  // Each round aims the event cycle E of one ERR_STATUS bit from 3 cycles before to 2 cycles
+  // after the access phase W of a W1C write of that bit. STREAM_DROP comes from a one-beat
+  // packet for a slot with no context (E = t + 3), DESC_BUS from a descriptor read that returns
+  // SLVERR (E = R + 2) and DESC_INVALID from a descriptor for a slot with no context, which
+  // retires as STALE_SLOT (E = R + 3). The bit must read 1 after the write exactly when E >= W.
+  task t_err_clear();
+    int    lead = arg_int("APB_LEAD", 2);
+    int    rounds = arg_int("CLEAR_ROUNDS", 54);
+    int    bits[3] = '{ERRB_STREAM_DROP, ERRB_DESC_BUS, ERRB_DESC_INVALID};
+    int    delays[3] = '{3, 2, 3};
+    string names[3] = '{"STREAM_DROP", "DESC_BUS", "DESC_INVALID"};
+    int    seen[3][6];
+    string spread = "";
+
+    begin_test(400000);
+    env.host.poll_period = 1000000;
+    env.host.irq_enable  = 0;
+    env.apb.write(A_IRQ_ENABLE, 32'h0);
+
+    for (int round = 0; round < rounds; round++) begin
+      ksc_tb_ctx       none = env.new_ctx();
+      int              kind = round % 3;
+      int              aim = (round / 3) % 6 - 3;
+      int              offset;
+      longint unsigned at;
+      longint unsigned write_cycle;
+      longint unsigned event_cycle;
+      longint unsigned limit = env.sys.cycle + 20000;
+      bit [31:0]       value;
+      bit              expected;
+
+      for (int c = 0; c < 8; c++) none.region_size[c] = (c == 0) ? 1 : 0;
+      env.apb.write(A_ERR_STATUS, 32'h1FF);
+      if (kind == 0) begin
+        ksc_tb_packet packet = env.packet(none, 0);
+        at                 = env.sys.cycle + 100;
+        packet.gap_pct     = 0;
+        packet.start_cycle = at;
+        env.demap.send(packet);
+        env.wait_until_cycle(at + longint'(delays[kind] - aim - lead));
+        env.apb.write(A_ERR_STATUS, 32'(1 << bits[kind]));
+        write_cycle = env.apb.last_access_cycle;
+        while (!env.demap.idle() && env.sys.cycle < limit) env.wait_cycles(1);
+        event_cycle = packet.accept_cycle[0] + longint'(delays[kind]);
+      end else begin
+        ksc_tb_cand cand = env.make_cand(none, 0, 0, 0, 24, 16'h0001);
+        ksc_tb_cand one[$];
+        one.push_back(cand);
+
+        // the read data waits until at, so that R follows at a known cycle
+        env.mem.r_not_before = NEVER;
+        env.post_list(one);
+        if (kind == 1) begin
+          bit [39:0] addr = env.ring_base(0) + 40'(16 * (cand.ring_idx % (1 << env.ring_log)));
+          env.mem.inject_read_error(addr, addr, 2'b10);
+        end
+        env.wait_cycles(100);
+        at = env.sys.cycle + 20;
+        env.mem.r_not_before = at;
+        env.wait_until_cycle(at + longint'(delays[kind] - aim - lead));
+        env.apb.write(A_ERR_STATUS, 32'(1 << bits[kind]));
+        write_cycle = env.apb.last_access_cycle;
+        while (!cand.fetched && env.sys.cycle < limit) env.wait_cycles(1);
+        env.mem.r_not_before = 0;
+        ksc_tb_log::check(cand.fetched, $sformatf("%s round: descriptor not read", names[kind]));
+        event_cycle = cand.fetch_cycle + longint'(delays[kind]);
+      end
+
+      // read back once the later of the event and the write has passed
+      env.wait_until_cycle(((event_cycle > write_cycle) ? event_cycle : write_cycle) + 4);
+      env.apb.read(A_ERR_STATUS, value);
+      env.host.err_seen |= value[ERR_BITS-1:0];
+      offset   = int'(event_cycle) - int'(write_cycle);
+      expected = (offset >= 0);
+      ksc_tb_log::check(value[bits[kind]] == expected,
+                        $sformatf("ERR_STATUS %h after a %s clear with the event %0d cycles from its access phase, expected %0d",
+                                  value, names[kind], offset, expected));
+      if (offset >= -3 && offset <= 2) seen[kind][offset + 3]++;
+      spread = {spread, $sformatf(" %s%0d:%0d", "SBI".substr(kind, kind), offset, value[bits[kind]])};
+    end
+    ksc_tb_log::info($sformatf("events against W1C writes of ERR_STATUS (S STREAM_DROP, B DESC_BUS, I DESC_INVALID, E - W, value):%s", spread));
+    for (int kind = 0; kind < 3; kind++) begin
+      ksc_tb_log::check(seen[kind][2] != 0 && seen[kind][3] != 0,
+                        $sformatf("no %s event landed 1 cycle before and in the access phase of its clear", names[kind]));
+    end
+    env.apb.write(A_ERR_STATUS, 32'h1FF);
+    env.host.consume_request = 1;
+    env.finish();
   endtask
 
   // ==========================================================================

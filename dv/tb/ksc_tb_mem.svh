@@ -32,6 +32,7 @@ class ksc_tb_mem;
   int wr_lat_min   = 1;
   int wr_lat_max   = 20;
   longint unsigned b_not_before;
+  longint unsigned r_not_before;
   bit interleave   = 0;
 
   typedef struct {
@@ -250,6 +251,7 @@ class ksc_tb_mem;
   function int pick_read();
     int ready[$];
     int oldest = -1;
+    if (sys.cycle < r_not_before) return -1;
     if (!interleave && lock_id >= 0) return lock_id;
     for (int id = 0; id < 16; id++) begin
       if (rd_q[id].size() != 0 && rd_q[id][0].ready_at <= sys.cycle) ready.push_back(id);
