@@ -89,11 +89,17 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
   longint unsigned      status_write;
   longint unsigned      status_read;
   bit [31:0]            status_value;
+  bit                   status_clean;
+  longint unsigned      status_low;
   bit [31:0]            enable_now;
   bit [31:0]            enable_before;
   longint unsigned      enable_cycle;
   ksc_tb_record         held_records[$];
   longint unsigned      held_aw[$];
+  int                   closes_pinned;
+  int                   closes_ranged;
+  int                   close_range_max;
+  int                   slot_either;
 
   // open stream packet
   ksc_tb_ctx            open_ctx;
@@ -181,6 +187,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     status_write   = 0;
     status_read    = 0;
     status_value   = 0;
+    status_clean   = 0;
+    status_low     = 0;
     enable_now     = 0;
     enable_before  = 0;
     enable_cycle   = 0;
@@ -251,6 +259,9 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
   endfunction
 
   function void close_ctx(ksc_tb_ctx ctx, longint unsigned low, longint unsigned high);
+    if (low == high) closes_pinned++;
+    else closes_ranged++;
+    if (int'(high - low) > close_range_max) close_range_max = int'(high - low);
     ctx.closed      = 1;
     ctx.close_low   = low;
     ctx.close_cycle = high;
@@ -289,6 +300,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     if (!write && addr == A_IRQ_STATUS && !irq_low_frozen && status_read <= irq_low + 1) begin
       status_read  = cycle;
       status_value = rdata;
+      status_low   = irq_low;
+      status_clean = irq_low_valid && status_write <= irq_low && enable_cycle < irq_low;
     end
     if (!write && addr == A_SLOT_DONE) slot_done_read(cycle, rdata);
   endfunction
@@ -303,8 +316,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     bit        exact;
     bit [31:0] enable = enable_at(status_read - 1);
     for (int x = 0; x < 2; x++) if (value[x] && ctx_by_hw(x) != null) fresh++;
-    exact = irq_low_valid && fresh == 1 && enable_cycle < irq_low && status_write <= irq_low &&
-            status_read >= irq_low + 2 && status_read < cycle && done_read <= irq_low + 1 &&
+    exact = status_clean && status_low == irq_low && fresh == 1 && status_read >= irq_low + 2 &&
+            status_read < cycle && done_read <= irq_low + 1 &&
             (status_value[3:0] & enable[3:0]) == 4'(1 << IRQ_SLOT_DONE);
     for (int x = 0; x < 2; x++) begin
       ksc_tb_ctx       ctx = ctx_by_hw(x);
@@ -787,7 +800,10 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
       sample(cand, rec.code, 0, cancel_kind);
       return;
     end
-    if (state == 2) allowed |= 16'(1 << CODE_STALE_SLOT);
+    if (state == 2) begin
+      allowed |= 16'(1 << CODE_STALE_SLOT);
+      slot_either++;
+    end
 
     // check 6, region
     count     = (d.dtype == 1) ? 8 : (1 << d.al_log);
@@ -1278,6 +1294,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
   endfunction
 
   function void final_checks();
+    ksc_tb_log::info($sformatf("context closes: %0d pinned to one cycle, %0d to a range (widest %0d cycles); %0d slot checks allowed either outcome",
+                               closes_pinned, closes_ranged, close_range_max, slot_either));
     foreach (held_records[i]) begin
       ksc_tb_log::error($sformatf("record not checked, because the close of its context was never seen: %s",
                                   held_records[i].describe()));
