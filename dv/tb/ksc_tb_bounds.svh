@@ -12,7 +12,7 @@ class ksc_tb_bounds extends ksc_tb_rules;
 
   task run(string name);
     case (name)
-      "cancel_bound", "size_ignored", "port_rules", "clear_race", "err_clear", "commit_beat", "commit_close": begin
+      "cancel_bound", "size_ignored", "port_rules", "clear_race", "err_clear", "trunc_race", "commit_beat", "commit_close": begin
         env.test = name;
         ksc_tb_log::info($sformatf("test %s, %0d cores, PBCH %0d, gate %0d", name, env.num_cores, env.pbch_en,
                                    env.gate_en));
@@ -21,6 +21,7 @@ class ksc_tb_bounds extends ksc_tb_rules;
         else if (name == "port_rules") t_port_rules();
         else if (name == "clear_race") t_clear_race();
         else if (name == "err_clear") t_err_clear();
+        else if (name == "trunc_race") t_trunc_race();
         else if (name == "commit_beat") t_commit_beat();
         else t_commit_close();
       end
@@ -569,6 +570,88 @@ class ksc_tb_bounds extends ksc_tb_rules;
     end
     env.apb.write(A_ERR_STATUS, 32'h1FF);
     env.host.consume_request = 1;
+    env.finish();
+  endtask
+
+  // ==========================================================================
+  // Truncation against an expiry (sections 4.3 and 8.6)
+  // ==========================================================================
+
+  // Each round commits a slot whose carrier 0 holds two CCEs and one AL1 candidate on the
+  // second, and truncates the region with a one-beat packet accepted in cycle t. The expiry of
+  // carrier 0 in cycle V is aimed from t + 2 to t + 6 and the descriptor's return R from t - 4
+  // to t + 2, the read data being held. A descriptor with R >= t + 1 takes the truncation in
+  // its checks, so it is UNDERRUN for V <= R + 1 and TRUNCATED otherwise. One returned earlier
+  // waits and is TRUNCATED at the end of t + 4, so it is UNDERRUN for V <= t + 4.
+  task t_trunc_race();
+    int              rounds = arg_int("TRUNC_ROUNDS", 40);
+    int              deadline = 400;
+    int              returns[4] = '{-4, 0, 1, 2};
+    int              seen[2][5];
+    string           spread = "";
+
+    begin_test(400000);
+    for (int round = 0; round < rounds; round++) begin
+      ksc_tb_ctx       ctx = env.new_ctx();
+      ksc_tb_cand      one[$];
+      ksc_tb_cand      cand;
+      ksc_tb_packet    packet;
+      int              aim_v = round % 5 + 2;
+      int              aim_r = returns[(round / 5) % 4];
+      int              v_off;
+      int              r_off;
+      int              expected;
+      longint unsigned t_aim;
+      longint unsigned t;
+      longint unsigned expiry_event;
+      longint unsigned limit = env.sys.cycle + 40000;
+
+      for (int c = 0; c < 8; c++) begin
+        ctx.region_size[c] = (c == 0) ? 2 : 0;
+        ctx.deadline[c]    = deadline;
+      end
+      env.alloc(ctx);
+      env.wait_free_ctx();
+      env.commit(ctx);
+      expiry_event = ctx.expiry(0) + EXPIRY_EVENT_DELAY;
+      t_aim        = expiry_event - longint'(aim_v);
+
+      // the read data waits, so that R lands near t
+      cand = env.make_cand(ctx, 0, 1, 0, 24, 16'h0001);
+      one.push_back(cand);
+      env.mem.r_not_before = NEVER;
+      env.post_list(one);
+      packet             = env.packet(ctx, 0);
+      packet.send_beats  = 1;
+      packet.gap_pct     = 0;
+      packet.start_cycle = t_aim - 1;
+      env.demap.send(packet);
+      env.wait_until_cycle(t_aim + longint'(aim_r) - 2);
+      env.mem.r_not_before = env.sys.cycle + 1;
+      while (!(cand.fetched && env.demap.idle()) && env.sys.cycle < limit) env.wait_cycles(1);
+      env.mem.r_not_before = 0;
+      while (cand.writes == 0 && env.sys.cycle < limit) begin
+        env.wait_cycles(16);
+        env.host.consume_request = 1;
+      end
+      ksc_tb_log::check(cand.writes != 0, $sformatf("round %0d: no record", round));
+      if (cand.writes == 0) break;
+
+      t        = packet.accept_cycle[0];
+      v_off    = int'(expiry_event) - int'(t);
+      r_off    = int'(cand.fetch_cycle) - int'(t);
+      if (r_off >= 1) expected = (v_off <= r_off + 1) ? CODE_UNDERRUN : CODE_TRUNCATED;
+      else expected = (v_off <= 4) ? CODE_UNDERRUN : CODE_TRUNCATED;
+      ksc_tb_log::check(cand.code == expected,
+                        $sformatf("truncation in cycle %0d, expiry in t + %0d, descriptor returned in t %s %0d: %s, expected %s",
+                                  t, v_off, (r_off < 0) ? "-" : "+", (r_off < 0) ? -r_off : r_off,
+                                  code_name(cand.code), code_name(expected)));
+      if (v_off >= 2 && v_off <= 6) seen[r_off >= 1][v_off - 2]++;
+      spread = {spread, $sformatf(" %0d/%0d:%s", r_off, v_off, (cand.code == CODE_TRUNCATED) ? "T" : "U")};
+    end
+    ksc_tb_log::info($sformatf("truncations against expiries (R - t / V - t, T TRUNCATED, U UNDERRUN):%s", spread));
+    ksc_tb_log::check(seen[0][2] != 0 && seen[0][3] != 0 && seen[1][1] != 0 && seen[1][2] != 0,
+                      "no expiry landed in t + 4 and t + 5 for a waiting descriptor and in t + 3 and t + 4 for a later one");
     env.finish();
   endtask
 
