@@ -12,7 +12,7 @@ class ksc_tb_bounds extends ksc_tb_rules;
 
   task run(string name);
     case (name)
-      "cancel_bound", "size_ignored", "port_rules", "clear_race", "err_clear", "trunc_race", "commit_beat", "commit_close": begin
+      "cancel_bound", "size_ignored", "port_rules", "clear_race", "err_clear", "trunc_race", "slot_edge", "commit_beat", "commit_close": begin
         env.test = name;
         ksc_tb_log::info($sformatf("test %s, %0d cores, PBCH %0d, gate %0d", name, env.num_cores, env.pbch_en,
                                    env.gate_en));
@@ -22,6 +22,7 @@ class ksc_tb_bounds extends ksc_tb_rules;
         else if (name == "clear_race") t_clear_race();
         else if (name == "err_clear") t_err_clear();
         else if (name == "trunc_race") t_trunc_race();
+        else if (name == "slot_edge") t_slot_edge();
         else if (name == "commit_beat") t_commit_beat();
         else t_commit_close();
       end
@@ -652,6 +653,101 @@ class ksc_tb_bounds extends ksc_tb_rules;
     ksc_tb_log::info($sformatf("truncations against expiries (R - t / V - t, T TRUNCATED, U UNDERRUN):%s", spread));
     ksc_tb_log::check(seen[0][2] != 0 && seen[0][3] != 0 && seen[1][1] != 0 && seen[1][2] != 0,
                       "no expiry landed in t + 4 and t + 5 for a waiting descriptor and in t + 3 and t + 4 for a later one");
+    env.finish();
+  endtask
+
+  // ==========================================================================
+  // Slot check against a context's open and close (sections 6 and 8.6)
+  // ==========================================================================
+
+  // Each round commits a slot whose carriers all expire DEADLINE cycles later, with one
+  // descriptor of it whose read data is held so that R lands from 2 cycles before to 3 cycles
+  // after the COMMIT's access phase C (even rounds) or from 4 cycles before to 1 cycle after
+  // k0 = C + 5 + DEADLINE (odd rounds), where a context that no descriptor holds closes. The
+  // descriptor is checked against the context, and retires as UNDERRUN, exactly when
+  // C + 1 <= R <= k0 - 2, and is STALE_SLOT otherwise. A STALE_SLOT descriptor of an odd round
+  // holds only R + 1, so the context must still close in k0.
+  task t_slot_edge();
+    int              rounds = arg_int("EDGE_ROUNDS", 24);
+    int              deadline = 400;
+    int              seen[2][6];
+    string           spread = "";
+
+    begin_test(400000);
+    for (int round = 0; round < rounds; round++) begin
+      ksc_tb_ctx       ctx = env.new_ctx();
+      ksc_tb_cand      one[$];
+      ksc_tb_cand      cand;
+      int              kind = round % 2;
+      int              aim = (round / 2) % 6 - 2 - 2 * kind;
+      int              offset;
+      int              expected;
+      longint unsigned at;
+      longint unsigned first_open;
+      longint unsigned close_idle;
+      longint unsigned limit = env.sys.cycle + 40000;
+
+      for (int c = 0; c < 8; c++) begin
+        ctx.region_size[c] = (c == 0) ? 1 : 0;
+        ctx.deadline[c]    = deadline;
+      end
+      env.alloc(ctx);
+      env.wait_free_ctx();
+      cand = env.make_cand(ctx, 0, 0, 0, 24, 16'h0001);
+      one.push_back(cand);
+      env.mem.r_not_before = NEVER;
+      env.post_list(one);
+
+      // the COMMIT write starts in cycle at, its access phase following one cycle later
+      at = env.sys.cycle + 300;
+      if (kind == 0) begin
+        fork
+          begin
+            env.wait_until_cycle(at + 3 + longint'(aim) - 2);
+            env.mem.r_not_before = env.sys.cycle + 1;
+          end
+        join_none
+      end
+      env.fill_rnti(ctx);
+      env.host.commit(ctx, 0, at);
+      first_open = ctx.commit_cycle + 1;
+      close_idle = ctx.commit_cycle + 5 + longint'(deadline);
+      if (kind == 1) begin
+        env.wait_until_cycle(close_idle + longint'(aim) - 2);
+        env.mem.r_not_before = env.sys.cycle + 1;
+      end
+      while (!cand.fetched && env.sys.cycle < limit) env.wait_cycles(1);
+      env.mem.r_not_before = 0;
+      while ((cand.writes == 0 || !ctx.closed) && env.sys.cycle < limit) begin
+        env.wait_cycles(16);
+        env.host.consume_request = 1;
+      end
+      ksc_tb_log::check(cand.writes != 0 && ctx.closed, $sformatf("round %0d: no record or no close", round));
+      if (cand.writes == 0 || !ctx.closed) break;
+
+      offset   = int'(cand.fetch_cycle) - int'((kind == 0) ? ctx.commit_cycle : close_idle);
+      expected = (cand.fetch_cycle >= first_open && cand.fetch_cycle + 2 <= close_idle) ? CODE_UNDERRUN
+                                                                                          : CODE_STALE_SLOT;
+      ksc_tb_log::check(cand.code == expected,
+                        $sformatf("descriptor returned %0d cycles from the %s: %s, expected %s", offset,
+                                  (kind == 0) ? "COMMIT's access phase" : "close of an idle context",
+                                  code_name(cand.code), code_name(expected)));
+      if (kind == 1 && expected == CODE_STALE_SLOT) begin
+        ksc_tb_log::check(ctx.close_low <= close_idle && close_idle <= ctx.close_cycle,
+                          $sformatf("context with a STALE_SLOT descriptor closed in %0d..%0d, expected %0d",
+                                    ctx.close_low, ctx.close_cycle, close_idle));
+      end
+      if (offset >= -4 && offset <= 3) begin
+        if (kind == 0 && offset >= -2) seen[0][offset + 2]++;
+        if (kind == 1 && offset <= 1) seen[1][offset + 4]++;
+      end
+      spread = {spread, $sformatf(" %s%0d:%s", (kind == 0) ? "C" : "K", offset,
+                                  (cand.code == CODE_STALE_SLOT) ? "S" : "U")};
+    end
+    ksc_tb_log::info($sformatf("descriptor returns against C and k0 (R - C or R - k0, S STALE_SLOT, U UNDERRUN):%s",
+                               spread));
+    ksc_tb_log::check(seen[0][2] != 0 && seen[0][3] != 0 && seen[1][2] != 0 && seen[1][3] != 0,
+                      "no descriptor returned in C and C + 1, and in k0 - 2 and k0 - 1");
     env.finish();
   endtask
 

@@ -94,7 +94,10 @@ class ksc_tb_env;
     int aw_count = 0;
     forever begin
       @(posedge sys.clk);
+
+      // irq, for the close cycles of the contexts
       if (sys.rst_n) sb.irq_sample(sys.cycle, sys.irq);
+
       if (!sys.rst_n) begin
         aw_count = 0;
         if (sb.cancel_check) sb.writer_cycle(sys.cycle, 0);

@@ -849,7 +849,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
       return;
     end
     expect_codes(cand, rec, allowed, decode_ok, ctx);
-    sample(cand, rec.code, 1, cancel_kind);
+    sample(cand, rec.code, 1, (rec.code == CODE_STALE_SLOT) ? 0 : cancel_kind);
   endfunction
 
   // Codes of the first cancel. Between an abort and an expiry the first wins and the abort
