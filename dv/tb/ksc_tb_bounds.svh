@@ -12,7 +12,7 @@ class ksc_tb_bounds extends ksc_tb_rules;
 
   task run(string name);
     case (name)
-      "cancel_bound", "size_ignored", "port_rules", "clear_race", "commit_beat", "commit_close": begin
+      "cancel_bound", "size_ignored", "port_rules", "clear_race", "err_clear", "trunc_race", "slot_edge", "commit_beat", "commit_close": begin
         env.test = name;
         ksc_tb_log::info($sformatf("test %s, %0d cores, PBCH %0d, gate %0d", name, env.num_cores, env.pbch_en,
                                    env.gate_en));
@@ -20,6 +20,9 @@ class ksc_tb_bounds extends ksc_tb_rules;
         else if (name == "size_ignored") t_size_ignored();
         else if (name == "port_rules") t_port_rules();
         else if (name == "clear_race") t_clear_race();
+        else if (name == "err_clear") t_err_clear();
+        else if (name == "trunc_race") t_trunc_race();
+        else if (name == "slot_edge") t_slot_edge();
         else if (name == "commit_beat") t_commit_beat();
         else t_commit_close();
       end
@@ -475,6 +478,277 @@ class ksc_tb_bounds extends ksc_tb_rules;
     env.apb.write(A_IRQ_STATUS, 32'hF);
     env.host.consume_request = 1;
     env.finish(0);
+  endtask
+
+  // ==========================================================================
+  // ERR_STATUS events in the cycle of a clearing write (sections 5.1 and 5.3)
+  // ==========================================================================
+
+  // Each round aims the event cycle E of one ERR_STATUS bit from 3 cycles before to 2 cycles
+  // after the access phase W of a W1C write of that bit. STREAM_DROP comes from a one-beat
+  // packet for a slot with no context (E = t + 3), DESC_BUS from a descriptor read that returns
+  // SLVERR (E = R + 2) and DESC_INVALID from a descriptor for a slot with no context, which
+  // retires as STALE_SLOT (E = R + 3). The bit must read 1 after the write exactly when E >= W.
+  task t_err_clear();
+    int    lead = arg_int("APB_LEAD", 2);
+    int    rounds = arg_int("CLEAR_ROUNDS", 54);
+    int    bits[3] = '{ERRB_STREAM_DROP, ERRB_DESC_BUS, ERRB_DESC_INVALID};
+    int    delays[3] = '{3, 2, 3};
+    string names[3] = '{"STREAM_DROP", "DESC_BUS", "DESC_INVALID"};
+    int    seen[3][6];
+    string spread = "";
+
+    begin_test(400000);
+    env.host.poll_period = 1000000;
+    env.host.irq_enable  = 0;
+    env.apb.write(A_IRQ_ENABLE, 32'h0);
+
+    for (int round = 0; round < rounds; round++) begin
+      ksc_tb_ctx       none = env.new_ctx();
+      int              kind = round % 3;
+      int              aim = (round / 3) % 6 - 3;
+      int              offset;
+      longint unsigned at;
+      longint unsigned write_cycle;
+      longint unsigned event_cycle;
+      longint unsigned limit = env.sys.cycle + 20000;
+      bit [31:0]       value;
+      bit              expected;
+
+      for (int c = 0; c < 8; c++) none.region_size[c] = (c == 0) ? 1 : 0;
+      env.apb.write(A_ERR_STATUS, 32'h1FF);
+      if (kind == 0) begin
+        ksc_tb_packet packet = env.packet(none, 0);
+        at                 = env.sys.cycle + 100;
+        packet.gap_pct     = 0;
+        packet.start_cycle = at;
+        env.demap.send(packet);
+        env.wait_until_cycle(at + longint'(delays[kind] - aim - lead));
+        env.apb.write(A_ERR_STATUS, 32'(1 << bits[kind]));
+        write_cycle = env.apb.last_access_cycle;
+        while (!env.demap.idle() && env.sys.cycle < limit) env.wait_cycles(1);
+        event_cycle = packet.accept_cycle[0] + longint'(delays[kind]);
+      end else begin
+        ksc_tb_cand cand = env.make_cand(none, 0, 0, 0, 24, 16'h0001);
+        ksc_tb_cand one[$];
+        one.push_back(cand);
+
+        // the read data waits until at, so that R follows at a known cycle
+        env.mem.r_not_before = NEVER;
+        env.post_list(one);
+        if (kind == 1) begin
+          bit [39:0] addr = env.ring_base(0) + 40'(16 * (cand.ring_idx % (1 << env.ring_log)));
+          env.mem.inject_read_error(addr, addr, 2'b10);
+        end
+        env.wait_cycles(100);
+        at = env.sys.cycle + 20;
+        env.mem.r_not_before = at;
+        env.wait_until_cycle(at + longint'(delays[kind] - aim - lead));
+        env.apb.write(A_ERR_STATUS, 32'(1 << bits[kind]));
+        write_cycle = env.apb.last_access_cycle;
+        while (!cand.fetched && env.sys.cycle < limit) env.wait_cycles(1);
+        env.mem.r_not_before = 0;
+        ksc_tb_log::check(cand.fetched, $sformatf("%s round: descriptor not read", names[kind]));
+        event_cycle = cand.fetch_cycle + longint'(delays[kind]);
+      end
+
+      // read back once the later of the event and the write has passed
+      env.wait_until_cycle(((event_cycle > write_cycle) ? event_cycle : write_cycle) + 4);
+      env.apb.read(A_ERR_STATUS, value);
+      env.host.err_seen |= value[ERR_BITS-1:0];
+      offset   = int'(event_cycle) - int'(write_cycle);
+      expected = (offset >= 0);
+      ksc_tb_log::check(value[bits[kind]] == expected,
+                        $sformatf("ERR_STATUS %h after a %s clear with the event %0d cycles from its access phase, expected %0d",
+                                  value, names[kind], offset, expected));
+      if (offset >= -3 && offset <= 2) seen[kind][offset + 3]++;
+      spread = {spread, $sformatf(" %s%0d:%0d", "SBI".substr(kind, kind), offset, value[bits[kind]])};
+    end
+    ksc_tb_log::info($sformatf("events against W1C writes of ERR_STATUS (S STREAM_DROP, B DESC_BUS, I DESC_INVALID, E - W, value):%s", spread));
+    for (int kind = 0; kind < 3; kind++) begin
+      ksc_tb_log::check(seen[kind][2] != 0 && seen[kind][3] != 0,
+                        $sformatf("no %s event landed 1 cycle before and in the access phase of its clear", names[kind]));
+    end
+    env.apb.write(A_ERR_STATUS, 32'h1FF);
+    env.host.consume_request = 1;
+    env.finish();
+  endtask
+
+  // ==========================================================================
+  // Truncation against an expiry (sections 4.3 and 8.6)
+  // ==========================================================================
+
+  // Each round commits a slot whose carrier 0 holds two CCEs and one AL1 candidate on the
+  // second, and truncates the region with a one-beat packet accepted in cycle t. The expiry of
+  // carrier 0 in cycle V is aimed from t + 2 to t + 6 and the descriptor's return R from t - 4
+  // to t + 2, the read data being held. A descriptor with R >= t + 1 takes the truncation in
+  // its checks, so it is UNDERRUN for V <= R + 1 and TRUNCATED otherwise. One returned earlier
+  // waits and is TRUNCATED at the end of t + 4, so it is UNDERRUN for V <= t + 4.
+  task t_trunc_race();
+    int              rounds = arg_int("TRUNC_ROUNDS", 40);
+    int              deadline = 400;
+    int              returns[4] = '{-4, 0, 1, 2};
+    int              seen[2][5];
+    string           spread = "";
+
+    begin_test(400000);
+    for (int round = 0; round < rounds; round++) begin
+      ksc_tb_ctx       ctx = env.new_ctx();
+      ksc_tb_cand      one[$];
+      ksc_tb_cand      cand;
+      ksc_tb_packet    packet;
+      int              aim_v = round % 5 + 2;
+      int              aim_r = returns[(round / 5) % 4];
+      int              v_off;
+      int              r_off;
+      int              expected;
+      longint unsigned t_aim;
+      longint unsigned t;
+      longint unsigned expiry_event;
+      longint unsigned limit = env.sys.cycle + 40000;
+
+      for (int c = 0; c < 8; c++) begin
+        ctx.region_size[c] = (c == 0) ? 2 : 0;
+        ctx.deadline[c]    = deadline;
+      end
+      env.alloc(ctx);
+      env.wait_free_ctx();
+      env.commit(ctx);
+      expiry_event = ctx.expiry(0) + EXPIRY_EVENT_DELAY;
+      t_aim        = expiry_event - longint'(aim_v);
+
+      // the read data waits, so that R lands near t
+      cand = env.make_cand(ctx, 0, 1, 0, 24, 16'h0001);
+      one.push_back(cand);
+      env.mem.r_not_before = NEVER;
+      env.post_list(one);
+      packet             = env.packet(ctx, 0);
+      packet.send_beats  = 1;
+      packet.gap_pct     = 0;
+      packet.start_cycle = t_aim - 1;
+      env.demap.send(packet);
+      env.wait_until_cycle(t_aim + longint'(aim_r) - 2);
+      env.mem.r_not_before = env.sys.cycle + 1;
+      while (!(cand.fetched && env.demap.idle()) && env.sys.cycle < limit) env.wait_cycles(1);
+      env.mem.r_not_before = 0;
+      while (cand.writes == 0 && env.sys.cycle < limit) begin
+        env.wait_cycles(16);
+        env.host.consume_request = 1;
+      end
+      ksc_tb_log::check(cand.writes != 0, $sformatf("round %0d: no record", round));
+      if (cand.writes == 0) break;
+
+      t        = packet.accept_cycle[0];
+      v_off    = int'(expiry_event) - int'(t);
+      r_off    = int'(cand.fetch_cycle) - int'(t);
+      if (r_off >= 1) expected = (v_off <= r_off + 1) ? CODE_UNDERRUN : CODE_TRUNCATED;
+      else expected = (v_off <= 4) ? CODE_UNDERRUN : CODE_TRUNCATED;
+      ksc_tb_log::check(cand.code == expected,
+                        $sformatf("truncation in cycle %0d, expiry in t + %0d, descriptor returned in t %s %0d: %s, expected %s",
+                                  t, v_off, (r_off < 0) ? "-" : "+", (r_off < 0) ? -r_off : r_off,
+                                  code_name(cand.code), code_name(expected)));
+      if (v_off >= 2 && v_off <= 6) seen[r_off >= 1][v_off - 2]++;
+      spread = {spread, $sformatf(" %0d/%0d:%s", r_off, v_off, (cand.code == CODE_TRUNCATED) ? "T" : "U")};
+    end
+    ksc_tb_log::info($sformatf("truncations against expiries (R - t / V - t, T TRUNCATED, U UNDERRUN):%s", spread));
+    ksc_tb_log::check(seen[0][2] != 0 && seen[0][3] != 0 && seen[1][1] != 0 && seen[1][2] != 0,
+                      "no expiry landed in t + 4 and t + 5 for a waiting descriptor and in t + 3 and t + 4 for a later one");
+    env.finish();
+  endtask
+
+  // ==========================================================================
+  // Slot check against a context's open and close (sections 6 and 8.6)
+  // ==========================================================================
+
+  // Each round commits a slot whose carriers all expire DEADLINE cycles later, with one
+  // descriptor of it whose read data is held so that R lands from 2 cycles before to 3 cycles
+  // after the COMMIT's access phase C (even rounds) or from 4 cycles before to 1 cycle after
+  // k0 = C + 5 + DEADLINE (odd rounds), where a context that no descriptor holds closes. The
+  // descriptor is checked against the context, and retires as UNDERRUN, exactly when
+  // C + 1 <= R <= k0 - 2, and is STALE_SLOT otherwise. A STALE_SLOT descriptor of an odd round
+  // holds only R + 1, so the context must still close in k0.
+  task t_slot_edge();
+    int              rounds = arg_int("EDGE_ROUNDS", 24);
+    int              deadline = 400;
+    int              seen[2][6];
+    string           spread = "";
+
+    begin_test(400000);
+    for (int round = 0; round < rounds; round++) begin
+      ksc_tb_ctx       ctx = env.new_ctx();
+      ksc_tb_cand      one[$];
+      ksc_tb_cand      cand;
+      int              kind = round % 2;
+      int              aim = (round / 2) % 6 - 2 - 2 * kind;
+      int              offset;
+      int              expected;
+      longint unsigned at;
+      longint unsigned first_open;
+      longint unsigned close_idle;
+      longint unsigned limit = env.sys.cycle + 40000;
+
+      for (int c = 0; c < 8; c++) begin
+        ctx.region_size[c] = (c == 0) ? 1 : 0;
+        ctx.deadline[c]    = deadline;
+      end
+      env.alloc(ctx);
+      env.wait_free_ctx();
+      cand = env.make_cand(ctx, 0, 0, 0, 24, 16'h0001);
+      one.push_back(cand);
+      env.mem.r_not_before = NEVER;
+      env.post_list(one);
+
+      // the COMMIT write starts in cycle at, its access phase following one cycle later
+      at = env.sys.cycle + 300;
+      if (kind == 0) begin
+        fork
+          begin
+            env.wait_until_cycle(at + 3 + longint'(aim) - 2);
+            env.mem.r_not_before = env.sys.cycle + 1;
+          end
+        join_none
+      end
+      env.fill_rnti(ctx);
+      env.host.commit(ctx, 0, at);
+      first_open = ctx.commit_cycle + 1;
+      close_idle = ctx.commit_cycle + 5 + longint'(deadline);
+      if (kind == 1) begin
+        env.wait_until_cycle(close_idle + longint'(aim) - 2);
+        env.mem.r_not_before = env.sys.cycle + 1;
+      end
+      while (!cand.fetched && env.sys.cycle < limit) env.wait_cycles(1);
+      env.mem.r_not_before = 0;
+      while ((cand.writes == 0 || !ctx.closed) && env.sys.cycle < limit) begin
+        env.wait_cycles(16);
+        env.host.consume_request = 1;
+      end
+      ksc_tb_log::check(cand.writes != 0 && ctx.closed, $sformatf("round %0d: no record or no close", round));
+      if (cand.writes == 0 || !ctx.closed) break;
+
+      offset   = int'(cand.fetch_cycle) - int'((kind == 0) ? ctx.commit_cycle : close_idle);
+      expected = (cand.fetch_cycle >= first_open && cand.fetch_cycle + 2 <= close_idle) ? CODE_UNDERRUN
+                                                                                          : CODE_STALE_SLOT;
+      ksc_tb_log::check(cand.code == expected,
+                        $sformatf("descriptor returned %0d cycles from the %s: %s, expected %s", offset,
+                                  (kind == 0) ? "COMMIT's access phase" : "close of an idle context",
+                                  code_name(cand.code), code_name(expected)));
+      if (kind == 1 && expected == CODE_STALE_SLOT) begin
+        ksc_tb_log::check(ctx.close_low <= close_idle && close_idle <= ctx.close_cycle,
+                          $sformatf("context with a STALE_SLOT descriptor closed in %0d..%0d, expected %0d",
+                                    ctx.close_low, ctx.close_cycle, close_idle));
+      end
+      if (offset >= -4 && offset <= 3) begin
+        if (kind == 0 && offset >= -2) seen[0][offset + 2]++;
+        if (kind == 1 && offset <= 1) seen[1][offset + 4]++;
+      end
+      spread = {spread, $sformatf(" %s%0d:%s", (kind == 0) ? "C" : "K", offset,
+                                  (cand.code == CODE_STALE_SLOT) ? "S" : "U")};
+    end
+    ksc_tb_log::info($sformatf("descriptor returns against C and k0 (R - C or R - k0, S STALE_SLOT, U UNDERRUN):%s",
+                               spread));
+    ksc_tb_log::check(seen[0][2] != 0 && seen[0][3] != 0 && seen[1][2] != 0 && seen[1][3] != 0,
+                      "no descriptor returned in C and C + 1, and in k0 - 2 and k0 - 1");
+    env.finish();
   endtask
 
   // ==========================================================================
