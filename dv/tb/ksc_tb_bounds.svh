@@ -495,6 +495,7 @@ class ksc_tb_bounds extends ksc_tb_rules;
     int    bits[3] = '{ERRB_STREAM_DROP, ERRB_DESC_BUS, ERRB_DESC_INVALID};
     int    delays[3] = '{3, 2, 3};
     string names[3] = '{"STREAM_DROP", "DESC_BUS", "DESC_INVALID"};
+    string letters[3] = '{"S", "B", "I"};
     int    seen[3][6];
     string spread = "";
 
@@ -562,7 +563,7 @@ class ksc_tb_bounds extends ksc_tb_rules;
                         $sformatf("ERR_STATUS %h after a %s clear with the event %0d cycles from its access phase, expected %0d",
                                   value, names[kind], offset, expected));
       if (offset >= -3 && offset <= 2) seen[kind][offset + 3]++;
-      spread = {spread, $sformatf(" %s%0d:%0d", "SBI".substr(kind, kind), offset, value[bits[kind]])};
+      spread = {spread, $sformatf(" %s%0d:%0d", letters[kind], offset, value[bits[kind]])};
     end
     ksc_tb_log::info($sformatf("events against W1C writes of ERR_STATUS (S STREAM_DROP, B DESC_BUS, I DESC_INVALID, E - W, value):%s", spread));
     for (int kind = 0; kind < 3; kind++) begin
