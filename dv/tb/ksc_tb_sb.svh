@@ -95,7 +95,6 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
   bit [31:0]            enable_before;
   longint unsigned      enable_cycle;
   ksc_tb_record         held_records[$];
-  longint unsigned      held_aw[$];
   int                   closes_pinned;
   int                   closes_ranged;
   int                   close_range_max;
@@ -193,7 +192,6 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     enable_before  = 0;
     enable_cycle   = 0;
     held_records.delete();
-    held_aw.delete();
     open_ctx       = null;
     packet_drop    = 1;
     after_tlast    = 0;
@@ -686,31 +684,13 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
 
   // A record whose slot check depends on a close not seen yet is held until the close
   function void recheck_held();
-    ksc_tb_record    records_[$] = held_records;
-    longint unsigned aws[$] = held_aw;
+    ksc_tb_record waiting[$] = held_records;
     held_records.delete();
-    held_aw.delete();
-    foreach (records_[i]) check_record(records_[i], aws[i], 1);
+    foreach (waiting[i]) judge_record(waiting[i], cands[key(waiting[i].carrier, waiting[i].ring_idx)]);
   endfunction
 
-  function void check_record(ksc_tb_record rec, longint unsigned aw, bit again = 0);
-    ksc_tb_cand      cand;
-    ksc_tb_desc      d;
-    ksc_tb_ctx       ctx;
-    bit [15:0]       allowed = 0;
-    bit              decode_ok = 0;
-    bit              abort_must = 0;
-    longint unsigned events[$];
-    bit [15:0]       event_codes[$];
-    bit              event_abort[$];
-    longint unsigned trunc_event = NEVER;
-    longint unsigned first_event = NEVER;
-    longint unsigned cov;
-    longint unsigned f;
-    int              state;
-    int              first_llr;
-    int              count;
-    int              cancel_kind = 0;
+  function void check_record(ksc_tb_record rec, longint unsigned aw);
+    ksc_tb_cand cand;
 
     if (!cands.exists(key(rec.carrier, rec.ring_idx))) begin
       ksc_tb_log::error($sformatf("record for carrier %0d ring entry %0d, which was never posted: %s", rec.carrier,
@@ -718,9 +698,6 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
       return;
     end
     cand = cands[key(rec.carrier, rec.ring_idx)];
-    d    = cand.desc;
-    f    = cand.fetch_cycle;
-    if (!again) begin
     cand.writes++;
     cand.aw_cycle = aw;
     cand.seq    = rec.seq;
@@ -734,7 +711,27 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
       ksc_tb_log::error($sformatf("record before the descriptor was read: %s", cand.describe()));
       return;
     end
-    end
+    judge_record(rec, cand);
+  endfunction
+
+  function void judge_record(ksc_tb_record rec, ksc_tb_cand cand);
+    ksc_tb_desc      d = cand.desc;
+    ksc_tb_ctx       ctx;
+    bit [15:0]       allowed = 0;
+    bit              decode_ok = 0;
+    bit              abort_must = 0;
+    longint unsigned events[$];
+    bit [15:0]       event_codes[$];
+    bit              event_abort[$];
+    longint unsigned trunc_event = NEVER;
+    longint unsigned first_event = NEVER;
+    longint unsigned cov;
+    longint unsigned f = cand.fetch_cycle;
+    longint unsigned aw = cand.aw_cycle;
+    int              state;
+    int              first_llr;
+    int              count;
+    int              cancel_kind = 0;
 
     // bus error
     if (cand.fetch_resp != 0) begin
@@ -792,7 +789,6 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     state = find_ctx(d.slot, f, ctx);
     if (state == 2 && !ctx.closed) begin
       held_records.push_back(rec);
-      held_aw.push_back(aw);
       return;
     end
     if (state == 1) begin
