@@ -2039,6 +2039,7 @@ class ksc_tb_tests;
     int             float_errors = 0;
     int             payload_errors[int];
     int             payload_float[int];
+    int             limit;
     string          rtl_list = "";
     string          float_list = "";
     ksc_model_scl   float_scl = new;
@@ -2101,13 +2102,13 @@ class ksc_tb_tests;
     end
     ksc_tb_log::info($sformatf("AL16 at the 1%% points (%0d frames, scale %0d): block errors RTL %0d, model floating-point L = 8 %0d",
                                count, arg_int("LLR_SCALE", 8), rtl_errors, float_errors));
-    ksc_tb_log::info($sformatf("AL16 limit %0d block errors (1.25 x %0d + 3, rounded down)", (5 * float_errors + 12) / 4,
-                               float_errors));
+    limit = (5 * float_errors + 12) / 4;
+    ksc_tb_log::info($sformatf("AL16 limit %0d block errors (1.25 x %0d + 3, rounded down)", limit, float_errors));
     ksc_tb_log::info($sformatf("AL16 frames failed by the RTL:%s", rtl_list));
     ksc_tb_log::info($sformatf("AL16 frames failed by the floating-point decoder:%s", float_list));
     ksc_tb_log::check(env.sb.dci_expected == count, $sformatf("%0d frames decoded, expected %0d", env.sb.dci_expected,
                                                               count));
-    ksc_tb_log::check(real'(rtl_errors) <= 1.25 * real'(float_errors) + 3.0,
+    ksc_tb_log::check(rtl_errors <= limit,
                       $sformatf("RTL block errors %0d above 1.25 x %0d + 3 of the floating-point L = 8 decoder",
                                 rtl_errors, float_errors));
   endtask
