@@ -8,6 +8,7 @@ rtl/if/ksc_chan_if.sv
 rtl/if/ksc_code_if.sv
 rtl/if/ksc_ctx_if.sv
 rtl/if/ksc_dec_if.sv
+rtl/if/ksc_pay_if.sv
 rtl/if/ksc_evt_if.sv
 rtl/if/ksc_fill_if.sv
 rtl/if/ksc_job_if.sv

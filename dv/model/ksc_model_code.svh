@@ -55,7 +55,7 @@ class ksc_model_code;
     int n;
     if ((8 * e <= 9 * (1 << (n1 - 1))) && (16 * k < 9 * e)) n1--;
     n = (n1 < n2) ? n1 : n2;
-    if (n > N_LOG_MAX) n = N_LOG_MAX;
+    if (n > N_LOG_DCI_MAX) n = N_LOG_DCI_MAX;
     if (n < N_LOG_MIN) n = N_LOG_MIN;
     return n;
   endfunction

@@ -180,7 +180,7 @@ module tb_model;
       code.recover_fixed(llr, chan);
       fixed_decoder.group_mask = 16'h0001;
       void'(decode_index0(fixed_decoder, code, chan, decoded));
-      check(code.k == PBCH_K && code.n == N_MAX && code.seed == '0, "PBCH code parameters");
+      check(code.k == PBCH_K && code.n == N_DCI_MAX && code.seed == '0, "PBCH code parameters");
       check(fixed_decoder.result[0].found && same_bits(decoded, payload
             ) && fixed_decoder.result[0].metric == 0.0, "noiseless PBCH frame");
       payload[trial] ^= 1'b1;
@@ -448,7 +448,7 @@ module tb_model;
     int            llr[];
     real           chan[];
 
-    check(al16.mode == RM_REPEAT && al16.n == N_MAX && al16.shift == 1, $sformatf(
+    check(al16.mode == RM_REPEAT && al16.n == N_DCI_MAX && al16.shift == 1, $sformatf(
           "AL16: N %0d, shift %0d, expected 512 and 1", al16.n, al16.shift));
     check(al8.mode == RM_REPEAT && al8.shift == 0, $sformatf("AL8: shift %0d, expected 0", al8.shift));
     check(pbch.mode == RM_REPEAT && pbch.shift == 0, $sformatf("PBCH: shift %0d, expected 0", pbch.shift));

@@ -24,7 +24,7 @@ module ksc_gate_chk
     input logic                                        reject
 );
 
-  localparam int ROWS_MAX = N_MAX / CHAN_ROW_LLRS;
+  localparam int ROWS_MAX = N_DCI_MAX / CHAN_ROW_LLRS;
 
   // ==========================================================================
   // Threshold from the specification

@@ -3,7 +3,8 @@
 // ----------------------------------------------------------------------------
 
 // init pulses once per decode, in the cycle after the code tables have moved to current. The
-// fields hold for the whole decode.
+// fields hold for the whole decode. For UCI, pc marks the parity-check positions (never frozen),
+// uci_k counts the payload and CRC bits and crc11 selects CRC11 over CRC6.
 interface ksc_core_ctl_if;
   import ksc_pkg::*;
 
@@ -15,7 +16,11 @@ interface ksc_core_ctl_if;
   logic [NUM_RNTI-1:0][RNTI_W-1:0] rnti;
   logic                            et_en;
   logic [   N_MAX-1:0]             frozen;
+  logic                            uci;
+  logic                            crc11;
+  logic [     K_W-1:0]             uci_k;
+  logic [   N_MAX-1:0]             pc;
 
-  modport core(output init, n_log, pbch, rnti_mask, crc_seed, rnti, et_en, frozen);
-  modport unit(input init, n_log, pbch, rnti_mask, crc_seed, rnti, et_en, frozen);
+  modport core(output init, n_log, pbch, rnti_mask, crc_seed, rnti, et_en, frozen, uci, crc11, uci_k, pc);
+  modport unit(input init, n_log, pbch, rnti_mask, crc_seed, rnti, et_en, frozen, uci, crc11, uci_k, pc);
 endinterface

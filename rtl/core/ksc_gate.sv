@@ -142,7 +142,7 @@ module ksc_gate
   assign set_index = (al_log_q > AL_LOG_W'(AL_LOG_MAX)) ? AL_LOG_W'(AL_LOG_MAX) : al_log_q;
   assign setting = settings[set_index];
   assign code_n = SPAN_W'(1) << n_log_q;
-  assign code_e  = (al_log_q > AL_LOG_W'(AL_LOG_MAX)) ? SPAN_W'(N_MAX) : SPAN_W'(CCE_LLRS) << al_log_q;
+  assign code_e  = (al_log_q > AL_LOG_W'(AL_LOG_MAX)) ? SPAN_W'(N_DCI_MAX) : SPAN_W'(CCE_LLRS) << al_log_q;
   assign span = ((code_n < code_e) ? code_n : code_e) - SPAN_W'(k_q);
   assign excess = (SPAN_W + 2)'(span) - (SPAN_W + 2)'(setting.origin);
 

@@ -136,7 +136,7 @@ module ksc_code_build_frozen
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < STREAM_LANES; lane++) begin
-      read_pos_q[lane] <= RELIABILITY_512[RELIABILITY_LEN-1-STREAM_LANES*int'(beat)-lane];
+      read_pos_q[lane] <= POS_W'(RELIABILITY_512[RELIABILITY_LEN-1-STREAM_LANES*int'(beat)-lane]);
     end
   end
 

@@ -37,7 +37,7 @@ module ksc_code_build_info
     logic [TABLE_LEN-1:0][K_W-1:0] values;
     values = '0;
     for (int t = 0; t < IL_PATTERN_LEN; t++) begin
-      values[t] = IL_PATTERN_MAX[t];
+      values[t] = K_W'(IL_PATTERN_MAX[t]);
     end
     return values;
   endfunction

@@ -166,7 +166,7 @@ module ksc_rate_recovery
   // An aggregation level above 16 is invalid and is read as 16, so E stays in range.
   always_ff @(posedge clk) begin
     if (j0_valid) begin
-      j1_k <= j0_pbch ? K_W'(PBCH_K) : j0_a + K_W'(CRC_W);
+      j1_k <= j0_pbch ? K_W'(PBCH_K) : K_W'(j0_a) + K_W'(CRC_W);
       if (j0_pbch) begin
         j1_e <= E_W'(PBCH_E);
       end else if (j0_al_log > AL_LOG_W'(DCI_E_LOG_MAX)) begin

@@ -100,7 +100,7 @@ module ksc_rate_recovery_drain
     shift       = SHIFT_W'(job.n_log - N_LOG_W'(RR_N_LOG_MIN));
     offset_mask = QUAD_IDX_W'((1 << shift) - 1);
     for (int slot = 0; slot < SLOTS; slot++) begin
-      natural = {row, slot[0]};
+      natural = QUAD_IDX_W'({row, slot[0]});
       y_quad[slot] = (QUAD_IDX_W'(SUBBLOCK_INVERSE[SUBBLOCK_IDX_W'(natural >> shift)]) << shift) |
                      (natural & offset_mask);
       y_zero[slot] = job.puncture && ((QUAD_IDX_W + 1)'(y_quad[slot]) < job.first_quad);

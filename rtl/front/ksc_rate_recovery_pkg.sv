@@ -14,7 +14,7 @@ package ksc_rate_recovery_pkg;
   localparam int QUAD_LLRS = 4;
   localparam int QUAD_LOG = $clog2(QUAD_LLRS);
   localparam int QUAD_W = QUAD_LLRS * LLR_W;
-  localparam int STAGE_QUADS = N_MAX / QUAD_LLRS;
+  localparam int STAGE_QUADS = N_DCI_MAX / QUAD_LLRS;
   localparam int QUAD_IDX_W = $clog2(STAGE_QUADS);
   localparam int ROW_QUADS = LANES / QUAD_LLRS;
   localparam int ROW_QUAD_W = $clog2(ROW_QUADS);

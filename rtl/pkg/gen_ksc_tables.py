@@ -11,7 +11,8 @@ from py3gpp import nrCRCEncode
 from py3gpp.helper import frozen_pos_table, polar_precode_interleave
 from py3gpp.nrRateMatchPolar import subblock_interleaving
 
-N_MAX = 512
+N_DCI_MAX = 512
+N_UCI_MAX = 1024
 K_MAX = 164
 CRC_W = 24
 SUBBLOCK_LEN = 32
@@ -24,19 +25,19 @@ TITLE = "  // " + "=" * 74
 # Tables
 # ----------------------------------------------------------------------------
 
-def reliability():
+def reliability(n_max):
     table = np.asarray(frozen_pos_table, dtype=int)
-    return table[table < N_MAX].tolist()
+    return table[table < n_max].tolist()
 
 
 def interleaver():
     return [int(v) for v in polar_precode_interleave(K_MAX)]
 
 
-def crc_poly():
-    # CRC of the one-bit message 1 is x^24 mod g(x), which is g(x) without x^24
+def crc_poly(name="24C"):
+    # CRC of the one-bit message 1 is x^L mod g(x), which is g(x) without x^L
     value = 0
-    for bit in nrCRCEncode(np.array([1]), "24C").ravel()[1:]:
+    for bit in nrCRCEncode(np.array([1]), name).ravel()[1:]:
         value = (value << 1) | int(bit)
     return value
 
@@ -77,7 +78,8 @@ def section(title, notes):
 
 
 def render():
-    rel = reliability()
+    rel = reliability(N_DCI_MAX)
+    rel_uci = reliability(N_UCI_MAX)
     il = interleaver()
     poly = crc_poly()
     xpow = crc_xpow(poly)
@@ -95,15 +97,22 @@ def render():
         "Entry 0 is the least reliable position and entry 511 the most reliable. This is",
         "3GPP TS 38.212 Table 5.3.1.2-1 in its own order, keeping positions below 512.",
     ])
-    lines += ["  localparam int RELIABILITY_LEN = ksc_pkg::N_MAX;", ""]
-    lines += array("localparam logic [ksc_pkg::POS_W-1:0] RELIABILITY_512[RELIABILITY_LEN]",
+    lines += ["  localparam int RELIABILITY_LEN = 512;", "  localparam int RELIABILITY_W = 9;", ""]
+    lines += array("localparam logic [RELIABILITY_W-1:0] RELIABILITY_512[RELIABILITY_LEN]",
                    [f"9'd{v}" for v in rel], 8)
+
+    lines += section("Reliability sequence, N = 1024", [
+        "The whole of 3GPP TS 38.212 Table 5.3.1.2-1 in the same order, for UCI codes.",
+    ])
+    lines += ["  localparam int RELIABILITY_1024_LEN = 1024;", "  localparam int RELIABILITY_1024_W = 10;", ""]
+    lines += array("localparam logic [RELIABILITY_1024_W-1:0] RELIABILITY_1024[RELIABILITY_1024_LEN]",
+                   [f"10'd{v}" for v in rel_uci], 8)
 
     lines += section("Input interleaver pattern", [
         "3GPP TS 38.212 Table 5.3.1.1-1, K_IL_max = 164.",
     ])
-    lines += ["  localparam int IL_PATTERN_LEN = ksc_pkg::K_MAX;", ""]
-    lines += array("localparam logic [ksc_pkg::K_W-1:0] IL_PATTERN_MAX[IL_PATTERN_LEN]",
+    lines += ["  localparam int IL_PATTERN_LEN = ksc_pkg::K_MAX;", "  localparam int IL_PATTERN_W = 8;", ""]
+    lines += array("localparam logic [IL_PATTERN_W-1:0] IL_PATTERN_MAX[IL_PATTERN_LEN]",
                    [f"8'd{v}" for v in il], 8)
 
     lines += section("CRC24C", [
@@ -119,6 +128,14 @@ def render():
     ]
     lines += array("localparam logic [ksc_pkg::CRC_W-1:0] CRC24C_XPOW[CRC24C_XPOW_LEN]",
                    [f"24'h{v:06X}" for v in xpow], 6)
+
+    lines += section("CRC6 and CRC11 of UCI", [
+        "3GPP TS 38.212 section 5.1, g(x) without its top term, bit i the coefficient of x^i.",
+    ])
+    lines += [
+        f"  localparam logic [5:0] CRC6_POLY = 6'h{crc_poly('6'):02X};",
+        f"  localparam logic [10:0] CRC11_POLY = 11'h{crc_poly('11'):03X};",
+    ]
 
     lines += section("Sub-block interleaver pattern", [
         "3GPP TS 38.212 Table 5.4.1.1-1. J(n) = P(i) * N/32 + n mod N/32, i = 32n/N.",

@@ -28,16 +28,18 @@ package ksc_pkg;
   // Code parameters
   // ==========================================================================
 
-  localparam int N_MAX = 512;
-  localparam int N_LOG_MAX = 9;
+  localparam int N_MAX = 1024;
+  localparam int N_LOG_MAX = 10;
+  localparam int N_DCI_MAX = 512;
+  localparam int N_LOG_DCI_MAX = 9;
   localparam int N_LOG_MIN = 5;
   localparam int N_LOG_W = 4;
-  localparam int POS_W = 9;
+  localparam int POS_W = 10;
   localparam int A_MIN = 12;
   localparam int A_MAX = 140;
   localparam int A_W = 8;
   localparam int K_MAX = 164;
-  localparam int K_W = 8;
+  localparam int K_W = 10;
   localparam int CRC_W = 24;
   localparam int CRC_UNMASKED = 8;
   localparam int CRC_IDX_W = 5;
@@ -46,6 +48,19 @@ package ksc_pkg;
   localparam int AL_LOG_W = 3;
   localparam int E_MAX = 1728;
   localparam int E_W = 11;
+  localparam int UCI_A_MIN = 12;
+  localparam int UCI_A_MAX = 1706;
+  localparam int UCI_A_W = 11;
+  localparam int UCI_A_PC_MAX = 19;
+  localparam int UCI_K_MAX = 1023;
+  localparam int UCI_E_MAX = 16384;
+  localparam int UCI_E_W = 15;
+  localparam int UCI_ER_MAX = 8192;
+  localparam int UCI_ER_W = 14;
+  localparam int UCI_PC_BITS = 3;
+  localparam int UCI_PC_WM_LIMIT = 192;
+  localparam int CRC6_W = 6;
+  localparam int CRC11_W = 11;
   localparam int PBCH_A = 32;
   localparam int PBCH_K = 56;
   localparam int PBCH_E = 864;
@@ -146,7 +161,8 @@ package ksc_pkg;
 
   typedef enum logic [DTYPE_W-1:0] {
     DESC_DCI  = 2'd0,
-    DESC_PBCH = 2'd1
+    DESC_PBCH = 2'd1,
+    DESC_UCI  = 2'd2
   } desc_type_e;
 
   localparam int DESC_CAND_ID_LSB = 0;
@@ -420,7 +436,8 @@ package ksc_pkg;
     NODE_RATE0 = 3'd1,
     NODE_RATE1 = 3'd2,
     NODE_REP   = 3'd3,
-    NODE_SPC   = 3'd4
+    NODE_SPC   = 3'd4,
+    NODE_PC    = 3'd5
   } node_e;
 
   localparam int REP_MAX = 32;
@@ -431,7 +448,8 @@ package ksc_pkg;
   typedef enum logic [1:0] {
     CODE_PARAM  = 2'd0,
     CODE_FROZEN = 2'd1,
-    CODE_INFO   = 2'd2
+    CODE_INFO   = 2'd2,
+    CODE_PC     = 2'd3
   } code_kind_e;
 
   localparam int CODE_DATA_W = 128;
@@ -450,8 +468,11 @@ package ksc_pkg;
 
   localparam int INFO_ENTRY_W = $bits(info_entry_t);
 
-  // Decode parameters (CODE_PARAM word)
+  // Decode parameters (CODE_PARAM word). For UCI, k counts payload and CRC bits without the
+  // parity-check bits, a and rnti_mask are zero and crc11 selects CRC11 over CRC6.
   typedef struct packed {
+    logic                uci;
+    logic                crc11;
     logic [AL_LOG_W-1:0] al_log;
     logic [GROUP_W-1:0]  group;
     logic [DTYPE_W-1:0]  dtype;
@@ -480,10 +501,10 @@ package ksc_pkg;
   } rnti_result_t;
 
   localparam int CHAN_ROW_LLRS = 8;
-  localparam int CHAN_ROW_W = 6;
+  localparam int CHAN_ROW_W = 7;
 
   // ==========================================================================
-  // Code length and rate-matching mode (TS 38.212 section 5.3.1, 5.4.1)
+  // Code length of DCI and PBCH, and rate-matching mode (TS 38.212 section 5.3.1, 5.4.1)
   // ==========================================================================
 
   // ceil(log2(e)) for e >= 2
@@ -511,7 +532,7 @@ package ksc_pkg;
     end
     n2 = ceil_log2_e(E_W'(8 * (E_W)'(k)));
     n  = (n1 < n2) ? n1 : n2;
-    if (n > N_LOG_W'(N_LOG_MAX)) n = N_LOG_W'(N_LOG_MAX);
+    if (n > N_LOG_W'(N_LOG_DCI_MAX)) n = N_LOG_W'(N_LOG_DCI_MAX);
     if (n < N_LOG_W'(N_LOG_MIN)) n = N_LOG_W'(N_LOG_MIN);
     return n;
   endfunction

@@ -15,7 +15,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 import ksc_polar as kp  # noqa: E402
 
 CRC_LENGTH = 24
-INDEX_BITS = 8
+INDEX_BITS = 10
 FROZEN_WORD_BITS = 128
 FROZEN_WORDS = 4
 N_MAX = 512

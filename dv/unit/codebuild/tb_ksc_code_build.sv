@@ -138,7 +138,7 @@ module tb_ksc_code_build;
       if (next_tag(fd) != "F") $fatal(1, "%s: F line missing after job %0d", path, expected.size());
       got = $fscanf(fd, "%h %h %h %h", entry.frozen[0], entry.frozen[1], entry.frozen[2],
                     entry.frozen[3]);
-      if (got != CODE_FROZEN_WORDS) $fatal(1, "%s: F line of job %0d", path, expected.size());
+      if (got != N_DCI_MAX / CODE_DATA_W) $fatal(1, "%s: F line of job %0d", path, expected.size());
       if (next_tag(fd) != "I") $fatal(1, "%s: I line missing after job %0d", path, expected.size());
       if (entry.k < 1 || entry.k > K_MAX) $fatal(1, "%s: K = %0d", path, entry.k);
       for (int i = 0; i < entry.k; i++) begin

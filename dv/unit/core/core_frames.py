@@ -77,15 +77,15 @@ def frame_lines(a, al, rntis, rnti_idx, mask, rng, group=1, et_en=0, kind='clean
             ent.append((ci << 24) | int(XPOW[a + 23 - ci]))
             model_ent.append((False, int(XPOW[a + 23 - ci]), ci))
         else:
-            ent.append((1 << 32) | (ci << 24) | (ci - a))
+            ent.append((1 << 34) | (ci << 24) | (ci - a))
             model_ent.append((True, ci - a, None))
-    # Three 33-bit entries per word: CRC flag, position in c, CRC column or CRC index
+    # Three 35-bit entries per word: CRC flag, position in c, CRC column or CRC index
     words = []
     for w in range((code.k + 2) // 3):
         v = 0
         for e in range(3):
             if 3 * w + e < code.k:
-                v |= ent[3 * w + e] << (33 * e)
+                v |= ent[3 * w + e] << (35 * e)
         words.append(v)
     al_log = al.bit_length() - 1
 

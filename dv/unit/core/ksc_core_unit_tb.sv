@@ -161,7 +161,7 @@ module ksc_core_unit_tb;
       if (tag != "rnti") $fatal(1, "frame %0d: bad rnti tag %s", f, tag);
       for (int r = 0; r < NUM_RNTI; r++) void'($fscanf(fd, "%h", fr.rnti[r]));
       void'($fscanf(fd, "%s", tag));
-      for (int w = 0; w < CODE_FROZEN_WORDS; w++) void'($fscanf(fd, "%h", fr.frozen[w]));
+      for (int w = 0; w < N_DCI_MAX / CODE_DATA_W; w++) void'($fscanf(fd, "%h", fr.frozen[w]));
       void'($fscanf(fd, "%s", tag));
       for (int w = 0; w < fr.info_words; w++) void'($fscanf(fd, "%h", fr.info[w]));
       void'($fscanf(fd, "%s", tag));

@@ -11,7 +11,7 @@ module tb_ksc_gate;
   // ==========================================================================
 
   localparam int RANDOM_DECODES = 2500;
-  localparam int ROWS_MAX = N_MAX / CHAN_ROW_LLRS;
+  localparam int ROWS_MAX = N_DCI_MAX / CHAN_ROW_LLRS;
   localparam int NODES_MAX = 48;
   localparam longint WATCHDOG_CYCLES = 600_000;
   localparam int MIN_EVENTS = 50;
