@@ -178,6 +178,14 @@ package ksc_pkg;
   localparam int CELL_ID_W = 10;
   localparam int LMAX_W = 2;
 
+  // A UCI (TYPE 2) reuses the DCI-only fields: A over the A and AL fields, the row offset in
+  // units of 16 LLRs over the CCE field and E_UCI over the RNTI mask
+  localparam int DESC_UCI_A_LSB = 48;
+  localparam int DESC_UCI_ROW_LSB = 64;
+  localparam int DESC_UCI_E_LSB = 80;
+  localparam int UCI_ROW_W = 12;
+  localparam int UCI_OFFSET_W = 16;
+
   typedef struct packed {
     logic [CAND_ID_W-1:0] cand_id;
     logic [SLOT_W-1:0]    slot;
@@ -189,6 +197,9 @@ package ksc_pkg;
     logic [NUM_RNTI-1:0]  rnti_mask;
     logic [CELL_ID_W-1:0] cell_id;
     logic [LMAX_W-1:0]    lmax;
+    logic [UCI_A_W-1:0]   uci_a;
+    logic [UCI_ROW_W-1:0] uci_row;
+    logic [UCI_E_W-1:0]   uci_e;
   } desc_t;
 
   function automatic desc_t desc_unpack(input logic [AXI_DATA_W-1:0] beat);
@@ -203,6 +214,9 @@ package ksc_pkg;
     d.rnti_mask = beat[DESC_RNTI_MASK_LSB+:NUM_RNTI];
     d.cell_id   = beat[DESC_CELL_ID_LSB+:CELL_ID_W];
     d.lmax      = beat[DESC_LMAX_LSB+:LMAX_W];
+    d.uci_a     = beat[DESC_UCI_A_LSB+:UCI_A_W];
+    d.uci_row   = beat[DESC_UCI_ROW_LSB+:UCI_ROW_W];
+    d.uci_e     = beat[DESC_UCI_E_LSB+:UCI_E_W];
     return d;
   endfunction
 
@@ -227,7 +241,10 @@ package ksc_pkg;
     RES_BUS_ERROR      = 5'h0C,
     RES_BAD_DESCRIPTOR = 5'h0D,
     RES_STALE_SLOT     = 5'h0E,
-    RES_UNSUPPORTED    = 5'h0F
+    RES_UNSUPPORTED    = 5'h0F,
+    RES_UCI_FOUND      = 5'h10,
+    RES_UCI_CRC_FAIL   = 5'h11,
+    RES_PAY_ERROR      = 5'h12
   } result_e;
 
   // ==========================================================================
@@ -248,9 +265,15 @@ package ksc_pkg;
   localparam int REC_PAYLOAD_LO_LSB = 128;
   localparam int REC_PAYLOAD_LO_W = 128;
   localparam int REC_PAYLOAD_HI_W = A_MAX - REC_PAYLOAD_LO_W;
+  localparam int REC_UCI_A_HI_LSB = 124;
+  localparam int REC_UCI_A_HI_W = UCI_A_W - A_W;
   localparam int SEQ_W = 16;
+  localparam int PAY_SLOT_BYTES = 256;
 
-  // Record content for the writer
+  // Record content for the writer. For a UCI (uci set) the writer takes pay_streams payload
+  // streams of core pay_core from its payload buffer, one per segment that was decoded, writes
+  // the joined payload into the slot first when pay_write is set (A > 140 and every segment
+  // decoded) and fills payload with a_0 .. a_139 of the joined bits. two_segments gives C.
   typedef struct packed {
     logic [CAND_ID_W-1:0]    cand_id;
     logic [RING_IDX_W-1:0]   ring_idx;
@@ -259,10 +282,17 @@ package ksc_pkg;
     logic [RES_CODE_W-1:0]   code;
     logic [RNTI_IDX_W-1:0]   rnti_idx;
     logic [METRIC_ABS_W-1:0] metric;
-    logic [A_W-1:0]          a;
+    logic [UCI_A_W-1:0]      a;
     logic [A_MAX-1:0]        payload;
+    logic                    uci;
+    logic                    two_segments;
+    logic [CORE_W-1:0]       pay_core;
+    logic [1:0]              pay_streams;
+    logic                    pay_write;
   } rec_t;
 
+  // The payload-stream fields of a UCI record steer the writer and are not part of the record
+  // verilator lint_off UNUSEDSIGNAL
   function automatic logic [2*AXI_DATA_W-1:0] rec_pack(input rec_t r, input logic [SEQ_W-1:0] seq,
                                                        input logic phase);
     logic [2*AXI_DATA_W-1:0] bits;
@@ -275,12 +305,14 @@ package ksc_pkg;
     bits[REC_PHASE_BIT]                        = phase;
     bits[REC_RING_IDX_LSB+:RING_IDX_W]         = r.ring_idx;
     bits[REC_SLOT_LSB+:SLOT_W]                 = r.slot;
-    bits[REC_A_LSB+:A_W]                       = r.a;
+    bits[REC_A_LSB+:A_W]                       = r.a[A_W-1:0];
+    bits[REC_UCI_A_HI_LSB+:REC_UCI_A_HI_W]     = r.a[A_W+:REC_UCI_A_HI_W];
     bits[REC_METRIC_LSB+:METRIC_ABS_W]         = r.metric;
     bits[REC_PAYLOAD_HI_LSB+:REC_PAYLOAD_HI_W] = r.payload[REC_PAYLOAD_LO_W+:REC_PAYLOAD_HI_W];
     bits[REC_PAYLOAD_LO_LSB+:REC_PAYLOAD_LO_W] = r.payload[REC_PAYLOAD_LO_W-1:0];
     return bits;
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // ==========================================================================
   // Register map (byte offsets)
@@ -307,6 +339,8 @@ package ksc_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_RES_CONS = 12'h050;
   localparam logic [APB_ADDR_W-1:0] REG_COAL_COUNT = 12'h054;
   localparam logic [APB_ADDR_W-1:0] REG_COAL_TIMER = 12'h058;
+  localparam logic [APB_ADDR_W-1:0] REG_PAY_BASE_LO = 12'h05C;
+  localparam logic [APB_ADDR_W-1:0] REG_PAY_BASE_HI = 12'h060;
   localparam logic [APB_ADDR_W-1:0] REG_RING_BASE = 12'h100;
   localparam int REG_RING_STRIDE = 'h20;
   localparam logic [APB_ADDR_W-1:0] RING_BASE_LO = 12'h000;

@@ -31,7 +31,10 @@ module ksc_sched_check
   // Checks 1 to 5
   // ==========================================================================
 
+  // The UCI fields are not checked until the scheduler takes TYPE 2
+  // verilator lint_off UNUSEDSIGNAL
   desc_t                    d;
+  // verilator lint_on UNUSEDSIGNAL
   logic                     below_snap;
   logic    [RING_IDX_W-1:0] snap_dist;
   logic                     bad_fields;

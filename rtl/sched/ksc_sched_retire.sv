@@ -347,13 +347,18 @@ module ksc_sched_retire
       out_q.ring_idx <= p2_cand_q.ring_idx;
       out_q.carrier  <= p2_cand_q.carrier;
       out_q.slot     <= p2_cand_q.slot;
-      out_q.a        <= p2_cand_q.a;
+      out_q.a        <= UCI_A_W'(p2_cand_q.a);
       out_q.code     <= p2_result;
       out_q.rnti_idx <= p2_payload ? p2_rnti_q : '0;
       out_q.metric   <= (p2_payload || p2_mib) ? p2_metric_q : '0;
       if (p2_payload) out_q.payload <= core.res_payload[act_core_q][p2_path_q] & a_mask;
       else if (p2_mib) out_q.payload <= A_MAX'(mib_now);
       else out_q.payload <= '0;
+      out_q.uci          <= 1'b0;
+      out_q.two_segments <= 1'b0;
+      out_q.pay_core     <= '0;
+      out_q.pay_streams  <= '0;
+      out_q.pay_write    <= 1'b0;
     end else if (out_decoded_q && (cancel.abort_evt[out_q.carrier] ||
                                    cancel.expire_evt[out_ctx_q][out_q.carrier])) begin
       out_decoded_q  <= 1'b0;
@@ -367,7 +372,7 @@ module ksc_sched_retire
   // PBCH size on MIB_FOUND only
   always_comb begin
     rec.rec = out_q;
-    if (out_q.code == RES_MIB_FOUND) rec.rec.a = A_W'(PBCH_A);
+    if (out_q.code == RES_MIB_FOUND) rec.rec.a = UCI_A_W'(PBCH_A);
   end
 
   assign rec.valid    = out_valid_q;

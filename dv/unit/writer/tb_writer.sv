@@ -92,8 +92,13 @@ module tb_writer;
     r.code     = 5'($urandom);
     r.rnti_idx = 4'($urandom);
     r.metric   = 16'($urandom);
-    r.a        = 8'($urandom);
+    r.a        = UCI_A_W'(8'($urandom));
     r.payload  = {12'($urandom), 32'($urandom), 32'($urandom), 32'($urandom), 32'($urandom)};
+    r.uci          = 1'b0;
+    r.two_segments = 1'b0;
+    r.pay_core     = '0;
+    r.pay_streams  = '0;
+    r.pay_write    = 1'b0;
     return r;
   endfunction
 
