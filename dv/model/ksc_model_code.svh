@@ -22,21 +22,44 @@ class ksc_model_code;
   bit                      pbch;
   rm_mode_e                mode;
   int                      shift;
-  bit                      frozen    [N_MAX];
-  bit                      forced    [N_MAX];
-  int                      info_pos  [K_MAX];
-  int                      interleave[K_MAX];
-  info_entry_t             entry     [K_MAX];
-  int                      subblock  [N_MAX];
+  bit                      frozen    [    N_MAX];
+  bit                      forced    [    N_MAX];
+  int                      info_pos  [UCI_K_MAX];
+  int                      interleave[UCI_K_MAX];
+  info_entry_t             entry     [    K_MAX];
+  int                      subblock  [    N_MAX];
   logic        [CRC_W-1:0] seed;
 
-  // A DCI of A payload bits in E coded bits, or the PBCH code when pbch is set
-  function new(int a, int e, bit pbch = 0);
+  // UCI segment: CRC length, parity-check bits and their positions
+  bit                      uci;
+  int                      l_crc;
+  int                      n_pc;
+  int                      n_pc_wm;
+  bit                      pc        [    N_MAX];
+
+  // Coded-bit interleaver of UCI, e_m leaves as f_(bil_out[m])
+  int                      bil_out   [       ];
+
+  // A DCI of A payload bits in E coded bits, the PBCH code when pbch is set, or one UCI segment
+  // of a payload bits in E_r = e coded bits when uci is set
+  function new(int a, int e, bit pbch = 0, bit uci = 0);
     this.a    = a;
     this.e    = e;
     this.pbch = pbch;
-    this.k    = a + CRC_W;
-    build();
+    this.uci  = uci;
+    if (uci) begin
+      l_crc   = (a <= UCI_A_PC_MAX) ? CRC6_W : CRC11_W;
+      k       = a + l_crc;
+      n_pc    = (a <= UCI_A_PC_MAX) ? UCI_PC_BITS : 0;
+      n_pc_wm = (n_pc == UCI_PC_BITS && e - k + UCI_PC_BITS > UCI_PC_WM_LIMIT) ? 1 : 0;
+      build_uci();
+    end else begin
+      l_crc   = CRC_W;
+      k       = a + CRC_W;
+      n_pc    = 0;
+      n_pc_wm = 0;
+      build();
+    end
   endfunction
 
   // ==========================================================================
@@ -49,50 +72,27 @@ class ksc_model_code;
     return result;
   endfunction
 
-  static function int select_n_log(int k, int e);
+  static function int select_n_log(int k, int e, int n_log_max = N_LOG_DCI_MAX);
     int n1 = ceil_log2(e);
     int n2 = ceil_log2(8 * k);
     int n;
     if ((8 * e <= 9 * (1 << (n1 - 1))) && (16 * k < 9 * e)) n1--;
     n = (n1 < n2) ? n1 : n2;
-    if (n > N_LOG_DCI_MAX) n = N_LOG_DCI_MAX;
+    if (n > n_log_max) n = n_log_max;
     if (n < N_LOG_MIN) n = N_LOG_MIN;
     return n;
   endfunction
 
   function void build();
-    int threshold;
     int taken;
     int base;
 
     if (k > K_MAX || k > e) $fatal(1, "code: K = %0d does not fit E = %0d", k, e);
     n_log = select_n_log(k, e);
-    n     = 1 << n_log;
-    if (e >= n) mode = RM_REPEAT;
-    else if (16 * k <= 7 * e) mode = RM_PUNCTURE;
-    else mode = RM_SHORTEN;
-
-    // de-repetition shift, the largest s with N 2^s <= E
-    shift = 0;
-    if (mode == RM_REPEAT) while ((n << (shift + 1)) <= e) shift++;
-
-    // sub-block interleaver J
-    for (int j = 0; j < n; j++) begin
-      subblock[j] = int'(SUBBLOCK_PATTERN[(32*j)/n]) * (n / 32) + j % (n / 32);
-    end
-
-    // rate-matching freeze
-    foreach (forced[i]) forced[i] = 0;
-    if (mode == RM_PUNCTURE) begin
-      for (int j = 0; j < n - e; j++) forced[subblock[j]] = 1;
-      if (4 * e >= 3 * n) threshold = (3 * n - 2 * e + 3) / 4;
-      else threshold = (9 * n - 4 * e + 15) / 16;
-      for (int i = 0; i < threshold && i < n; i++) forced[i] = 1;
-    end else if (mode == RM_SHORTEN) begin
-      for (int j = e; j < n; j++) forced[subblock[j]] = 1;
-    end
+    rate_match_setup();
 
     // K most reliable positions that are not forced frozen
+    foreach (pc[i]) pc[i] = 0;
     foreach (frozen[i]) frozen[i] = 1;
     taken = 0;
     for (int r = RELIABILITY_LEN - 1; r >= 0 && taken < k; r--) begin
@@ -140,12 +140,123 @@ class ksc_model_code;
     end
   endfunction
 
+  // Mode, de-repetition shift, sub-block interleaver and rate-matching freeze for n_log
+  function void rate_match_setup();
+    int threshold;
+
+    n = 1 << n_log;
+    if (e >= n) mode = RM_REPEAT;
+    else if (16 * k <= 7 * e) mode = RM_PUNCTURE;
+    else mode = RM_SHORTEN;
+
+    // de-repetition shift, the largest s with N 2^s <= E
+    shift = 0;
+    if (mode == RM_REPEAT) while ((n << (shift + 1)) <= e) shift++;
+
+    // sub-block interleaver J
+    for (int j = 0; j < n; j++) begin
+      subblock[j] = int'(SUBBLOCK_PATTERN[(32*j)/n]) * (n / 32) + j % (n / 32);
+    end
+
+    // rate-matching freeze
+    foreach (forced[i]) forced[i] = 0;
+    if (mode == RM_PUNCTURE) begin
+      for (int j = 0; j < n - e; j++) forced[subblock[j]] = 1;
+      if (4 * e >= 3 * n) threshold = (3 * n - 2 * e + 3) / 4;
+      else threshold = (9 * n - 4 * e + 15) / 16;
+      for (int i = 0; i < threshold && i < n; i++) forced[i] = 1;
+    end else if (mode == RM_SHORTEN) begin
+      for (int j = e; j < n; j++) forced[subblock[j]] = 1;
+    end
+  endfunction
+
+  // UCI segment: Q_I of K + n_PC positions, parity-check positions, no interleaver, no seed
+  function void build_uci();
+    int reliable[$];
+    int taken;
+    int wm_position;
+    int wm_weight;
+
+    if (k > UCI_K_MAX || k + n_pc > e || e > UCI_ER_MAX)
+      $fatal(1, "code: UCI segment K = %0d with %0d PC bits does not fit E = %0d", k, n_pc, e);
+    n_log = select_n_log(k, e, N_LOG_MAX);
+    rate_match_setup();
+
+    // Q_I, most reliable first
+    for (int r = RELIABILITY_1024_LEN - 1; r >= 0 && reliable.size() < k + n_pc; r--) begin
+      int position = int'(RELIABILITY_1024[r]);
+      if (position < n && !forced[position]) reliable.push_back(position);
+    end
+    if (reliable.size() != k + n_pc)
+      $fatal(1, "code: UCI K + n_PC = %0d does not fit N = %0d, E = %0d", k + n_pc, n, e);
+
+    // n_PC - n_PC^wm least reliable, then the lightest row among the K most reliable
+    foreach (pc[i]) pc[i] = 0;
+    for (int j = 0; j < n_pc - n_pc_wm; j++) pc[reliable[k+n_pc-1-j]] = 1;
+    if (n_pc_wm != 0) begin
+      wm_position = reliable[0];
+      wm_weight   = $countones(wm_position);
+      for (int j = 1; j < k; j++) begin
+        if ($countones(reliable[j]) < wm_weight) begin
+          wm_position = reliable[j];
+          wm_weight   = $countones(wm_position);
+        end
+      end
+      pc[wm_position] = 1;
+    end
+
+    foreach (frozen[i]) frozen[i] = 1;
+    foreach (reliable[j]) frozen[reliable[j]] = 0;
+    taken = 0;
+    for (int i = 0; i < n; i++) begin
+      if (!frozen[i] && !pc[i]) begin
+        info_pos[taken]   = i;
+        interleave[taken] = taken;
+        taken++;
+      end
+    end
+    seed = '0;
+    bil_pattern(e, bil_out);
+  endfunction
+
+  // Coded-bit interleaver of E bits: a triangle of T rows filled row by row, with empty cells
+  // past E, read column by column. target[m] is the output index of input bit m.
+  static function void bil_pattern(int e, ref int target[]);
+    int rows = 0;
+    int start[];
+    int taken = 0;
+    while (rows * (rows + 1) / 2 < e) rows++;
+    start = new[rows];
+    for (int i = 0; i < rows; i++) start[i] = (i == 0) ? 0 : start[i-1] + rows - (i - 1);
+    target = new[e];
+    for (int j = 0; j < rows; j++) begin
+      for (int i = 0; i < rows - j; i++) begin
+        int place = start[i] + j;
+        if (place < e) begin
+          target[place] = taken;
+          taken++;
+        end
+      end
+    end
+  endfunction
+
   // ==========================================================================
   // Code-table words
   // ==========================================================================
 
   function code_param_t param(int group, int ctx, logic [NUM_RNTI-1:0] rnti_mask);
     code_param_t p;
+    if (uci) begin
+      p       = '0;
+      p.uci   = 1'b1;
+      p.crc11 = (l_crc == CRC11_W);
+      p.group = GROUP_W'(group);
+      p.dtype = 2'(DESC_UCI);
+      p.ctx   = CTX_W'(ctx);
+      p.n_log = N_LOG_W'(n_log);
+      p.k     = K_W'(k);
+      return p;
+    end
     p.group     = GROUP_W'(group);
     p.dtype     = pbch ? 2'(DESC_PBCH) : 2'(DESC_DCI);
     p.ctx       = CTX_W'(ctx);
@@ -181,7 +292,21 @@ class ksc_model_code;
   endfunction
 
   function int info_words();
+    if (uci) return 0;
     return (k + INFO_PER_WORD - 1) / INFO_PER_WORD;
+  endfunction
+
+  function logic [CODE_DATA_W-1:0] pc_word(int w);
+    logic [CODE_DATA_W-1:0] word = '0;
+    for (int b = 0; b < CODE_DATA_W; b++) begin
+      int position = CODE_DATA_W * w + b;
+      if (position < n) word[b] = pc[position];
+    end
+    return word;
+  endfunction
+
+  function int pc_words();
+    return uci ? (n + CODE_DATA_W - 1) / CODE_DATA_W : 0;
   endfunction
 
   // ==========================================================================
@@ -201,10 +326,31 @@ class ksc_model_code;
     return state;
   endfunction
 
-  // c = payload followed by the CRC, RNTI on the last 16 CRC bits
+  // CRC6 or CRC11 remainder of count bits, zero initial state. Over a whole segment word c the
+  // remainder is zero exactly when its CRC bits match.
+  static function int crc_uci(const ref bit bits[], input int count, input int l_crc);
+    int poly = (l_crc == CRC6_W) ? int'(CRC6_POLY) : int'(CRC11_POLY);
+    int state = 0;
+    for (int m = 0; m < count; m++) begin
+      bit feedback = bits[m] ^ state[l_crc-1];
+      state = (state << 1) & ((1 << l_crc) - 1);
+      if (feedback) state ^= poly;
+    end
+    return state;
+  endfunction
+
+  // c = payload followed by the CRC, RNTI on the last 16 CRC bits (UCI: parity bits, no RNTI)
   function void attach(const ref bit payload[], input logic [RNTI_W-1:0] rnti, ref bit c[]);
-    logic [CRC_W-1:0] crc = crc24c(payload, a, !pbch);
-    c = new[k];
+    logic [CRC_W-1:0] crc;
+    if (uci) begin
+      int parity = crc_uci(payload, a, l_crc);
+      c = new[k];
+      for (int i = 0; i < a; i++) c[i] = payload[i];
+      for (int j = 0; j < l_crc; j++) c[a+j] = parity[l_crc-1-j];
+      return;
+    end
+    crc = crc24c(payload, a, !pbch);
+    c   = new[k];
     for (int i = 0; i < a; i++) c[i] = payload[i];
     for (int j = 0; j < CRC_W; j++) begin
       c[a+j] = crc[CRC_W-1-j];
@@ -221,24 +367,55 @@ class ksc_model_code;
     end
   endfunction
 
+  // One step of the parity-check register y0 .. y4 (bit m is y_m): rotate, then y0 ^= u
+  static function logic [4:0] pc_step(logic [4:0] register, bit u);
+    logic [4:0] rotated = {register[0], register[4:1]};
+    rotated[0] ^= u;
+    return rotated;
+  endfunction
+
+  // u before the transform, parity-check bits from the register
+  function void uci_word(const ref bit c[], ref bit u[]);
+    logic [4:0] register = '0;
+    int next = 0;
+    u = new[n];
+    for (int i = 0; i < n; i++) begin
+      logic [4:0] rotated = pc_step(register, 1'b0);
+      u[i] = 0;
+      if (pc[i]) u[i] = rotated[0];
+      else if (!frozen[i]) begin
+        u[i] = c[next];
+        next++;
+      end
+      register = pc_step(register, u[i]);
+    end
+  endfunction
+
   function void codeword(const ref bit c[], ref bit x[]);
+    if (uci) begin
+      uci_word(c, x);
+      polar_transform(x, n);
+      return;
+    end
     x = new[n];
     foreach (x[i]) x[i] = 0;
     for (int j = 0; j < k; j++) x[info_pos[j]] = c[interleave[j]];
     polar_transform(x, n);
   endfunction
 
-  // E coded bits after sub-block interleaving and bit selection
+  // E coded bits after sub-block interleaving, bit selection and, for UCI, the coded-bit
+  // interleaver
   function void rate_match(const ref bit x[], ref bit coded[]);
     coded = new[e];
     for (int m = 0; m < e; m++) begin
       int index;
+      int target = uci ? bil_out[m] : m;
       case (mode)
         RM_REPEAT:   index = m % n;
         RM_PUNCTURE: index = m + n - e;
         default:     index = m;
       endcase
-      coded[m] = x[subblock[index]];
+      coded[target] = x[subblock[index]];
     end
   endfunction
 
@@ -269,7 +446,7 @@ class ksc_model_code;
     chan = new[n];
     foreach (y[i]) y[i] = 0;
     for (int m = 0; m < e; m++) begin
-      int value = llr[m];
+      int value = llr[uci?bil_out[m] : m];
       if (value > LLR_CH_MAX) value = LLR_CH_MAX;
       if (value < -LLR_CH_MAX) value = -LLR_CH_MAX;
       case (mode)
@@ -295,10 +472,11 @@ class ksc_model_code;
     chan = new[n];
     foreach (y[i]) y[i] = 0.0;
     for (int m = 0; m < e; m++) begin
+      real value = llr[uci?bil_out[m] : m];
       case (mode)
-        RM_REPEAT:   y[m%n] += llr[m];
-        RM_PUNCTURE: y[m+n-e] = llr[m];
-        default:     y[m] = llr[m];
+        RM_REPEAT:   y[m%n] += value;
+        RM_PUNCTURE: y[m+n-e] = value;
+        default:     y[m] = value;
       endcase
     end
     if (mode == RM_SHORTEN) for (int j = e; j < n; j++) y[j] = 1.0e9;

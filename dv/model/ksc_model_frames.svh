@@ -128,10 +128,13 @@ class ksc_model_frame_file;
       );
       if (fields != 8) $fatal(1, "frames: %s: bad F line after frame %0d", path, line_number);
       frame.kind = kind;
+      if ((kind == "uci" || kind == "uci_noise") && (frame.al != 0 || frame.rnti != 0))
+        $fatal(1, "frames: %s: UCI frame %0d has an aggregation level or RNTI", path, frame.index);
       if ($fscanf(fd, "%s %s", token, payload_text) != 2 || token != "P")
         $fatal(1, "frames: %s: bad P line of frame %0d", path, frame.index);
       if (payload_text == "-") begin
-        if (kind == "dci") $fatal(1, "frames: %s: frame %0d has no payload", path, frame.index);
+        if (kind == "dci" || kind == "uci")
+          $fatal(1, "frames: %s: frame %0d has no payload", path, frame.index);
         frame.payload = new[0];
       end else begin
         if (payload_text.len() != (frame.a + 3) / 4)
