@@ -28,20 +28,20 @@ class ksc_model_scl;
   // Configuration
   // ==========================================================================
 
-  bit                         fixed_point                              = 1;
-  real                        llr_limit                                = real'(LLR_MAX);
-  real                        metric_limit                             = real'(METRIC_MAX);
-  bit                         et_en                                    = 0;
+  bit                         fixed_point                                = 1;
+  real                        llr_limit                                  = real'(LLR_MAX);
+  real                        metric_limit                               = real'(METRIC_MAX);
+  bit                         et_en                                      = 0;
   logic        [  RNTI_W-1:0] rnti_table        [ NUM_RNTI];
   logic        [NUM_RNTI-1:0] group_mask;
 
   // Reliability gate of the interface specification, section 13, with the settings of the
   // candidate's aggregation level
-  bit                         gate_on                                  = 0;
-  int                         gate_base                                = 0;
-  int                         gate_slope                               = 0;
-  int                         gate_curve                               = 0;
-  int                         gate_origin                              = 0;
+  bit                         gate_on                                    = 0;
+  int                         gate_base                                  = 0;
+  int                         gate_slope                                 = 0;
+  int                         gate_curve                                 = 0;
+  int                         gate_origin                                = 0;
 
   // ==========================================================================
   // Results of the last decode
@@ -49,6 +49,8 @@ class ksc_model_scl;
 
   dec_status_e                status;
   model_rnti_t                result            [ NUM_RNTI];
+  bit                         uci_pass;
+  int                         survivor;
   bit                         live              [LIST_SIZE];
   real                        metric            [LIST_SIZE];
   real                        offset;
@@ -68,11 +70,12 @@ class ksc_model_scl;
   // ==========================================================================
 
   // Stage t of alpha and of both beta arrays sits at [2^t, 2^(t+1))
-  real                        alpha             [LIST_SIZE] [2*N_MAX];
-  bit                         beta              [LIST_SIZE] [2*N_MAX];
-  bit                         beta_left         [LIST_SIZE] [2*N_MAX];
-  bit                         decided           [LIST_SIZE] [  K_MAX];
+  real                        alpha             [LIST_SIZE] [  2*N_MAX];
+  bit                         beta              [LIST_SIZE] [  2*N_MAX];
+  bit                         beta_left         [LIST_SIZE] [  2*N_MAX];
+  bit                         decided           [LIST_SIZE] [UCI_K_MAX];
   logic        [   CRC_W-1:0] accumulator       [LIST_SIZE];
+  logic        [         4:0] pc_register       [LIST_SIZE];
   logic        [NUM_RNTI-1:0] consistent        [LIST_SIZE];
   bit                         failed            [LIST_SIZE];
 
@@ -142,7 +145,12 @@ class ksc_model_scl;
   function node_e node_type(int stage, int offset);
     int size = 1 << stage;
     int frozen_count = 0;
-    for (int i = 0; i < size; i++) frozen_count += code.frozen[offset+i];
+    int pc_count = 0;
+    for (int i = 0; i < size; i++) begin
+      frozen_count += code.frozen[offset+i];
+      pc_count += code.pc[offset+i];
+    end
+    if (pc_count != 0) return (size == 1) ? NODE_PC : NODE_SPLIT;
     if (frozen_count == size) return NODE_RATE0;
     if (frozen_count == 0 && size <= RATE1_MAX) return NODE_RATE1;
     if (size >= 2 && size <= REP_MAX && frozen_count == size - 1 && !code.frozen[offset+size-1])
@@ -205,6 +213,7 @@ class ksc_model_scl;
       default: begin
         case (op.node)
           NODE_RATE0: return 1;
+          NODE_PC:    return 1;
           NODE_REP:   return 3;
           NODE_RATE1: begin
             splits = (size < LIST_SIZE - 1) ? size : LIST_SIZE - 1;
@@ -234,6 +243,7 @@ class ksc_model_scl;
     beta_left[target]   = beta_left[source];
     decided[target]     = decided[source];
     accumulator[target] = accumulator[source];
+    pc_register[target] = pc_register[source];
     consistent[target]  = consistent[source];
     failed[target]      = failed[source];
     node_abs[target]    = node_abs[source];
@@ -407,6 +417,22 @@ class ksc_model_scl;
     rebase();
   endfunction
 
+  // Parity-check leaf: u is y0 after the rotation, penalised like a frozen bit of that value
+  function void node_pc();
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      logic [4:0] rotated;
+      real        value;
+      real        penalty = 0.0;
+      if (!live[l]) continue;
+      rotated = ksc_model_code::pc_step(pc_register[l], 1'b0);
+      value   = alpha_in(l, 0, 0);
+      if ((value < 0.0) != rotated[0]) penalty = abs_real(value);
+      node_word[l][0] = rotated[0];
+      metric[l] = sat_metric(metric[l] + sat_metric(penalty));
+    end
+    rebase();
+  endfunction
+
   function void node_rep(int stage);
     int size = 1 << stage;
     real penalty[LIST_SIZE][2];
@@ -504,8 +530,10 @@ class ksc_model_scl;
   // ==========================================================================
 
   function void decide_bit(int path, int index, bit value);
-    info_entry_t item = code.entry[index];
+    info_entry_t item;
     decided[path][index] = value;
+    if (code.uci) return;
+    item = code.entry[index];
     if (!item.is_crc) begin
       if (value) accumulator[path] ^= item.value;
     end else begin
@@ -524,11 +552,21 @@ class ksc_model_scl;
     end
   endfunction
 
+  // Parity-check register after a node of size leaves in one step. Leaf i enters at y0 after
+  // i + 1 rotations and moves on by size - 1 - i more, so it lands on y_((i + 1 - size) mod 5).
+  static function logic [4:0] pc_node_update(logic [4:0] register, const ref bit u[],
+                                             input int size);
+    logic [4:0] result;
+    for (int m = 0; m < 5; m++) result[m] = register[(m+size)%5];
+    for (int i = 0; i < size; i++) result[((i+1-size)%5+5)%5] ^= u[i];
+    return result;
+  endfunction
+
   // Node word becomes beta, u = x G_S gives the decided bits in leaf order
   function void node_finish(int stage, int offset);
     int size = 1 << stage;
     int count = 0;
-    for (int i = 0; i < size; i++) count += !code.frozen[offset+i];
+    for (int i = 0; i < size; i++) count += !code.frozen[offset+i] && !code.pc[offset+i];
     for (int l = 0; l < LIST_SIZE; l++) begin
       bit u[];
       int index = info_count;
@@ -540,11 +578,13 @@ class ksc_model_scl;
       end
       ksc_model_code::polar_transform(u, size);
       for (int i = 0; i < size; i++) begin
-        if (!code.frozen[offset+i]) begin
+        if (code.frozen[offset+i]) u[i] = 0;
+        else if (!code.pc[offset+i]) begin
           decide_bit(l, index, u[i]);
           index++;
         end
       end
+      if (code.uci) pc_register[l] = pc_node_update(pc_register[l], u, size);
     end
     info_count += count;
   endfunction
@@ -563,6 +603,7 @@ class ksc_model_scl;
       metric[l]      = 0.0;
       failed[l]      = 0;
       accumulator[l] = code.seed;
+      pc_register[l] = '0;
       consistent[l]  = code.pbch ? '1 : group_mask;
     end
     offset            = 0.0;
@@ -587,10 +628,11 @@ class ksc_model_scl;
             NODE_RATE0: node_rate0(op.stage);
             NODE_REP:   node_rep(op.stage);
             NODE_RATE1: node_rate1(op.stage);
+            NODE_PC:    node_pc();
             default:    node_spc(op.stage);
           endcase
           node_finish(op.stage, op.offset);
-          if (et_en && all_failed()) begin
+          if (et_en && !code.uci && all_failed()) begin
             status = DEC_EARLY;
             break;
           end
@@ -629,7 +671,7 @@ class ksc_model_scl;
   // Check at a node boundary, after the early-termination check of the same boundary. It fails
   // when the offset B exceeds T or when every live path has failed its CRC.
   function bit gate_fails();
-    if (!gate_on || code.pbch || !fixed_point) return 0;
+    if (!gate_on || code.pbch || code.uci || !fixed_point) return 0;
     gate_checks++;
     gate_by_metric = longint'(offset) > gate_t;
     return gate_by_metric || all_failed();
@@ -648,6 +690,12 @@ class ksc_model_scl;
 
   // Best live passing path per RNTI index, lowest slot on ties
   function void choose();
+    uci_pass = 0;
+    survivor = -1;
+    if (code.uci) begin
+      choose_uci();
+      return;
+    end
     for (int r = 0; r < NUM_RNTI; r++) begin
       result[r].found  = 0;
       result[r].path   = 0;
@@ -662,6 +710,30 @@ class ksc_model_scl;
       end
       if (result[r].found) result[r].metric = absolute_metric(result[r].path);
     end
+  endfunction
+
+  // Best live path that passes its CRC, or else the best live path, lowest slot on ties
+  function void choose_uci();
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      bit bits [];
+      bit pass;
+      if (!live[l]) continue;
+      c_bits(l, bits);
+      pass = ksc_model_code::crc_uci(bits, code.k, code.l_crc) == 0;
+      if (survivor < 0 || (pass && !uci_pass) ||
+          (pass == uci_pass && metric[l] < metric[survivor])) begin
+        survivor = l;
+        uci_pass = pass;
+      end
+    end
+    foreach (result[r]) begin
+      result[r].found  = 0;
+      result[r].path   = 0;
+      result[r].metric = 0.0;
+    end
+    result[0].found  = uci_pass;
+    result[0].path   = survivor;
+    result[0].metric = absolute_metric(survivor);
   endfunction
 
   function real absolute_metric(int path);
