@@ -273,7 +273,8 @@ module tb_model;
     ksc_model_frame_file::read(path, frames);
     foreach (frames[f]) begin
       ksc_model_frame frame = frames[f];
-      ksc_model_code code = new(frame.a, frame.e);
+      bit coded_frame = frame.kind inside {"dci", "uci"};
+      ksc_model_code code = new(frame.a, frame.e, 0, frame.kind inside {"uci", "uci_noise"});
       logic [15:0] table_rnti[NUM_RNTI];
       real chan[];
       real unquantized[];
@@ -292,7 +293,7 @@ module tb_model;
             frame.n,
             frame.k
             ));
-      if (check_encoder && frame.kind == "dci") begin
+      if (check_encoder && coded_frame) begin
         bit coded[];
         int mismatch = 0;
         code.encode(frame.payload, frame.rnti, coded);
@@ -324,7 +325,7 @@ module tb_model;
       code.recover_float(unquantized, chan_float);
       fixed_ok = decode_index0(fixed_decoder, code, chan, fixed_bits);
       float_ok = decode_index0(float_decoder, code, chan_float, float_bits);
-      if (frame.kind == "dci") begin
+      if (coded_frame) begin
         dci++;
         fixed_ok = fixed_ok && same_bits(fixed_bits, frame.payload);
         float_ok = float_ok && same_bits(float_bits, frame.payload);
@@ -508,6 +509,402 @@ module tb_model;
     check(decoder.gate_fails(), "gate passes with every live path failed");
   endtask
 
+
+  // ==========================================================================
+  // UCI segment codes
+  // ==========================================================================
+
+  // N by 38.212 section 5.3.1 with n_max = 10, in real arithmetic
+  function automatic int uci_expected_n(int k, int e);
+    int n1 = $clog2(e);
+    int n2 = $clog2(8 * k);
+    int n;
+    if (real'(e) <= 1.125 * real'(2 ** (n1 - 1)) && real'(k) / real'(e) < 0.5625) n1 = n1 - 1;
+    n = (n1 < n2) ? n1 : n2;
+    if (n > 10) n = 10;
+    if (n < 5) n = 5;
+    return 1 << n;
+  endfunction
+
+  // Q_I, the parity-check rule and the information positions, from the reliability ranks
+  task automatic check_uci_code(ksc_model_code code);
+    string name = $sformatf("UCI a=%0d E=%0d", code.a, code.e);
+    int    rank[N_MAX];
+    int    by_rank[$];
+    int    free_best;
+    int    pc_count = 0;
+    int    pc_low = 0;
+    int    info = 0;
+    int    lightest = 64;
+    int    wm_expected = -1;
+
+    foreach (RELIABILITY_1024[r]) rank[int'(RELIABILITY_1024[r])] = r;
+    check(code.l_crc == ((code.a <= 19) ? 6 : 11) && code.k == code.a + code.l_crc,
+          $sformatf("%s: L %0d K %0d", name, code.l_crc, code.k));
+    check(code.n_pc == ((code.a <= 19) ? 3 : 0), $sformatf("%s: n_PC %0d", name, code.n_pc));
+    check(code.n_pc_wm == ((code.n_pc == 3 && code.e - code.k + 3 > 192) ? 1 : 0),
+          $sformatf("%s: n_PC^wm %0d", name, code.n_pc_wm));
+    check(code.n == uci_expected_n(code.k, code.e) && code.n == (1 << code.n_log),
+          $sformatf("%s: N %0d, expected %0d", name, code.n, uci_expected_n(code.k, code.e)));
+    if (code.e >= code.n) check(code.mode == RM_REPEAT, $sformatf("%s: not repeated", name));
+    else if (real'(code.k) / real'(code.e) <= 0.4375)
+      check(code.mode == RM_PUNCTURE, $sformatf("%s: not punctured", name));
+    else check(code.mode == RM_SHORTEN, $sformatf("%s: not shortened", name));
+
+    // Q_I sorted least reliable first, and no free position more reliable than a Q_I one
+    free_best = -1;
+    for (int i = 0; i < code.n; i++) begin
+      if (!code.frozen[i]) begin
+        int place = 0;
+        check(!code.forced[i], $sformatf("%s: position %0d is rate-matched and in Q_I", name, i));
+        while (place < by_rank.size() && rank[by_rank[place]] < rank[i]) place++;
+        by_rank.insert(place, i);
+      end else if (!code.forced[i] && rank[i] > free_best) begin
+        free_best = rank[i];
+      end
+      if (code.pc[i]) begin
+        pc_count++;
+        check(!code.frozen[i], $sformatf("%s: PC position %0d frozen", name, i));
+      end
+    end
+    check(by_rank.size() == code.k + code.n_pc, $sformatf(
+          "%s: |Q_I| %0d, K + n_PC %0d", name, by_rank.size(), code.k + code.n_pc));
+    check(by_rank.size() == 0 || free_best < rank[by_rank[0]],
+          $sformatf("%s: a free position is more reliable than Q_I", name));
+    for (int i = code.n; i < N_MAX; i++)
+      check(!code.pc[i], $sformatf("%s: PC position %0d beyond N", name, i));
+    check(pc_count == code.n_pc, $sformatf("%s: %0d PC positions", name, pc_count));
+
+    // least reliable n_PC - n_PC^wm, then the lightest row of the K most reliable
+    for (int j = 0; j < code.n_pc - code.n_pc_wm; j++) pc_low += code.pc[by_rank[j]];
+    check(pc_low == code.n_pc - code.n_pc_wm, $sformatf(
+          "%s: the %0d least reliable of Q_I are not all PC", name, code.n_pc - code.n_pc_wm));
+    if (code.n_pc_wm == 1) begin
+      for (int j = code.n_pc; j < by_rank.size(); j++) begin
+        if ($countones(by_rank[j]) <= lightest) begin
+          lightest    = $countones(by_rank[j]);
+          wm_expected = by_rank[j];
+        end
+      end
+      check(code.pc[wm_expected], $sformatf(
+            "%s: row-weight PC bit not at %0d (row weight %0d)", name, wm_expected, 1 << lightest));
+    end
+
+    // information positions ascending, K of them, neither frozen nor PC
+    for (int i = 0; i < code.n; i++) begin
+      if (code.frozen[i] || code.pc[i]) continue;
+      check(info < code.k && code.info_pos[info] == i,
+            $sformatf("%s: information position %0d", name, info));
+      info++;
+    end
+    check(info == code.k, $sformatf("%s: %0d information positions", name, info));
+    check(code.pc_words() == (code.n + 127) / 128 && code.info_words() == 0,
+          $sformatf("%s: table word counts", name));
+  endtask
+
+  // Encoder by parts: CRC over the word is zero, u carries c and the register's PC bits
+  task automatic check_uci_encoder(ksc_model_code code, const ref bit payload[]);
+    string name = $sformatf("UCI a=%0d E=%0d", code.a, code.e);
+    bit c[];
+    bit x[];
+    bit y[5];
+    int next = 0;
+    int bad = 0;
+    code.attach(payload, 16'h0000, c);
+    check(ksc_model_code::crc_uci(c, code.k, code.l_crc) == 0,
+          $sformatf("%s: CRC over the word is not zero", name));
+    code.codeword(c, x);
+    ksc_model_code::polar_transform(x, code.n);
+    foreach (y[m]) y[m] = 0;
+    for (int i = 0; i < code.n; i++) begin
+      bit t = y[0];
+      y[0] = y[1];
+      y[1] = y[2];
+      y[2] = y[3];
+      y[3] = y[4];
+      y[4] = t;
+      if (code.pc[i]) bad += (x[i] != y[0]);
+      else if (!code.frozen[i]) begin
+        bad += (x[i] != c[next]);
+        next++;
+      end else bad += x[i];
+      y[0] ^= x[i];
+    end
+    check(bad == 0, $sformatf("%s: %0d u bits differ from the encoding rule", name, bad));
+  endtask
+
+  task automatic test_uci_crc();
+    bit one[] = '{1'b1};
+    bit word[];
+    check(ksc_model_code::crc_uci(one, 1, 6) == int'(CRC6_POLY) &&
+          ksc_model_code::crc_uci(one, 1, 11) == int'(CRC11_POLY),
+          "CRC of a single one is not the generator");
+    // D^6 + D^5 + 1 and D^11 + D^10 + D^9 + D^5 + 1 are codewords of their own CRC
+    word = '{1, 1, 0, 0, 0, 0, 1};
+    check(ksc_model_code::crc_uci(word, 7, 6) == 0, "CRC6 of its generator is not zero");
+    word = '{1, 1, 1, 0, 0, 0, 1, 0, 0, 0, 0, 1};
+    check(ksc_model_code::crc_uci(word, 12, 11) == 0, "CRC11 of its generator is not zero");
+  endtask
+
+  // The examples of 38.212 section 5.4.1.3 worked by hand, then a triangle built here
+  task automatic test_uci_bil();
+    int target[];
+    int full[10] = '{0, 4, 7, 9, 1, 5, 8, 2, 6, 3};
+    int short8[8] = '{0, 3, 5, 7, 1, 4, 6, 2};
+    int sizes[6] = '{10, 8, 21, 1000, 8128, 8192};
+    ksc_model_code::bil_pattern(10, target);
+    foreach (full[m]) check(target[m] == full[m], $sformatf("BIL E=10: e_%0d to f_%0d", m, target[m]));
+    ksc_model_code::bil_pattern(8, target);
+    foreach (short8[m])
+      check(target[m] == short8[m], $sformatf("BIL E=8: e_%0d to f_%0d", m, target[m]));
+    foreach (sizes[s]) begin
+      int e = sizes[s];
+      int rows = 1;
+      int triangle[][];
+      int f[$];
+      int m = 0;
+      int bad = 0;
+      while (rows * (rows + 1) < 2 * e) rows++;
+      triangle = new[rows];
+      foreach (triangle[i]) begin
+        triangle[i] = new[rows - i];
+        for (int j = 0; j < rows - i; j++) begin
+          triangle[i][j] = (m < e) ? m : -1;
+          m++;
+        end
+      end
+      for (int j = 0; j < rows; j++)
+      for (int i = 0; i < rows - j; i++) if (triangle[i][j] >= 0) f.push_back(triangle[i][j]);
+      ksc_model_code::bil_pattern(e, target);
+      check(f.size() == e && target.size() == e, $sformatf("BIL E=%0d: size", e));
+      foreach (f[k]) bad += (target[f[k]] != k);
+      check(bad == 0, $sformatf("BIL E=%0d: %0d bits misplaced", e, bad));
+    end
+  endtask
+
+  task automatic test_uci_register();
+    ksc_model_rng rng = new(66);
+    for (int trial = 0; trial < 200; trial++) begin
+      int size = 1 << rng.range(0, N_LOG_MAX);
+      logic [4:0] start = 5'(rng.range(0, 31));
+      logic [4:0] stepped = start;
+      bit u[];
+      u = new[size];
+      foreach (u[i]) begin
+        u[i] = rng.coin();
+        stepped = ksc_model_code::pc_step(stepped, u[i]);
+      end
+      check(ksc_model_scl::pc_node_update(start, u, size) == stepped,
+            $sformatf("register over %0d leaves: %05b, %0d single steps give %05b",
+                      size, ksc_model_scl::pc_node_update(start, u, size), size, stepped));
+    end
+  endtask
+
+  // Clean channel: payload back with its CRC passed, fixed and floating point
+  task automatic uci_clean(ksc_model_rng rng, int a, int e, ksc_model_scl fixed_decoder,
+                           ksc_model_scl float_decoder);
+    ksc_model_code code = new(a, e, 0, 1);
+    string name = $sformatf("UCI a=%0d E=%0d N=%0d K=%0d n_PC=%0d/%0d %s", a, e, code.n,
+                            code.k, code.n_pc, code.n_pc_wm, code.mode.name());
+    bit payload[];
+    bit coded[];
+    bit decoded[];
+    bit c_sent[];
+    bit c_decoded[];
+    int llr[];
+    real llr_float[];
+    real chan[];
+    real chan_float[];
+    int others = 0;
+    check_uci_code(code);
+    random_payload(rng, a, payload);
+    check_uci_encoder(code, payload);
+    code.encode(payload, 16'h0000, coded);
+    llr = new[e];
+    llr_float = new[e];
+    foreach (coded[m]) begin
+      llr[m] = coded[m] ? -8 : 8;
+      llr_float[m] = coded[m] ? -1.0 : 1.0;
+    end
+    code.recover_fixed(llr, chan);
+    code.recover_float(llr_float, chan_float);
+
+    fixed_decoder.decode(code, chan);
+    fixed_decoder.payload(fixed_decoder.survivor, decoded);
+    for (int r = 1; r < NUM_RNTI; r++) others += fixed_decoder.result[r].found;
+    code.attach(payload, 16'h0000, c_sent);
+    fixed_decoder.c_bits(fixed_decoder.survivor, c_decoded);
+    check(fixed_decoder.uci_pass && fixed_decoder.result[0].found &&
+          fixed_decoder.result[0].path == fixed_decoder.survivor &&
+          fixed_decoder.result[0].metric == 0.0 && others == 0 &&
+          fixed_decoder.status == DEC_DONE && same_bits(decoded, payload) &&
+          same_bits(c_decoded, c_sent), $sformatf(
+          "%s fixed: pass %0d metric %0.0f", name, fixed_decoder.uci_pass,
+          fixed_decoder.result[0].metric));
+    float_decoder.decode(code, chan_float);
+    float_decoder.payload(float_decoder.survivor, decoded);
+    check(float_decoder.uci_pass && float_decoder.result[0].found && same_bits(decoded, payload),
+          $sformatf("%s float: pass %0d", name, float_decoder.uci_pass));
+  endtask
+
+  // A wrong PC bit in u: the decode corrects it or fails its CRC, and never passes with
+  // another payload
+  task automatic uci_pc_flip(ksc_model_rng rng, int a, int e, ksc_model_scl decoder,
+                             ref int corrected, ref int failed);
+    ksc_model_code code = new(a, e, 0, 1);
+    bit payload[];
+    bit c[];
+    bit x[];
+    bit coded[];
+    bit decoded[];
+    int positions[$];
+    int llr[];
+    real chan[];
+    for (int i = 0; i < code.n; i++) if (code.pc[i]) positions.push_back(i);
+    random_payload(rng, a, payload);
+    code.attach(payload, 16'h0000, c);
+    code.uci_word(c, x);
+    x[positions[rng.range(0, positions.size()-1)]] ^= 1'b1;
+    ksc_model_code::polar_transform(x, code.n);
+    code.rate_match(x, coded);
+    llr = new[e];
+    foreach (coded[m]) llr[m] = coded[m] ? -8 : 8;
+    code.recover_fixed(llr, chan);
+    decoder.decode(code, chan);
+    decoder.payload(decoder.survivor, decoded);
+    check(!decoder.uci_pass || same_bits(decoded, payload), $sformatf(
+          "UCI a=%0d E=%0d: wrong PC bit passes the CRC with another payload", a, e));
+    check(decoder.result[0].metric > 0.0, $sformatf(
+          "UCI a=%0d E=%0d: word with a wrong PC bit decodes at metric 0", a, e));
+    corrected += decoder.uci_pass;
+    failed += !decoder.uci_pass;
+  endtask
+
+  // Noise only, deviation 4 LLR units at scale 8
+  task automatic uci_noise(ksc_model_rng rng, int a, int e, ksc_model_scl decoder,
+                           ref int passed);
+    ksc_model_code code = new(a, e, 0, 1);
+    int llr[];
+    real chan[];
+    llr = new[e];
+    foreach (llr[m]) begin
+      int value = int'($floor(32.0 * rng.gaussian() + 0.5));
+      llr[m] = (value > 31) ? 31 : (value < -32) ? -32 : value;
+    end
+    code.recover_fixed(llr, chan);
+    decoder.decode(code, chan);
+    passed += decoder.uci_pass;
+  endtask
+
+  task automatic test_uci();
+    ksc_model_rng rng = new(77);
+    ksc_model_scl fixed_decoder = new;
+    ksc_model_scl float_decoder = new;
+    int corrected = 0;
+    int failed = 0;
+    int passed6 = 0;
+    int passed11 = 0;
+    int noise_frames = 64;
+    int spread[][2] = '{
+        '{12, 21}, '{12, 40}, '{12, 207}, '{12, 208}, '{13, 100}, '{14, 210}, '{15, 300},
+        '{16, 60}, '{17, 211}, '{18, 212}, '{19, 28}, '{19, 216}, '{19, 1000}, '{20, 31},
+        '{20, 100}, '{40, 200}, '{100, 700}, '{300, 400}, '{359, 1087}, '{360, 1087},
+        '{180, 544}, '{507, 4096}, '{500, 8128}, '{1012, 1023}, '{1012, 1100}, '{853, 8192}
+    };
+
+    test_uci_crc();
+    test_uci_bil();
+    test_uci_register();
+    float_decoder.fixed_point = 0;
+    fixed_decoder.et_en = 1;
+    fixed_decoder.gate_on = 1;
+    foreach (spread[i]) uci_clean(rng, spread[i][0], spread[i][1], fixed_decoder, float_decoder);
+    for (int trial = 0; trial < 6; trial++) begin
+      int a = rng.range(UCI_A_MIN, 400);
+      int k = a + ((a <= UCI_A_PC_MAX) ? 9 : 11);
+      uci_clean(rng, a, rng.range(k, 3 * k), fixed_decoder, float_decoder);
+    end
+    $display("UCI clean: %0d codes", spread.size() + 6);
+
+    // Rate 1/3 and below: near rate 1 (a = 17, E = 31) another payload can lie closer to the
+    // received word and pass CRC6, as it would for any decoder.
+    for (int trial = 0; trial < 16; trial++) begin
+      int a = rng.range(UCI_A_MIN, UCI_A_PC_MAX);
+      int k = a + CRC6_W;
+      int e = (trial % 2 == 0) ? rng.range(3 * k, 150) : rng.range(k + 190, 400);
+      uci_pc_flip(rng, a, e, fixed_decoder, corrected, failed);
+    end
+    $display("UCI wrong PC bit: %0d corrected, %0d failed the CRC", corrected, failed);
+
+    for (int trial = 0; trial < noise_frames; trial++) begin
+      uci_noise(rng, rng.range(UCI_A_MIN, UCI_A_PC_MAX), rng.range(40, 300), fixed_decoder,
+                passed6);
+      uci_noise(rng, rng.range(20, 200), rng.range(250, 600), fixed_decoder, passed11);
+    end
+    $display("UCI noise: %0d of %0d CRC6 and %0d of %0d CRC11 frames pass", passed6,
+             noise_frames, passed11, noise_frames);
+    check(4 * passed6 <= noise_frames && 20 * passed11 <= noise_frames,
+          "UCI noise frames pass the CRC too often");
+    uci_awgn(rng, 16, 4.0, fixed_decoder, float_decoder);
+    report_uci_cycles();
+  endtask
+
+  // Rate 1/2 and below at Es/N0 = 4 dB: every frame decodes in both arithmetics
+  task automatic uci_awgn(ksc_model_rng rng, int count, real snr_db, ksc_model_scl fixed_decoder,
+                          ksc_model_scl float_decoder);
+    int fixed_errors = 0;
+    int float_errors = 0;
+    for (int trial = 0; trial < count; trial++) begin
+      int a = rng.range(UCI_A_MIN, 500);
+      int k = a + ((a <= UCI_A_PC_MAX) ? CRC6_W : CRC11_W);
+      int e = rng.range(2 * k, 4 * k);
+      ksc_model_code code = new(a, e, 0, 1);
+      bit payload[];
+      bit coded[];
+      bit decoded[];
+      int llr[];
+      real unquantized[];
+      real chan[];
+      real chan_float[];
+      random_payload(rng, a, payload);
+      code.encode(payload, 16'h0000, coded);
+      ksc_model_frame::channel(coded, snr_db, rng, llr, unquantized);
+      code.recover_fixed(llr, chan);
+      code.recover_float(unquantized, chan_float);
+      fixed_decoder.decode(code, chan);
+      fixed_decoder.payload(fixed_decoder.survivor, decoded);
+      fixed_errors += !(fixed_decoder.uci_pass && same_bits(decoded, payload));
+      float_decoder.decode(code, chan_float);
+      float_decoder.payload(float_decoder.survivor, decoded);
+      float_errors += !(float_decoder.uci_pass && same_bits(decoded, payload));
+    end
+    $display("UCI at %0.1f dB: %0d frames, fixed errors %0d, float errors %0d", snr_db, count,
+             fixed_errors, float_errors);
+    check(fixed_errors == 0 && float_errors == 0, "UCI frames at 4 dB must all decode");
+  endtask
+
+  // Cycle sums at N = 1,024, E = 1,024
+  task automatic report_uci_cycles();
+    int ks[5] = '{100, 300, 500, 700, 875};
+    foreach (ks[i]) begin
+      ksc_model_code code = new(ks[i] - CRC11_W, N_MAX, 0, 1);
+      ksc_model_scl decoder = new;
+      real chan[];
+      int fg = 0;
+      int leaves = 0;
+      chan = new[code.n];
+      foreach (chan[j]) chan[j] = 8.0;
+      decoder.decode(code, chan);
+      foreach (decoder.schedule[s]) begin
+        if (decoder.schedule[s].op inside {OP_F, OP_G}) fg++;
+        if (decoder.schedule[s].op == OP_LEAF) leaves++;
+      end
+      check(code.n == N_MAX, $sformatf("UCI K=%0d E=1024: N %0d", code.k, code.n));
+      $display("cycles UCI N=%0d K=%0d: f/g steps %0d, leaf nodes %0d, section-8 sum %0d", code.n,
+               code.k, fg, leaves, decoder.cycles);
+    end
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -528,6 +925,7 @@ module tb_model;
         report_cycles();
         test_noiseless(count);
         test_clean(count / 2, snr);
+        test_uci();
       end
       "frames": begin
         if (!$value$plusargs("frames=%s", path)) $fatal(1, "+frames=FILE is needed");
