@@ -745,6 +745,69 @@ module tb_model;
     float_decoder.payload(float_decoder.survivor, decoded);
     check(float_decoder.uci_pass && float_decoder.result[0].found && same_bits(decoded, payload),
           $sformatf("%s float: pass %0d", name, float_decoder.uci_pass));
+
+    // every PC position is a leaf of its own, and the leaves cover the N positions once
+    begin
+      int pc_leaves = 0;
+      int covered = 0;
+      int pc_inside = 0;
+      int cycles = 0;
+      foreach (fixed_decoder.schedule[i]) begin
+        sched_op_t op = fixed_decoder.schedule[i];
+        int size = 1 << op.stage;
+        int list = LIST_SIZE;
+        case (op.op)
+          OP_F, OP_G: cycles += (size / 2 <= 64) ? 2 : 1 + size / 128;
+          OP_LEAF: begin
+            case (op.node)
+              NODE_RATE0, NODE_PC: cycles += 1;
+              NODE_REP: cycles += 3;
+              NODE_RATE1: cycles += 2 * ((size < list - 1) ? size : list - 1) + (size >= 4);
+              NODE_SPC: cycles += 1 + 2 * (((size < list) ? size : list) - 1);
+              default: cycles += 1000000;
+            endcase
+          end
+          default: ;
+        endcase
+        if (op.op != OP_LEAF) continue;
+        covered += 1 << op.stage;
+        if (op.node == NODE_PC) begin
+          pc_leaves++;
+          pc_inside += (op.stage != 0 || !code.pc[op.offset]);
+        end else begin
+          for (int j = 0; j < (1 << op.stage); j++) pc_inside += code.pc[op.offset+j];
+        end
+      end
+      check(pc_leaves == code.n_pc && pc_inside == 0 && covered == code.n, $sformatf(
+            "%s: %0d PC leaves, %0d misplaced, %0d positions covered", name, pc_leaves, pc_inside,
+            covered));
+      check(fixed_decoder.cycles == cycles, $sformatf(
+            "%s: cycle sum %0d, latency table gives %0d", name, fixed_decoder.cycles, cycles));
+    end
+  endtask
+
+  // Survivor rule from the final list: best passing live path, or else best live path, lowest
+  // slot on ties
+  task automatic check_uci_survivor(ksc_model_scl decoder, string name);
+    int best = -1;
+    bit best_pass = 0;
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      bit bits[];
+      bit pass;
+      if (!decoder.live[l]) continue;
+      decoder.c_bits(l, bits);
+      pass = ksc_model_code::crc_uci(bits, decoder.code.k, decoder.code.l_crc) == 0;
+      if (best < 0 || pass > best_pass ||
+          (pass == best_pass && decoder.metric[l] < decoder.metric[best])) begin
+        best = l;
+        best_pass = pass;
+      end
+    end
+    check(decoder.survivor == best && decoder.uci_pass == best_pass &&
+          decoder.result[0].found == best_pass && decoder.result[0].path == best &&
+          decoder.status == DEC_DONE, $sformatf(
+          "%s: survivor %0d pass %0d status %s, expected %0d pass %0d",
+          name, decoder.survivor, decoder.uci_pass, decoder.status.name(), best, best_pass));
   endtask
 
   // A wrong PC bit in u: the decode corrects it or fails its CRC, and never passes with
@@ -776,6 +839,7 @@ module tb_model;
           "UCI a=%0d E=%0d: wrong PC bit passes the CRC with another payload", a, e));
     check(decoder.result[0].metric > 0.0, $sformatf(
           "UCI a=%0d E=%0d: word with a wrong PC bit decodes at metric 0", a, e));
+    check_uci_survivor(decoder, $sformatf("UCI a=%0d E=%0d wrong PC bit", a, e));
     corrected += decoder.uci_pass;
     failed += !decoder.uci_pass;
   endtask
@@ -793,6 +857,7 @@ module tb_model;
     end
     code.recover_fixed(llr, chan);
     decoder.decode(code, chan);
+    check_uci_survivor(decoder, $sformatf("UCI a=%0d E=%0d noise", a, e));
     passed += decoder.uci_pass;
   endtask
 
@@ -815,6 +880,7 @@ module tb_model;
     test_uci_crc();
     test_uci_bil();
     test_uci_register();
+    // Early termination and a gate at threshold 0 are enabled and must not act on UCI
     float_decoder.fixed_point = 0;
     fixed_decoder.et_en = 1;
     fixed_decoder.gate_on = 1;
