@@ -368,26 +368,26 @@ class ksc_model_code;
   endfunction
 
   // One step of the parity-check register y0 .. y4 (bit m is y_m): rotate, then y0 ^= u
-  static function logic [4:0] pc_step(logic [4:0] register, bit u);
-    logic [4:0] rotated = {register[0], register[4:1]};
+  static function logic [4:0] pc_step(logic [4:0] state, bit u);
+    logic [4:0] rotated = {state[0], state[4:1]};
     rotated[0] ^= u;
     return rotated;
   endfunction
 
   // u before the transform, parity-check bits from the register
   function void uci_word(const ref bit c[], ref bit u[]);
-    logic [4:0] register = '0;
+    logic [4:0] state = '0;
     int next = 0;
     u = new[n];
     for (int i = 0; i < n; i++) begin
-      logic [4:0] rotated = pc_step(register, 1'b0);
+      logic [4:0] rotated = pc_step(state, 1'b0);
       u[i] = 0;
       if (pc[i]) u[i] = rotated[0];
       else if (!frozen[i]) begin
         u[i] = c[next];
         next++;
       end
-      register = pc_step(register, u[i]);
+      state = pc_step(state, u[i]);
     end
   endfunction
 

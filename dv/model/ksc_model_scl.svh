@@ -554,10 +554,9 @@ class ksc_model_scl;
 
   // Parity-check register after a node of size leaves in one step. Leaf i enters at y0 after
   // i + 1 rotations and moves on by size - 1 - i more, so it lands on y_((i + 1 - size) mod 5).
-  static function logic [4:0] pc_node_update(logic [4:0] register, const ref bit u[],
-                                             input int size);
+  static function logic [4:0] pc_node_update(logic [4:0] state, const ref bit u[], input int size);
     logic [4:0] result;
-    for (int m = 0; m < 5; m++) result[m] = register[(m+size)%5];
+    for (int m = 0; m < 5; m++) result[m] = state[(m+size)%5];
     for (int i = 0; i < size; i++) result[((i+1-size)%5+5)%5] ^= u[i];
     return result;
   endfunction
