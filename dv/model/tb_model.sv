@@ -892,8 +892,8 @@ module tb_model;
     end
     $display("UCI clean: %0d codes", spread.size() + 6);
 
-    // Rate 1/3 and below: near rate 1 (a = 17, E = 31) another payload can lie closer to the
-    // received word and pass CRC6, as it would for any decoder.
+    // Made at rate 1/3 and below, because near rate 1 such a word can decode to another payload
+    // that passes CRC6 (seen at a = 17, E = 31).
     for (int trial = 0; trial < 16; trial++) begin
       int a = rng.range(UCI_A_MIN, UCI_A_PC_MAX);
       int k = a + CRC6_W;
