@@ -438,8 +438,8 @@ class ksc_model_code;
     return -((-value + (1 << (places - 1))) >>> places);
   endfunction
 
-  // Fixed point: inputs clamped to 6 bits, repeats summed exactly, saturated, then scaled down
-  // by 2^shift
+  // Fixed point: inputs clamped to 6 bits, repeats summed exactly, scaled down by 2^shift, then
+  // saturated
   function void recover_fixed(const ref int llr[], ref real chan[]);
     int y[];
     y    = new[n];
@@ -458,9 +458,9 @@ class ksc_model_code;
     if (mode == RM_SHORTEN) for (int j = e; j < n; j++) y[j] = LLR_MAX;
     for (int j = 0; j < n; j++) begin
       int value = y[j];
+      if (mode == RM_REPEAT) value = scale_down(value, shift);
       if (value > LLR_MAX) value = LLR_MAX;
       if (value < -LLR_MAX) value = -LLR_MAX;
-      if (mode == RM_REPEAT) value = scale_down(value, shift);
       chan[subblock[j]] = real'(value);
     end
   endfunction
