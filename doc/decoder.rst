@@ -6,11 +6,13 @@ Kouvola-SCL Decoder Algorithm
 ==========
 
 Each decoder core runs a CRC-aided successive-cancellation list decoder with list size L = 8 on
-one polar codeword of length N = 2^n, 32 <= N <= 512. The decoder walks the code tree depth first
-and stops at special nodes (Fast-SSC style), so a decode is a sequence of f and g steps and node
-operations. This document fixes the arithmetic, the node rules, the list management and the CRC
-check exactly, because the reference model must reproduce every decision and every metric of the
-hardware. Code construction and rate recovery are given in section 9 and section 10.
+one polar codeword of length N = 2^n, with 32 <= N <= 512 for DCI and PBCH and 32 <= N <= 1,024
+for a UCI segment. The decoder walks the code tree depth first and stops at special nodes
+(Fast-SSC style), so a decode is a sequence of f and g steps and node operations. This document
+fixes the arithmetic, the node rules, the list management and the CRC check exactly, because the
+reference model must reproduce every decision and every metric of the hardware. Code construction
+and rate recovery are given in section 9 and section 10, and section 11 gives what differs for
+UCI.
 
 2 Notation
 ==========
@@ -302,6 +304,8 @@ fixed overhead of at most 40 cycles for start, final CRC, survivor choice and ha
      - 2 min(L - 1, S), plus 1 when S >= 4
    * - SPC node of size S
      - 1 + 2 (min(L, S) - 1)
+   * - Parity-check leaf (UCI)
+     - 1
 
 The fixed overhead is n + 10 cycles, 19 at N = 512. Between start and the first f step the core
 takes the buffers and builds the node-type map in n + 3 cycles, and after the last node it needs
@@ -311,9 +315,9 @@ previous one to be released adds its waiting time to res_cycles.
 9 Code Construction
 ===================
 
-N, the rate-matching mode and the frozen set follow 3GPP TS 38.212 section 5.3.1 and section
-5.4.1 with n_max = 9, n_min = 5, R_min = 1/8, I_IL = 1, I_BIL = 0 and no parity-check bits.
-E = 108 x AL for DCI and 864 for PBCH.
+For DCI and PBCH, N, the rate-matching mode and the frozen set follow 3GPP TS 38.212 section
+5.3.1 and section 5.4.1 with n_max = 9, n_min = 5, R_min = 1/8, I_IL = 1, I_BIL = 0 and no
+parity-check bits. E = 108 x AL for DCI and 864 for PBCH.
 
 * n1 = ceil(log2 E), minus one when E <= (9/8) 2^(ceil(log2 E) - 1) and K / E < 9/16.
 * n2 = ceil(log2(8 K)), and n = max(min(n1, n2, 9), 5).
@@ -420,3 +424,229 @@ decode exactly as before. The fixed-point figures were
 measured with the decoder of dv/stim/tune_gate.py, whose options --derepetition-shift,
 --llr-limit and --metric-limit select the variants, and the floating-point figure with
 dv/stim/snr_scan.py, both on the gate_all frames of ``make operating-points``.
+
+11 UCI Decoding
+===============
+
+A UCI is decoded as one or two segments, and each segment is one decode with its own code, CRC
+and result. The segment's code follows 3GPP TS 38.212 sections 5.3.1, 5.4.1 and 6.3.1.2 to
+6.3.1.4 with n_max = 10, I_IL = 0 and I_BIL = 1. Everything in sections 2 to 10 applies to a
+segment unless this section states otherwise.
+
+11.1 Segments
+-------------
+
+A UCI carries A payload bits (12 <= A <= 1,706) in E_UCI soft bits. It is split into C = 2
+segments when A >= 1,013, or when A >= 360 and E_UCI >= 1,088, and otherwise forms one segment
+(C = 1). For C = 2 the payload is extended to A' = 2 ceil(A/2) bits by a filler 0 placed before
+a_0 when A is odd, segment 0 takes the first A'/2 bits (filler included) and segment 1 the rest.
+Each segment has E_r = floor(E_UCI / C) soft bits, at most 8,192. In this section a is the
+number of payload bits of the segment (A, or A'/2) and E is E_r.
+
+The code parameters of a segment follow from a and E as listed below.
+
+.. list-table:: Segment parameters
+   :header-rows: 1
+
+   * - Quantity
+     - a <= 19
+     - a >= 20
+   * - CRC length L
+     - 6
+     - 11
+   * - CRC generator
+     - D^6 + D^5 + 1
+     - D^11 + D^10 + D^9 + D^5 + 1
+   * - K
+     - a + 6
+     - a + 11
+   * - Parity-check bits n_PC
+     - 3
+     - 0
+   * - Minimum row weight bits n_PC^wm
+     - 1 when E - K + 3 > 192, else 0
+     - 0
+
+A segment is decoded only when K + n_PC <= E. A UCI with A <= 19 is never segmented.
+
+11.2 Code construction
+----------------------
+
+N follows the rule of section 9 with n = max(min(n1, n2, 10), 5), and the rate-matching mode and
+the forced-frozen set follow section 9 with K as in section 11.1, so the parity-check bits do not
+count in K / E. Construction then proceeds in this order:
+
+* Q_I is the set of the K + n_PC most reliable positions below N that are not forced frozen.
+* The n_PC - n_PC^wm least reliable positions of Q_I carry parity-check bits.
+* When n_PC^wm = 1, one more parity-check bit is placed, among the K most reliable positions of
+  Q_I, at the position i of minimum row weight 2^popcount(i), the most reliable one on ties.
+* The remaining K positions of Q_I carry information, and position order is decode order.
+
+The information positions carry c_0 .. c_(K-1) in ascending order, the payload bits followed by
+the CRC bits p_0 .. p_(L-1) of TS 38.212 section 5.1. The CRC is computed over the payload
+alone with a zero initial state, with no leading ones, RNTI mask or interleaver.
+
+The encoder derives u from a 5-bit cyclic register y_0 .. y_4 that is zero before position 0.
+At each position n = 0 .. N - 1 it first rotates the register (y_0 takes y_1, y_1 takes y_2, y_2
+takes y_3, y_3 takes y_4 and y_4 takes the old y_0) and then sets u_n as follows:
+
+* at a parity-check position, u_n = y_0;
+* at an information position, u_n is the next c bit;
+* at a frozen position, u_n = 0.
+
+It then XORs u_n into y_0, so y_0 is 0 after a parity-check position. The codeword is x = u G_N.
+Rate matching applies the sub-block interleaver and bit selection of TS 38.212 sections 5.4.1.1
+and 5.4.1.2 as for DCI, and then the coded-bit interleaver of section 11.3.
+
+11.3 Coded-bit interleaver
+--------------------------
+
+T is the smallest integer with T(T + 1)/2 >= E. The encoder writes the rate-matched bits e_0 ..
+e_(E-1) row by row into a triangle whose row i (i = 0 .. T - 1) has the T - i cells of columns 0
+.. T - 1 - i, leaving the cells after e_(E-1) empty. It sends f_0 .. f_(E-1) by reading the
+triangle column by column, each column from row 0 down, and skips the empty cells. Rate recovery
+first undoes this permutation, so that soft bit f_k returns to its place e_m, and then applies
+section 10 unchanged.
+
+Note that the de-repetition shift s of section 10.1 reaches 5 for a UCI segment (N = 256 and
+E = 8,192), and that sat127 acts on a repeated sum when E > 4N.
+
+11.4 Parity-check register in the decoder
+-----------------------------------------
+
+Each path keeps the register of section 11.2, zero at the start of the decode, and a copy takes
+its parent's register. Every leaf updates it in decode order: the register rotates, then the
+leaf's u bit is XORed into y_0. The u bit of a frozen leaf is 0 and that of an information leaf
+is its decided bit. A node of S leaves applies its S leaf steps at once when it ends, with u taken
+from section 6.5, which gives
+
+.. code-block:: text
+
+   y'_j = y_((j + S) mod 5)  xor  XOR of u_l over the leaves l = 0 .. S-1 with (l + 1 - S) mod 5 = j
+
+for j = 0 .. 4, where l counts the leaves of the node from 0.
+
+11.5 Node map and parity-check leaf
+-----------------------------------
+
+A parity-check position counts as neither frozen nor information in the rules of section 4, so
+a node that contains one matches no special type and is split down to the single leaf. That leaf
+is a node of its own type, the parity-check leaf (NODE_PC). Every other node follows section 4
+with its size limits unchanged.
+
+At a parity-check leaf the register first rotates, and the path's bit is u = y_0, so y_0 becomes
+0. The penalty is abs(alpha) when h(alpha) differs from u, and 0 otherwise. The leaf makes no
+split. It updates the metrics and rebases as a rate-0 node does (section 5.4), and its beta is
+u. Parity-check bits are not decided bits and do not enter the CRC.
+
+11.6 CRC check and survivor
+---------------------------
+
+A UCI decode has no distributed check and no failure flag, and the RNTI table and mask are not
+used. Early termination and the reliability gate never act on a UCI decode, whatever the context
+settings say.
+
+The decided bits c_0 .. c_(K-1) of a path are those of its information leaves in decode order.
+At the end of the decode the CRC remainder of every live path is computed over c_0 .. c_(K-1)
+with a zero initial state and the generator of section 11.1, and the path passes when the
+remainder is zero. The survivor is the passing live path with the smallest metric, lowest slot on
+ties. When no live path passes, the survivor is the live path with the smallest metric, lowest
+slot on ties, and the decode fails its CRC.
+
+11.7 Code tables
+----------------
+
+A UCI decode reaches its core as one parameter word, then the frozen words 0 .. ceil(N / 128) - 1
+and then the parity-check words 0 .. ceil(N / 128) - 1, with no info words. Bit p of frozen word
+w is 1 when position 128w + p is frozen, and bit p of parity-check word w is 1 when that position
+carries a parity-check bit. A parity-check position is not frozen, and bits at or above N are
+ignored. A core clears its next parity-check map when it receives a parameter word, so a DCI or
+PBCH code, which writes no parity-check words, has no parity-check positions. The parameter word
+of a UCI code holds the fields below.
+
+.. list-table:: Parameter word of a UCI code
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - uci
+     - 1
+   * - crc11
+     - 1 when L = 11, 0 when L = 6
+   * - dtype
+     - DESC_UCI
+   * - k
+     - K, without the parity-check bits
+   * - n_log, group, ctx
+     - as for DCI
+   * - a, rnti_mask, crc_seed, al_log
+     - 0
+
+11.8 Result and payload stream
+------------------------------
+
+A UCI decode that ends normally reports DEC_DONE, and a cancel ends it with DEC_CANCELLED within
+the limits of section 8. The result fields are given below.
+
+.. list-table:: Result of a UCI decode
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - res_rnti[0].found
+     - 1 when the survivor passes its CRC
+   * - res_rnti[0].path
+     - survivor slot
+   * - res_rnti[0].metric
+     - absolute metric of the survivor (section 5.4)
+   * - res_rnti[1 .. 15].found
+     - 0
+   * - res_payload
+     - all zero
+
+Every UCI decode that is not cancelled also sends the survivor's payload bits c_0 .. c_(a-1)
+(filler included, CRC bits left out) on the core's payload stream, whether or not it passed its
+CRC. Beat b carries c_(128b) .. c_(128b+127) in bits 0 .. 127, there are ceil(a / 128) beats,
+bits above c_(a-1) in the last beat are 0, and last is asserted with the final beat only. Data
+and last hold while valid is asserted and ready is not. The first beat is offered no later than
+the cycle in which res_valid rises.
+
+The core can start its next decode while the stream waits, but its result port is free for the
+next result only after res_ready has been seen and the last beat has been taken. A payload that
+has not been taken therefore holds the next result as a held result does in section 8. A
+cancelled UCI decode sends no payload. A cancel that arrives while the payload is streaming does
+not stop the stream, because that decode has already ended.
+
+11.9 Cycle budget
+-----------------
+
+The cycle count of a UCI decode follows section 8, with a parity-check leaf at 1 cycle and the
+same overhead of at most 40 cycles. The table below gives the cost model of the architecture at
+N = 1,024 beside the count that the core testbench measures at E = 1,024 (no rate-matching
+freeze). The testbench reports every decode that takes more than 10% above the cost model plus
+40.
+
+.. list-table:: Cycles per UCI decode at N = 1,024
+   :header-rows: 1
+
+   * - K
+     - Cost model
+     - Measured
+   * - 100
+     - 460 + 40
+     - not yet measured
+   * - 300
+     - 1,020 + 40
+     - not yet measured
+   * - 500
+     - 1,540 + 40
+     - not yet measured
+   * - 700
+     - 1,950 + 40
+     - not yet measured
+   * - 875
+     - 2,270 + 40
+     - not yet measured
+   * - 1,023
+     - 2,460 + 40
+     - not yet measured
