@@ -1,8 +1,9 @@
 # ----------------------------------------------------------------------------
-# ksc_polar.py : DCI polar encoding, channel and frame files
+# ksc_polar.py : DCI and UCI polar codes, channel and frame files
 # ----------------------------------------------------------------------------
 
 from dataclasses import dataclass
+from functools import lru_cache
 
 import numpy as np
 from py3gpp import nrCRCEncode, nrPolarDecode
@@ -33,7 +34,18 @@ INTERNAL_LLR_MAX = 127
 # Accuracy studies set this to force one de-repetition shift on every repetition code
 FORCED_SHIFT = None
 
-KINDS = ("dci", "noise", "zero", "sat")
+UCI_N_LOG_MAX = 10
+UCI_A_MIN = 12
+UCI_A_MAX = 1706
+UCI_PC_A_MAX = 19
+UCI_PC_BITS = 3
+UCI_PC_WM_LIMIT = 192
+UCI_ER_MAX = 8192
+UCI_CRC = {6: "6", 11: "11"}
+PC_REGISTER = 5
+
+KINDS = ("dci", "noise", "zero", "sat", "uci", "uci_noise")
+PAYLOAD_KINDS = ("dci", "uci")
 
 
 # ----------------------------------------------------------------------------
@@ -122,13 +134,13 @@ def ceil_log2(value):
     return (value - 1).bit_length()
 
 
-def select_n(k, e):
-    """Mother code length N for K and E (section 5.3.1, n_max = 9)."""
+def select_n(k, e, n_log_max=N_LOG_MAX):
+    """Mother code length N for K and E (section 5.3.1)."""
     n1 = ceil_log2(e)
     if 8 * e <= 9 * (1 << (n1 - 1)) and 16 * k < 9 * e:
         n1 -= 1
     n2 = ceil_log2(R_MIN_INV * k)
-    return 1 << max(min(n1, n2, N_LOG_MAX), N_LOG_MIN)
+    return 1 << max(min(n1, n2, n_log_max), N_LOG_MIN)
 
 
 def rate_match_mode(k, e, n):
@@ -288,6 +300,179 @@ def hard_recover(code, e_bits):
 
 
 # ----------------------------------------------------------------------------
+# UCI segments (TS 38.212 sections 5.3.1, 5.4.1 and 6.3.1, n_max = 10, I_IL = 0)
+# ----------------------------------------------------------------------------
+
+def crc_poly(name):
+    """Generator of a CRC of nrCRCEncode without its top term, bit i = coefficient of x^i."""
+    probe = nrCRCEncode(np.array([1]), name).ravel()[1:]
+    value = 0
+    for bit in probe:
+        value = (value << 1) | int(bit)
+    return value
+
+
+def uci_crc_length(a):
+    return 6 if a <= UCI_PC_A_MAX else 11
+
+
+def uci_crc(payload, l_crc):
+    """p_0 .. p_(L-1) of TS 38.212 section 5.1, zero initial state and no leading ones."""
+    payload = np.asarray(payload, dtype=int)
+    return nrCRCEncode(payload, UCI_CRC[l_crc]).ravel()[len(payload):].astype(int)
+
+
+def crc_remainder(bits, l_crc):
+    """Remainder of c_0 .. c_(K-1) by the CRC generator, zero when the CRC bits match."""
+    poly = crc_poly(UCI_CRC[l_crc])
+    state = 0
+    for bit in bits:
+        feedback = int(bit) ^ ((state >> (l_crc - 1)) & 1)
+        state = (state << 1) & ((1 << l_crc) - 1)
+        if feedback:
+            state ^= poly
+    return state
+
+
+def row_weight(position):
+    return 1 << bin(position).count("1")
+
+
+def uci_segment_count(a, e_uci):
+    return 2 if a >= 1013 or (a >= 360 and e_uci >= 1088) else 1
+
+
+def uci_segments(payload, e_uci):
+    """Segment payloads and E_r (section 6.3.1.2.1). An odd A gets a filler 0 ahead of a_0."""
+    payload = np.asarray(payload, dtype=int)
+    count = uci_segment_count(len(payload), e_uci)
+    if count == 1:
+        return [payload], e_uci
+    padded = np.concatenate([np.zeros(len(payload) % 2, dtype=int), payload])
+    half = len(padded) // 2
+    return [padded[:half], padded[half:]], e_uci // count
+
+
+@dataclass(frozen=True)
+class UciCode:
+    a: int
+    e: int
+    n: int
+    n_log: int
+    k: int
+    l_crc: int
+    n_pc: int
+    n_pc_wm: int
+    mode: str
+    frozen: list
+    pc: list
+    info: np.ndarray
+
+
+def uci_construction(a, e):
+    """Code of one UCI segment of a payload bits (filler included) in E = E_r coded bits."""
+    l_crc = uci_crc_length(a)
+    k = a + l_crc
+    n_pc = UCI_PC_BITS if a <= UCI_PC_A_MAX else 0
+    n_pc_wm = 1 if n_pc and e - k + UCI_PC_BITS > UCI_PC_WM_LIMIT else 0
+    if a < UCI_A_MIN or k > 1023:
+        raise ValueError(f"segment payload {a} outside {UCI_A_MIN} .. 1012")
+    if e > UCI_ER_MAX:
+        raise ValueError(f"E_r = {e} above {UCI_ER_MAX}")
+    if k + n_pc > e:
+        raise ValueError(f"K + n_PC = {k + n_pc} exceeds E_r = {e}")
+    n = select_n(k, e, UCI_N_LOG_MAX)
+    forced = rate_match_frozen(k, e, n)
+
+    # Q_I, least reliable first
+    candidates = [int(q) for q in reliability(n) if q not in forced]
+    if len(candidates) < k + n_pc:
+        raise ValueError(f"K + n_PC = {k + n_pc} does not fit N = {n}, E = {e}")
+    q_i = candidates[len(candidates) - k - n_pc:]
+
+    # parity-check positions
+    parity = q_i[:n_pc - n_pc_wm]
+    if n_pc_wm:
+        best = q_i[-k:]
+        lightest = min(row_weight(q) for q in best)
+        parity.append(next(q for q in reversed(best) if row_weight(q) == lightest))
+
+    pc = [0] * n
+    for q in parity:
+        pc[q] = 1
+    info = np.array(sorted(q for q in q_i if not pc[q]), dtype=int)
+    frozen = [1] * n
+    for q in q_i:
+        frozen[q] = 0
+    return UciCode(a, e, n, n.bit_length() - 1, k, l_crc, n_pc, n_pc_wm,
+                   rate_match_mode(k, e, n), frozen, pc, info)
+
+
+def uci_place_bits(code, c):
+    """u of section 5.3.1.2 with the 5-bit cyclic register for the parity-check bits."""
+    u = np.zeros(code.n, dtype=np.uint8)
+    is_info = np.zeros(code.n, dtype=bool)
+    is_info[code.info] = True
+    register = [0] * PC_REGISTER
+    bits = iter(int(b) for b in c)
+    for position in range(code.n):
+        register = register[1:] + register[:1]
+        if code.pc[position]:
+            bit = register[0]
+        elif is_info[position]:
+            bit = next(bits)
+        else:
+            bit = 0
+        u[position] = bit
+        register[0] ^= bit
+    return u
+
+
+@lru_cache(maxsize=None)
+def bit_interleaver_pattern(e):
+    """f_k = e_pattern[k] for the coded-bit interleaver of section 5.4.1.3."""
+    side = 0
+    while side * (side + 1) // 2 < e:
+        side += 1
+    cell = []
+    k = 0
+    for row in range(side):
+        cell.append([k + column if k + column < e else None for column in range(side - row)])
+        k += side - row
+    pattern = [cell[row][column] for column in range(side) for row in range(side - column)
+               if cell[row][column] is not None]
+    return np.array(pattern, dtype=int)
+
+
+def uci_c_bits(code, payload):
+    payload = np.asarray(payload, dtype=int)
+    if len(payload) != code.a:
+        raise ValueError(f"{len(payload)} payload bits for a = {code.a}")
+    return np.concatenate([payload, uci_crc(payload, code.l_crc)])
+
+
+def uci_encode(code, payload):
+    """Coded bits f_0 .. f_(E-1) of a segment, after the coded-bit interleaver."""
+    x = polar_transform(uci_place_bits(code, uci_c_bits(code, payload)))
+    return rate_match(code, x)[bit_interleaver_pattern(code.e)]
+
+
+def bit_deinterleave(code, llr):
+    llr = np.asarray(llr)
+    restored = np.empty_like(llr)
+    restored[..., bit_interleaver_pattern(code.e)] = llr
+    return restored
+
+
+def uci_rate_recover(code, llr):
+    return rate_recover(code, bit_deinterleave(code, llr))
+
+
+def uci_fixed_rate_recover(code, llr):
+    return fixed_rate_recover(code, bit_deinterleave(code, np.atleast_2d(llr)))
+
+
+# ----------------------------------------------------------------------------
 # Channel
 # ----------------------------------------------------------------------------
 
@@ -344,6 +529,22 @@ def empty_frame(a, al, rnti, index, kind, rng, sigma=1.0):
     return Frame(a, al, code.e, code.n, code.k, rnti, index, kind, None, llr)
 
 
+def uci_frame(a, e, index, snr_db, rng, payload=None):
+    """UCI segment frame. A segment that starts with a filler bit passes its payload."""
+    code = uci_construction(a, e)
+    if payload is None:
+        payload = rng.integers(0, 2, a)
+    bits = uci_encode(code, payload)
+    return Frame(a, 0, e, code.n, code.k, 0, index, "uci", np.asarray(payload, dtype=int),
+                 bpsk_awgn(bits, snr_db, rng))
+
+
+def uci_noise_frame(a, e, index, rng, sigma=1.0):
+    code = uci_construction(a, e)
+    return Frame(a, 0, e, code.n, code.k, 0, index, "uci_noise", None,
+                 quantize(sigma * rng.standard_normal(e)))
+
+
 def payload_hex(bits):
     bits = [int(b) for b in bits]
     bits += [0] * (-len(bits) % 4)
@@ -382,7 +583,7 @@ def parse_frames(path):
                 raise ValueError(f"{path}:{n_p}: payload length")
             value = [int(ch, 16) for ch in text]
             payload = np.array([(d >> (3 - i)) & 1 for d in value for i in range(4)][:a])
-        if (payload is None) != (kind != "dci"):
+        if (payload is None) != (kind not in PAYLOAD_KINDS):
             raise ValueError(f"{path}:{n_p}: payload does not match kind")
         values = llr.split(" ")
         if values[0] != "L" or len(values) != e + 1:
