@@ -70,6 +70,21 @@ def expected_reliability():
     return [int(v) for v in table[table < 512]]
 
 
+def probe_poly(name):
+    """Generator of an nrCRCEncode CRC without its top term: the CRC of a single 1."""
+    return int("".join(str(int(b)) for b in nrCRCEncode(np.array([1]), name).ravel()[1:]), 2)
+
+
+def shift_crc(message, poly, length):
+    state = 0
+    for bit in message:
+        feedback = int(bit) ^ ((state >> (length - 1)) & 1)
+        state = (state << 1) & ((1 << length) - 1)
+        if feedback:
+            state ^= poly
+    return state
+
+
 def expected_xpow():
     powers = []
     for k in range(188):
@@ -88,6 +103,9 @@ def main():
     try:
         source = open(PACKAGE).read()
         rel_width, rel = parse_array(source, "RELIABILITY_512")
+        full_width, full = parse_array(source, "RELIABILITY_1024")
+        crc6_width, crc6 = parse_scalar(source, "CRC6_POLY")
+        crc11_width, crc11 = parse_scalar(source, "CRC11_POLY")
         il_width, il = parse_array(source, "IL_PATTERN_MAX")
         xpow_width, xpow = parse_array(source, "CRC24C_XPOW")
         sub_width, sub = parse_array(source, "SUBBLOCK_PATTERN")
@@ -95,6 +113,8 @@ def main():
     except (OSError, ValueError) as error:
         print(f"FAIL cannot parse {PACKAGE}: {error}")
         return 1
+
+    rng_tables = np.random.default_rng(11)
 
     # reliability
     reference = expected_reliability()
@@ -108,6 +128,31 @@ def main():
             check(sorted(ours) == sorted(info.tolist()),
                   f"most reliable {k} of N = {n} differ from generate_5g_ranking")
 
+    # the whole reliability sequence of UCI
+    table = [int(v) for v in frozen_pos_table]
+    check(len(table) == 1024, f"frozen_pos_table has {len(table)} entries")
+    check(full_width == 10, f"RELIABILITY_1024 width {full_width}")
+    check(len(full) == 1024, f"RELIABILITY_1024 has {len(full)} entries")
+    check(full == table, "RELIABILITY_1024 differs from frozen_pos_table")
+    check(sorted(full) == list(range(1024)), "RELIABILITY_1024 is not a permutation of 0..1023")
+    check([q for q in full if q < 512] == rel, "RELIABILITY_1024 below 512 differs from RELIABILITY_512")
+    for k in (1, 18, 100, 300, 500, 700, 875, 1023):
+        frozen, info = generate_5g_ranking(k, 1024)
+        check(sorted(full[-k:]) == sorted(info.tolist()),
+              f"most reliable {k} of N = 1024 differ from generate_5g_ranking")
+        check(sorted(full[:-k]) == sorted(frozen.tolist()),
+              f"least reliable {1024 - k} of N = 1024 differ from the frozen set of generate_5g_ranking")
+
+    # CRC6 and CRC11
+    for name, width, generator, length in (("6", crc6_width, crc6, 6), ("11", crc11_width, crc11, 11)):
+        check(width == length, f"CRC{name}_POLY width {width}")
+        check(generator == probe_poly(name), f"CRC{name}_POLY differs from nrCRCEncode")
+        for size in (1, 12, 19, 20, 180, 853, 1012):
+            message = rng_tables.integers(0, 2, size)
+            reference_crc = nrCRCEncode(message, name).ravel()[-length:]
+            check(shift_crc(message, generator, length) == int("".join(str(int(b)) for b in reference_crc), 2),
+                  f"CRC{name}_POLY does not rebuild the CRC of {size} bits")
+
     # input interleaver
     check(il_width == 8, f"IL_PATTERN_MAX width {il_width}")
     check(il == [int(v) for v in polar_precode_interleave(164)],
@@ -115,9 +160,8 @@ def main():
     check(sorted(il) == list(range(164)), "IL_PATTERN_MAX is not a permutation of 0..163")
 
     # CRC24C
-    probe = nrCRCEncode(np.array([1]), "24C").ravel()[1:]
     check(poly_width == 24, f"CRC24C_POLY width {poly_width}")
-    check(poly == int("".join(str(int(b)) for b in probe), 2), "CRC24C_POLY differs from nrCRCEncode")
+    check(poly == probe_poly("24C"), "CRC24C_POLY differs from nrCRCEncode")
     check(xpow_width == 24, f"CRC24C_XPOW width {xpow_width}")
     check(xpow == expected_xpow(), "CRC24C_XPOW differs from nrCRCEncode remainders")
 
