@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # ----------------------------------------------------------------------------
-# gen_frames.py : writes named PDCCH frame sets as text
+# gen_frames.py : writes named PDCCH and UCI frame sets as text
 # ----------------------------------------------------------------------------
 
 import argparse
@@ -71,6 +71,72 @@ SETS = {
 UC3_CODES = operating((4,), UC_PAYLOADS[:5], 0.0) + operating((8, 16), UC_PAYLOADS, 0.0)
 for number, (name, offset) in enumerate(UC3_OFFSET.items()):
     SETS[name] = (8 + number, 2000, [(k, al, a, round(snr + offset, 2)) for k, al, a, snr in UC3_CODES])
+
+
+# ----------------------------------------------------------------------------
+# UCI segments
+# ----------------------------------------------------------------------------
+
+# Each combination is (kind, A, E_UCI, segment, Es/N0) for one segment of a whole UCI. The
+# Es/N0 values of uci_awgn are spread around the region where decodes start to fail, not
+# calibrated 1% points.
+UCI_N_RANGE = [("uci", 12, 24, 0, HIGH_SNR), ("uci", 12, 60, 0, HIGH_SNR),
+               ("uci", 19, 128, 0, HIGH_SNR), ("uci", 40, 200, 0, HIGH_SNR),
+               ("uci", 100, 500, 0, HIGH_SNR), ("uci", 200, 1024, 0, HIGH_SNR)]
+UCI_PC = ([("uci", a, a + 9, 0, HIGH_SNR) for a in range(12, 20)] +
+          [("uci", a, a + 6 + 189, 0, HIGH_SNR) for a in range(12, 20)] +
+          [("uci", a, a + 6 + 190, 0, HIGH_SNR) for a in range(12, 20)] +
+          [("uci", 12, 8192, 0, HIGH_SNR), ("uci", 19, 1000, 0, HIGH_SNR)])
+UCI_SIZES = [("uci", 20, 100, 0, HIGH_SNR), ("uci", 359, 1087, 0, HIGH_SNR),
+             ("uci", 360, 1087, 0, HIGH_SNR), ("uci", 360, 1088, 0, HIGH_SNR),
+             ("uci", 360, 1088, 1, HIGH_SNR), ("uci", 1012, 1024, 0, HIGH_SNR),
+             ("uci", 1013, 2048, 0, HIGH_SNR), ("uci", 1013, 2048, 1, HIGH_SNR),
+             ("uci", 1706, 16384, 0, HIGH_SNR), ("uci", 1706, 16384, 1, HIGH_SNR)]
+UCI_MODES = [("uci", 12, 24, 0, HIGH_SNR), ("uci", 300, 600, 0, HIGH_SNR),
+             ("uci", 100, 700, 0, HIGH_SNR), ("uci", 200, 900, 0, HIGH_SNR),
+             ("uci", 20, 100, 0, HIGH_SNR), ("uci", 50, 2000, 0, HIGH_SNR),
+             ("uci", 300, 8128, 0, HIGH_SNR), ("uci", 12, 8192, 0, HIGH_SNR)]
+UCI_AWGN = [("uci", 12, 60, 0, snr) for snr in (-4.0, -2.0, 0.0)] + \
+           [("uci", 19, 215, 0, snr) for snr in (-9.0, -7.0, -5.0)] + \
+           [("uci", 100, 500, 0, snr) for snr in (-5.0, -3.0, -1.0)] + \
+           [("uci", 300, 600, 0, snr) for snr in (0.0, 1.5, 3.0)] + \
+           [("uci", 1012, 1024, 0, snr) for snr in (8.0, 10.0, 12.0)] + \
+           [("uci", 1706, 16384, 1, snr) for snr in (-10.0, -8.0, -6.0)]
+UCI_NOISE = [("uci_noise", a, e, 0, None)
+             for a, e in ((12, 24), (19, 215), (40, 200), (359, 1087), (1012, 1024), (1706, 16384))]
+
+UCI_SETS = {
+    "uci_n":     (21, 6, UCI_N_RANGE),
+    "uci_pc":    (22, 26, UCI_PC),
+    "uci_sizes": (23, 10, UCI_SIZES),
+    "uci_modes": (24, 8, UCI_MODES),
+    "uci_awgn":  (25, 36, UCI_AWGN),
+    "uci_noise": (26, 12, UCI_NOISE),
+}
+
+
+def uci_frame(combination, index, seed):
+    """One segment of a whole UCI of A bits. Segment 0 of an odd A leads with the filler 0."""
+    rng = np.random.default_rng([seed, index])
+    kind, a, e_uci, segment, snr = combination
+    segments, e_r = kp.uci_segments(rng.integers(0, 2, a), e_uci)
+    bits = segments[segment]
+    if kind == "uci":
+        return kp.uci_frame(len(bits), e_r, index, snr, rng, payload=bits)
+    sigma = float(np.exp(rng.uniform(*np.log(NOISE_SIGMA))))
+    return kp.uci_noise_frame(len(bits), e_r, index, rng, sigma)
+
+
+def uci_header(args, combinations):
+    lines = [f"# python3 dv/stim/gen_frames.py --set {args.set} --seed {args.seed} "
+             f"--count {args.count}{scale_option(args)} --out {args.out}",
+             "# Format in dv/stim/README.rst. Frame i uses combination i mod "
+             f"{len(combinations)} below.",
+             "# combination kind A E_UCI segment Es/N0_dB"]
+    for number, (kind, a, e_uci, segment, snr) in enumerate(combinations):
+        level = "-" if snr is None else f"{snr:.1f}"
+        lines.append(f"# {number} {kind} {a} {e_uci} {segment} {level}")
+    return "\n".join(lines) + "\n"
 
 
 # ----------------------------------------------------------------------------
@@ -220,7 +286,8 @@ def header(args, combinations):
 
 def main():
     parser = argparse.ArgumentParser(description="Write a named frame set.")
-    parser.add_argument("--set", required=True, choices=sorted(SETS) + sorted(PBCH_SETS))
+    parser.add_argument("--set", required=True,
+                        choices=sorted(SETS) + sorted(PBCH_SETS) + sorted(UCI_SETS))
     parser.add_argument("--seed", type=int)
     parser.add_argument("--count", type=int)
     parser.add_argument("--scale", type=int, default=SCALE_DEFAULT,
@@ -230,7 +297,7 @@ def main():
     if not 1 <= args.scale <= 16:
         parser.error("--scale must be 1 to 16")
     kp.LLR_SCALE = args.scale
-    default_seed, default_count, combinations = {**SETS, **PBCH_SETS}[args.set]
+    default_seed, default_count, combinations = {**SETS, **PBCH_SETS, **UCI_SETS}[args.set]
     args.seed = default_seed if args.seed is None else args.seed
     args.count = default_count if args.count is None else args.count
     if args.count < 1:
@@ -246,6 +313,12 @@ def main():
             for index in range(args.count):
                 frame, mib = pbch_frame(combinations[index % len(combinations)], index, args.seed)
                 handle.write(kp.format_frame(frame) + mib)
+            return
+        if args.set in UCI_SETS:
+            handle.write(uci_header(args, combinations))
+            for index in range(args.count):
+                frame = uci_frame(combinations[index % len(combinations)], index, args.seed)
+                handle.write(kp.format_frame(frame))
             return
         handle.write(header(args, combinations))
         for index in range(args.count):

@@ -16,3 +16,6 @@ mkdir -p "$out"
 "$py" dv/unit/core/core_frames.py shorten 8 14 >"$out/core_shorten.txt"
 "$py" dv/unit/pbch/gen_pbch_vectors.py "$out/pbch_vectors.txt"
 "$py" dv/unit/core/core_frames.py gate 7 40 >"$out/core_gate.txt"
+for set in uci_n uci_pc uci_sizes uci_modes uci_awgn uci_noise; do
+  "$py" dv/stim/gen_frames.py --set "$set" --out "$out/$set.txt"
+done

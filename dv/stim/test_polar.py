@@ -274,6 +274,257 @@ def test_cases():
 
 
 # ----------------------------------------------------------------------------
+# UCI segments
+# ----------------------------------------------------------------------------
+
+# Generators of TS 38.212 section 5.1 written out, without the top term
+G_CRC6 = (1 << 5) | 1
+G_CRC11 = (1 << 10) | (1 << 9) | (1 << 5) | 1
+
+# (A, E_UCI) of every UCI frame set, and a few more
+UCI_CASES = sorted({(a, e) for sets in gf.UCI_SETS.values() for _, a, e, _, _ in sets[2]} |
+                   {(12, 21), (19, 28), (12, 207), (12, 208), (700, 1024), (875, 1024),
+                    (500, 600), (64, 75), (30, 41)})
+
+
+def uci_codes():
+    for a_total, e_uci in UCI_CASES:
+        segments = kp.uci_segment_count(a_total, e_uci)
+        a = a_total if segments == 1 else (a_total + a_total % 2) // 2
+        yield a_total, kp.uci_construction(a, e_uci // segments)
+
+
+def sc_decode_uci(code, llr):
+    """Plain SC decode of u, with the parity-check bits taken from the cyclic register."""
+    u = np.zeros(code.n, dtype=np.uint8)
+    register = [0] * kp.PC_REGISTER
+    info = np.zeros(code.n, dtype=bool)
+    info[code.info] = True
+
+    def node(alpha, low):
+        if len(alpha) == 1:
+            nonlocal register
+            register = register[1:] + register[:1]
+            if code.pc[low]:
+                bit = register[0]
+            elif info[low]:
+                bit = int(alpha[0] < 0)
+            else:
+                bit = 0
+            register[0] ^= bit
+            u[low] = bit
+            return np.array([bit], dtype=np.uint8)
+        half = len(alpha) // 2
+        a, b = alpha[:half], alpha[half:]
+        left = node(np.sign(a) * np.sign(b) * np.minimum(np.abs(a), np.abs(b)), low)
+        right = node(b + (1.0 - 2.0 * left) * a, low + half)
+        return np.concatenate([left ^ right, right])
+
+    node(np.asarray(llr, dtype=float), 0)
+    return u
+
+
+def test_uci_ranking():
+    sequence = kp.reliability(1024)
+    check(sorted(sequence.tolist()) == list(range(1024)), "reliability(1024) is no permutation")
+    for k in (18, 100, 300, 500, 700, 875, 1023):
+        frozen, info = generate_5g_ranking(k, 1024)
+        check(np.array_equal(np.sort(sequence[-k:]), np.sort(info)),
+              f"info set K = {k}, N = 1024 differs from generate_5g_ranking")
+    for a in (89, 289, 489, 689, 864, 1012):
+        code = kp.uci_construction(a, 1024)
+        _, info = generate_5g_ranking(code.k, 1024)
+        check(code.n == 1024 and np.array_equal(code.info, np.sort(info)),
+              f"UCI a = {a}, E = 1024 info set differs from generate_5g_ranking")
+
+
+def test_uci_crc(rng):
+    check(kp.crc_poly("6") == G_CRC6, "CRC6 generator from nrCRCEncode")
+    check(kp.crc_poly("11") == G_CRC11, "CRC11 generator from nrCRCEncode")
+    for l_crc, generator in ((6, G_CRC6), (11, G_CRC11)):
+        for size in (12, 19, 20, 180, 507, 853, 1012):
+            payload = rng.integers(0, 2, size)
+            parity = kp.uci_crc(payload, l_crc)
+            reference = nrCRCEncode(payload, str(l_crc)).ravel()
+            check(np.array_equal(np.concatenate([payload, parity]), reference),
+                  f"CRC{l_crc} of {size} bits differs from nrCRCEncode")
+
+            # long division by the written-out generator
+            state = 0
+            for bit in np.concatenate([payload, np.zeros(l_crc, dtype=int)]):
+                state = (state << 1) | int(bit)
+                if state >> l_crc:
+                    state ^= (1 << l_crc) | generator
+            check(parity.tolist() == [(state >> (l_crc - 1 - j)) & 1 for j in range(l_crc)],
+                  f"CRC{l_crc} of {size} bits differs from long division")
+            c = np.concatenate([payload, parity])
+            check(kp.crc_remainder(c, l_crc) == 0, f"CRC{l_crc} remainder of a coded word")
+            c[int(rng.integers(0, len(c)))] ^= 1
+            check(kp.crc_remainder(c, l_crc) != 0, f"CRC{l_crc} misses a single bit error")
+
+
+def test_uci_encode(rng):
+    """nrPolarEncode applies where N = 1024, E >= N and there are no parity-check bits."""
+    for a in (54, 89, 289, 489, 864, 1012):
+        code = kp.uci_construction(a, 1024 + 37 * (a % 3))
+        check(code.n == 1024 and code.n_pc == 0 and code.mode == "repeat", f"UCI a = {a} N = 1024")
+        c = kp.uci_c_bits(code, rng.integers(0, 2, a))
+        ours = kp.polar_transform(kp.uci_place_bits(code, c))
+        theirs = nrPolarEncode(c, code.e, nmax=10, iil=False)
+        check(np.array_equal(ours, theirs), f"UCI a = {a} codeword differs from nrPolarEncode")
+
+
+def test_uci_rate_match(rng):
+    """nrRateMatchPolar applies for E >= N = 512 without coded-bit interleaving."""
+    for a, e in ((40, 600), (100, 512), (150, 540), (61, 520)):
+        code = kp.uci_construction(a, e)
+        # nrRateMatchPolar exits the interpreter on E < N, so it is never called there
+        if code.n != 512 or code.mode != "repeat":
+            check(False, f"UCI a = {a}, E = {e} is not N = 512 repetition")
+            continue
+        x = kp.polar_transform(kp.uci_place_bits(code, kp.uci_c_bits(code, rng.integers(0, 2, a))))
+        check(np.array_equal(kp.rate_match(code, x), nrRateMatchPolar(x, code.k, e, ibil=False)),
+              f"UCI a = {a}, E = {e} rate matching differs from nrRateMatchPolar")
+
+
+def test_uci_n_selection():
+    # (a, E_r, N, mode)
+    cases = [(12, 21, 32, "shorten"), (12, 24, 32, "shorten"), (12, 60, 64, "puncture"),
+             (19, 128, 128, "repeat"), (40, 200, 256, "puncture"), (100, 500, 512, "puncture"),
+             (200, 1024, 1024, "repeat"), (300, 600, 1024, "shorten"), (12, 8192, 256, "repeat"),
+             (853, 8192, 1024, "repeat"), (1012, 1024, 1024, "repeat"), (100, 700, 1024, "puncture")]
+    for a, e, n, mode in cases:
+        code = kp.uci_construction(a, e)
+        check((code.n, code.mode) == (n, mode),
+              f"UCI a = {a}, E = {e}: N = {code.n} {code.mode}, expected {n} {mode}")
+
+
+def test_uci_limits():
+    for a, e in ((12, 20), (19, 27), (12, 8193), (1013, 2048)):
+        try:
+            kp.uci_construction(a, e)
+            check(False, f"UCI a = {a}, E = {e} was accepted")
+        except ValueError:
+            pass
+    check(kp.uci_construction(12, 21).k == 18, "UCI A = 12, E = 21 is the smallest code")
+
+
+def test_uci_structure():
+    for a_total, code in uci_codes():
+        where = f"UCI A = {a_total} (a = {code.a}, E_r = {code.e})"
+        frozen, pc = np.array(code.frozen), np.array(code.pc)
+        info = np.zeros(code.n, dtype=int)
+        info[code.info] = 1
+        check(len(code.info) == code.k and pc.sum() == code.n_pc, f"{where}: K or n_PC")
+        check(np.all(frozen + pc + info == 1), f"{where}: frozen, PC and info overlap or leave gaps")
+        check(code.k + code.n_pc <= code.e, f"{where}: K + n_PC > E")
+        check(code.l_crc == (6 if code.a <= 19 else 11), f"{where}: CRC length")
+        wm = code.n_pc == 3 and code.e - code.k + 3 > 192
+        check(code.n_pc_wm == int(wm), f"{where}: n_PC^wm")
+        forced = kp.rate_match_frozen(code.k, code.e, code.n)
+        check(all(frozen[q] for q in forced), f"{where}: a rate-matched position is not frozen")
+        if not code.n_pc:
+            continue
+
+        # Q_I in reliability order, least reliable first
+        q_i = [int(q) for q in kp.reliability(code.n) if not frozen[q]]
+        check(len(q_i) == code.k + code.n_pc, f"{where}: |Q_I|")
+        low = q_i[:code.n_pc - code.n_pc_wm]
+        check(all(pc[q] for q in low), f"{where}: least reliable positions of Q_I carry no PC bit")
+        if code.n_pc_wm:
+            top = q_i[-code.k:]
+            chosen = [q for q in top if pc[q]]
+            weights = [bin(q).count("1") for q in top]
+            check(len(chosen) == 1 and bin(chosen[0]).count("1") == min(weights),
+                  f"{where}: minimum row weight PC position")
+            check(chosen and all(bin(q).count("1") > min(weights)
+                                 for q in top[top.index(chosen[0]) + 1:]),
+                  f"{where}: a more reliable position has the minimum row weight")
+
+
+def test_uci_interleaver():
+    check(kp.bit_interleaver_pattern(5).tolist() == [0, 3, 1, 4, 2], "coded-bit interleaver E = 5")
+    check(kp.bit_interleaver_pattern(6).tolist() == [0, 3, 5, 1, 4, 2], "coded-bit interleaver E = 6")
+    for e in (21, 28, 8128, 8192):
+        pattern = kp.bit_interleaver_pattern(e)
+        check(sorted(pattern.tolist()) == list(range(e)), f"coded-bit interleaver E = {e} is no permutation")
+    side = 128
+    pattern = kp.bit_interleaver_pattern(8192)
+    check(pattern[1] == side, "E = 8192 second sent bit is the first bit of row 1")
+
+
+def test_uci_segments(rng):
+    for a, e, count in ((359, 5000, 1), (360, 1087, 1), (360, 1088, 2), (1012, 1024, 1),
+                        (1013, 1024, 2), (1706, 16384, 2), (19, 16384, 1)):
+        check(kp.uci_segment_count(a, e) == count, f"A = {a}, E_UCI = {e} segment count")
+    payload = rng.integers(0, 2, 1013)
+    segments, e_r = kp.uci_segments(payload, 2049)
+    check(e_r == 1024 and [len(s) for s in segments] == [507, 507], "A = 1013 segment sizes")
+    check(segments[0][0] == 0 and np.array_equal(np.concatenate(segments)[1:], payload),
+          "A = 1013 filler bit and order")
+    segments, e_r = kp.uci_segments(payload[:1012], 1087)
+    check(len(segments) == 1 and e_r == 1087, "A = 1012 with E_UCI = 1087 is one segment")
+
+
+def test_uci_pc_rule(rng):
+    """Each PC bit of the encoded word is the XOR of every earlier u bit of its index mod 5."""
+    for a_total, code in uci_codes():
+        if not code.n_pc:
+            continue
+        c = kp.uci_c_bits(code, rng.integers(0, 2, code.a))
+        u = kp.polar_transform(kp.polar_transform(kp.uci_place_bits(code, c)))
+        good = all(u[n] == np.bitwise_xor.reduce(u[n % 5:n:5], initial=0)
+                   for n in range(code.n) if code.pc[n])
+        check(good, f"UCI A = {a_total}, E_r = {code.e}: PC bits break the register rule")
+        check(np.array_equal(u[code.info], c) and not np.any(u[np.array(code.frozen) == 1]),
+              f"UCI A = {a_total}, E_r = {code.e}: info or frozen bits misplaced")
+
+
+def test_uci_noiseless(rng):
+    """Encode, undo rate matching and decode by SC with the register, back to c."""
+    for a_total, code in uci_codes():
+        where = f"UCI A = {a_total}, a = {code.a}, E_r = {code.e}"
+        c = kp.uci_c_bits(code, rng.integers(0, 2, code.a))
+        f_bits = kp.uci_encode(code, c[:code.a])
+        check(len(f_bits) == code.e, f"{where}: E length")
+        soft = kp.uci_rate_recover(code, 1.0 - 2.0 * f_bits)
+        u = sc_decode_uci(code, soft)
+        check(np.array_equal(u, kp.uci_place_bits(code, c)), f"{where}: noiseless SC decode differs")
+        fixed = kp.uci_fixed_rate_recover(code, 8 * (1 - 2 * f_bits.astype(int)))[0]
+        check(np.array_equal(fixed < 0, soft < 0) and np.all(fixed[soft == 0] == 0),
+              f"{where}: fixed-point recovery signs differ")
+
+
+def test_uci_sets():
+    """Every UCI set is written quickly, parses back and its clean frames decode to the payload."""
+    with tempfile.TemporaryDirectory() as folder:
+        for name, (_, count, combinations) in gf.UCI_SETS.items():
+            path = os.path.join(folder, name + ".txt")
+            run = subprocess.run([sys.executable, os.path.join(HERE, "gen_frames.py"), "--set", name,
+                                  "--out", path], capture_output=True, text=True)
+            check(run.returncode == 0, f"{name} not written: {run.stderr.strip()}")
+            if run.returncode:
+                continue
+            frames = kp.parse_frames(path)
+            check(len(frames) == count, f"{name}: {len(frames)} frames")
+            for frame in frames:
+                kind, a_total, e_uci, segment, snr = combinations[frame.index % len(combinations)]
+                segments = kp.uci_segment_count(a_total, e_uci)
+                code = kp.uci_construction(frame.a, frame.e)
+                check(frame.kind == kind and frame.al == 0 and frame.rnti == 0 and
+                      frame.e == e_uci // segments and (frame.n, frame.k) == (code.n, code.k),
+                      f"{name} frame {frame.index} F line")
+                if kind != "uci" or snr != gf.HIGH_SNR:
+                    continue
+                u = sc_decode_uci(code, kp.uci_rate_recover(code, frame.llr))
+                c = u[code.info]
+                check(np.array_equal(c[:code.a], frame.payload) and kp.crc_remainder(c, code.l_crc) == 0,
+                      f"{name} frame {frame.index} does not decode to its payload")
+                if segments == 2 and segment == 0 and a_total % 2:
+                    check(frame.payload[0] == 0, f"{name} frame {frame.index} filler bit")
+
+
+# ----------------------------------------------------------------------------
 # PBCH frame set
 # ----------------------------------------------------------------------------
 
@@ -392,6 +643,12 @@ def main():
         test()
     for test in (test_crc, test_encode_512, test_repetition, test_noiseless, test_channel,
                  test_frames, test_reference, test_list_decoder):
+        test(rng)
+    for test in (test_uci_ranking, test_uci_n_selection, test_uci_limits, test_uci_structure,
+                 test_uci_interleaver, test_uci_sets):
+        test()
+    for test in (test_uci_crc, test_uci_encode, test_uci_rate_match, test_uci_segments,
+                 test_uci_pc_rule, test_uci_noiseless):
         test(rng)
     test_cases()
     test_pbch_pattern()
