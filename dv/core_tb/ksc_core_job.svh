@@ -18,10 +18,13 @@ class ksc_core_job;
   logic          [NUM_RNTI-1:0] rnti_mask;
   logic          [  RNTI_W-1:0] rnti_table      [NUM_RNTI ];
   bit                           cancel;
+  bit                           late_cancel;
   int                           cancel_delay;
   int                           release_delay;
   bit                           check_cycles;
+  int                           budget;
   longint                       start_cycle;
+  longint                       result_cycle;
 
   // transmitted word, when there is one and the channel is clean
   bit                           clean;
@@ -44,6 +47,10 @@ class ksc_core_job;
   int                           spc_full_splits;
   int                           metric_ties;
   int                           sat_hits;
+  bit                           uci_pass;
+  int                           survivor;
+  bit                           uci_payload     [];
+  bit                           uci_c           [];
 
   function void predict(ksc_model_scl decoder);
     real chan_real[];
@@ -64,6 +71,12 @@ class ksc_core_job;
     live            = decoder.live;
     metric          = decoder.metric;
     offset          = decoder.offset;
+    if (code.uci) begin
+      uci_pass = decoder.uci_pass;
+      survivor = decoder.survivor;
+      decoder.payload(survivor, uci_payload);
+      decoder.c_bits(survivor, uci_c);
+    end
     foreach (result[r]) begin
       result[r] = decoder.result[r];
       if (result[r].found) begin
@@ -76,7 +89,35 @@ class ksc_core_job;
     end
   endfunction
 
+  // Payload beat b of the survivor, zero past the last payload bit
+  function logic [AXI_DATA_W-1:0] payload_beat(int b);
+    logic [AXI_DATA_W-1:0] beat = '0;
+    for (int i = 0; i < AXI_DATA_W; i++) begin
+      if (b * AXI_DATA_W + i < uci_payload.size()) beat[i] = uci_payload[b*AXI_DATA_W+i];
+    end
+    return beat;
+  endfunction
+
+  function int payload_beats();
+    return (code.a + AXI_DATA_W - 1) / AXI_DATA_W;
+  endfunction
+
   function string describe();
+    if (code.uci)
+      return $sformatf(
+          "job %0d (%s) group %0d: UCI a=%0d K=%0d n_PC=%0d/%0d E=%0d N=%0d %s ET=%0d",
+          id,
+          label,
+          group,
+          code.a,
+          code.k,
+          code.n_pc,
+          code.n_pc_wm,
+          code.e,
+          code.n,
+          code.mode.name(),
+          et_en
+      );
     return $sformatf(
         "job %0d (%s) group %0d: A=%0d K=%0d E=%0d N=%0d %s ET=%0d mask %04h",
         id,
@@ -92,4 +133,10 @@ class ksc_core_job;
     );
   endfunction
 
+endclass
+
+class ksc_core_stream;
+  logic   [AXI_DATA_W-1:0] beats       [$];
+  longint                  start_cycle;
+  longint                  end_cycle;
 endclass

@@ -13,6 +13,9 @@ module tb_core;
   localparam int CYCLE_OVERHEAD = 40;
   localparam int CANCEL_LATENCY = 32;
   localparam logic [CRC_W-1:0] CRC24C_GENERATOR = 24'hB2B117;
+  localparam logic [CRC6_W-1:0] CRC6_GENERATOR = 6'h21;
+  localparam logic [CRC11_W-1:0] CRC11_GENERATOR = 11'h621;
+  localparam real UCI_BUDGET_MARGIN = 1.1;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -34,6 +37,7 @@ module tb_core;
   ksc_code_if code_if ();
   ksc_ctx_if ctx_if ();
   ksc_dec_if dec_if ();
+  ksc_pay_if pay_if ();
 
   ksc_core #(
       .CORE_ID(CORE_ID),
@@ -44,7 +48,8 @@ module tb_core;
       .chan (chan_if),
       .code (code_if),
       .ctx  (ctx_if),
-      .dec  (dec_if)
+      .dec  (dec_if),
+      .pay  (pay_if)
   );
 
   // ==========================================================================
@@ -77,6 +82,26 @@ module tb_core;
   int                        release_seen        [TABLE_DEPTH];
   logic         [RNTI_W-1:0] phase_table         [   NUM_RNTI];
   bit                        phase_et            [    NUM_CTX];
+  bit                        phase_gate          [    NUM_CTX];
+  bit                        uci_clean_frames = 0;
+  int                        uci_checked = 0;
+  int                        uci_passed = 0;
+  int                        uci_budget_misses = 0;
+  int                        late_cancels = 0;
+  int                        late_cancels_streaming = 0;
+
+  // Payload stream
+  ksc_model_rng              pay_rng;
+  int                        pay_ready_percent = 100;
+  ksc_core_stream            pay_streams         [          $];
+  ksc_core_job               pay_jobs            [          $];
+  ksc_core_stream            pay_current;
+  bit                        pay_in_stream = 0;
+  int                        streams_done = 0;
+  int                        streams_matched = 0;
+  int                        uci_results = 0;
+  int                        pay_stalls = 0;
+  longint                    last_stream_end = -1;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -131,6 +156,92 @@ module tb_core;
     return 1;
   endfunction
 
+  // Remainder of c_0 .. c_(K-1) by the CRC6 or CRC11 generator, zero initial state
+  function automatic int uci_remainder(const ref bit c[], input int l_crc);
+    logic [CRC11_W-1:0] state = '0;
+    logic [CRC11_W-1:0] generator = (l_crc == CRC6_W) ? CRC11_W'(CRC6_GENERATOR) : CRC11_GENERATOR;
+    foreach (c[m]) begin
+      bit feedback = c[m] ^ state[l_crc-1];
+      state = (state << 1) & ((CRC11_W'(1) << l_crc) - 1'b1);
+      if (feedback) state ^= generator;
+    end
+    return int'(state);
+  endfunction
+
+  // ==========================================================================
+  // Payload stream
+  // ==========================================================================
+
+  // Ready draws use their own generator, so the DCI phases see the same stimulus as before
+  always @(posedge clk) begin
+    if (!rst_n || pay_ready_percent >= 100) pay_if.ready <= 1'b1;
+    else pay_if.ready <= pay_rng.range(0, 99) < pay_ready_percent;
+  end
+
+  function automatic void match_streams();
+    while (pay_streams.size() != 0 && pay_jobs.size() != 0) begin
+      ksc_core_stream stream = pay_streams.pop_front();
+      ksc_core_job    job = pay_jobs.pop_front();
+      string          where = job.describe();
+      streams_matched++;
+      if (stream.start_cycle > job.result_cycle)
+        fail($sformatf("%s: first payload beat offered at cycle %0d, after res_valid rose at %0d",
+                       where, stream.start_cycle, job.result_cycle));
+      if (stream.beats.size() != job.payload_beats())
+        fail($sformatf("%s: %0d payload beats, expected %0d", where, stream.beats.size(),
+                       job.payload_beats()));
+      foreach (stream.beats[b]) begin
+        if (b < job.payload_beats() && stream.beats[b] !== job.payload_beat(b)) begin
+          fail($sformatf("%s: payload beat %0d is %h, expected %h", where, b, stream.beats[b],
+                         job.payload_beat(b)));
+          break;
+        end
+      end
+    end
+  endfunction
+
+  // Beats are collected into streams, and each stream is matched with the next UCI result
+  always @(posedge clk) begin
+    logic [AXI_DATA_W-1:0] held_data;
+    logic                  held_last;
+    logic                  held_valid;
+    logic                  held_ready;
+    if (!rst_n) begin
+      held_valid = 1'b0;
+    end else begin
+      if (pay_if.valid === 1'bx || pay_if.valid === 1'bz) fail("payload valid is unknown");
+      if (held_valid && !held_ready) begin
+        if (pay_if.valid !== 1'b1) fail("payload valid fell before ready");
+        else if (pay_if.data !== held_data || pay_if.last !== held_last)
+          fail("payload data or last changed while waiting for ready");
+      end
+      if (pay_if.valid === 1'b1) begin
+        if (!pay_in_stream) begin
+          pay_current = new;
+          pay_current.start_cycle = cycle;
+          pay_in_stream = 1;
+        end
+        if (pay_if.ready !== 1'b1) pay_stalls++;
+        else begin
+          pay_current.beats.push_back(pay_if.data);
+          if (pay_if.last === 1'b1) begin
+            pay_current.end_cycle = cycle;
+            last_stream_end = cycle;
+            if (release_cycle < cycle) release_cycle = cycle;
+            pay_streams.push_back(pay_current);
+            pay_in_stream = 0;
+            streams_done++;
+            match_streams();
+          end
+        end
+      end
+      held_valid = pay_if.valid === 1'b1;
+      held_ready = pay_if.ready === 1'b1;
+      held_data  = pay_if.data;
+      held_last  = pay_if.last;
+    end
+  end
+
   // ==========================================================================
   // Code and channel writes
   // ==========================================================================
@@ -168,6 +279,16 @@ module tb_core;
       code_addrs.push_back(8'(w));
     end
 
+    // parity-check map, random bits above N
+    for (int w = 0; w < job.code.pc_words(); w++) begin
+      logic [CODE_DATA_W-1:0] word = job.code.pc_word(w);
+      logic [CODE_DATA_W-1:0] filler = {rng.next(), rng.next()};
+      for (int b = 0; b < CODE_DATA_W; b++) if (CODE_DATA_W * w + b >= job.code.n) word[b] = filler[b];
+      code_words.push_back(word);
+      code_kinds.push_back(CODE_PC);
+      code_addrs.push_back(8'(w));
+    end
+
     while (row < rows || word < code_words.size()) begin
       bit send_row = row < rows && rng.range(0, 3) != 0;
       bit send_code = word < code_words.size() && rng.range(0, 2) != 0;
@@ -182,7 +303,7 @@ module tb_core;
         chan_if.last  <= rng.coin();
         code_if.valid <= 1'b1;
         code_if.core  <= CORE_W'(CORE_ID + 1);
-        code_if.kind  <= code_kind_e'(rng.range(0, 2));
+        code_if.kind  <= code_kind_e'(rng.range(0, job.code.uci ? 3 : 2));
         code_if.addr  <= 8'(rng.range(0, 40));
         code_if.data  <= {rng.next(), rng.next()};
         code_if.last  <= rng.coin();
@@ -220,7 +341,8 @@ module tb_core;
   endtask
 
   task automatic drain();
-    while (written.size() != 0 || running.size() != 0) @(posedge clk);
+    while (written.size() != 0 || running.size() != 0 || pay_jobs.size() != 0 || pay_in_stream)
+      @(posedge clk);
     repeat (4) @(posedge clk);
   endtask
 
@@ -291,6 +413,12 @@ module tb_core;
            "%s: status %s, expected %s", where, dec_if.res_status.name(), job.status.name()));
     if (job.status == DEC_EARLY) early_stops++;
 
+    if (job.code.uci) begin
+      check_uci_result(job);
+      check_cycle_count(job);
+      return;
+    end
+
     for (int r = 0; r < NUM_RNTI; r++) begin
       rnti_result_t seen = dec_if.res_rnti[r];
       model_rnti_t  expected = job.result[r];
@@ -343,8 +471,13 @@ module tb_core;
         fail($sformatf("%s: model misses the clean frame of rnti %0d", where, job.tx_index));
     end
 
-    // A result cannot be presented while the previous one is held, so the overlap of this decode
-    // with that hold is allowed on top of the overhead
+    check_cycle_count(job);
+  endtask
+
+  // A result cannot be presented while the previous one is held, so the overlap of this decode
+  // with that hold is allowed on top of the overhead
+  function automatic void check_cycle_count(ksc_core_job job);
+    string where = job.describe();
     begin
       int extra = int'(dec_if.res_cycles) - job.cycles;
       int held = (release_cycle > job.start_cycle) ? int'(release_cycle - job.start_cycle) : 0;
@@ -367,7 +500,61 @@ module tb_core;
              ));
       end
     end
-  endtask
+  endfunction
+
+  // The survivor's slot, metric and pass flag, and its payload on the stream
+  function automatic void check_uci_result(ksc_core_job job);
+    string        where = job.describe();
+    rnti_result_t seen = dec_if.res_rnti[0];
+    int           remainder = uci_remainder(job.uci_c, job.code.l_crc);
+    uci_checked++;
+    if (job.status != DEC_DONE) fail($sformatf("%s: model status %s", where, job.status.name()));
+    if (seen.found != job.uci_pass || int'(seen.path) != job.survivor ||
+        real'(seen.metric) != job.result[0].metric)
+      fail($sformatf(
+           "%s: found %0d path %0d metric %0d, expected found %0d path %0d metric %0.0f",
+           where,
+           seen.found,
+           seen.path,
+           seen.metric,
+           job.uci_pass,
+           job.survivor,
+           job.result[0].metric
+           ));
+    for (int r = 1; r < NUM_RNTI; r++)
+      if (dec_if.res_rnti[r].found !== 1'b0) fail($sformatf("%s: rnti %0d found", where, r));
+    if (dec_if.res_payload !== '0) fail($sformatf("%s: res_payload is not zero", where));
+
+    // model against its own CRC rule and the transmitted word
+    if (job.uci_c.size() != job.code.k || job.uci_payload.size() != job.code.a)
+      fail($sformatf("%s: model gives %0d decided and %0d payload bits", where, job.uci_c.size(),
+                     job.uci_payload.size()));
+    if ((remainder == 0) != job.uci_pass)
+      fail($sformatf("%s: model pass flag %0d with remainder %0h", where, job.uci_pass, remainder));
+    if (job.result[0].found != job.uci_pass || job.result[0].path != job.survivor)
+      fail($sformatf("%s: model result[0] disagrees with its survivor", where));
+    if (job.uci_pass) uci_passed++;
+    if (job.budget > 0) begin
+      real limit = UCI_BUDGET_MARGIN * real'(job.budget + CYCLE_OVERHEAD);
+      $display("uci cycles: K=%0d N=%0d res_cycles %0d, section-8 sum %0d, cost model %0d + %0d",
+               job.code.k, job.code.n, dec_if.res_cycles, job.cycles, job.budget, CYCLE_OVERHEAD);
+      if (real'(dec_if.res_cycles) > limit) begin
+        uci_budget_misses++;
+        fail($sformatf("%s: res_cycles %0d more than 10%% above the cost model %0d + %0d", where,
+                       dec_if.res_cycles, job.budget, CYCLE_OVERHEAD));
+      end
+    end
+    if (job.clean) begin
+      bit good = job.uci_pass;
+      foreach (job.tx_payload[i]) if (job.uci_payload[i] != job.tx_payload[i]) good = 0;
+      if (!good) fail($sformatf("%s: model misses the clean UCI word", where));
+    end
+
+    uci_results++;
+    job.result_cycle = cycle;
+    pay_jobs.push_back(job);
+    match_streams();
+  endfunction
 
   initial begin
     dec_if.res_ready = 1'b0;
@@ -381,12 +568,26 @@ module tb_core;
       @(posedge clk);
       if (!rst_n || dec_if.res_valid !== 1'b1) continue;
       last_progress = cycle;
+
+      // the slot frees only after the previous payload's last beat
+      if (uci_results > streams_done ||
+          (uci_results != 0 && streams_done == uci_results && last_stream_end == cycle))
+        fail($sformatf("result at cycle %0d before the last beat of the previous payload", cycle));
+
       if (running.size() == 0) begin
         fail("res_valid with no decode running");
         job = null;
       end else begin
         job = running.pop_front();
         check_result(job);
+      end
+
+      // a cancel after the decode has ended must not stop its payload
+      if (job != null && job.late_cancel) begin
+        late_cancels++;
+        if (pay_in_stream || streams_done < uci_results) late_cancels_streaming++;
+        cancel_at[job.group] = cycle + 1;
+        cancel_cycle[job.group] = cycle + 1;
       end
 
       // result must hold until released
@@ -407,7 +608,7 @@ module tb_core;
       @(posedge clk);
       release_cycle = cycle;
       dec_if.res_ready <= 1'b0;
-      if (job != null && job.cancel) release_count[job.group]++;
+      if (job != null && (job.cancel || job.late_cancel)) release_count[job.group]++;
     end
   end
 
@@ -430,6 +631,7 @@ module tb_core;
       group = rng.range(0, TABLE_DEPTH - 1);
       busy  = 0;
       foreach (written[i]) if (written[i].group == group) busy = 1;
+      if (cancel_at[group] != 0 || dec_if.cancel[group] !== 1'b0) busy = 1;
       foreach (running[i]) if (running[i].group == group) busy = 1;
     end while (busy);
     return group;
@@ -439,9 +641,6 @@ module tb_core;
                                            int ctx);
     ksc_core_job job = new;
     bit coded[];
-    int llr[];
-    real unquantized[];
-    real chan_real[];
     job.id         = jobs_made++;
     job.label      = label;
     job.group      = pick_group();
@@ -457,9 +656,18 @@ module tb_core;
     job.tx_payload    = new[a];
     foreach (job.tx_payload[i]) job.tx_payload[i] = rng.coin();
     job.code.encode(job.tx_payload, job.rnti_table[job.tx_index], coded);
-    job.clean = (kind == CH_AWGN && snr_db >= 10.0);
+    send(job, coded, kind, snr_db);
+    return job;
+  endfunction
 
-    llr = new[e];
+  // Channel LLRs of the coded bits, recovered to the N channel LLRs of the core
+  function automatic void send(ksc_core_job job, const ref bit coded[], input channel_e kind,
+                               input real snr_db);
+    int  llr[];
+    real unquantized[];
+    real chan_real[];
+    job.clean = (kind == CH_AWGN && snr_db >= 10.0);
+    llr = new[job.code.e];
     case (kind)
       CH_AWGN:  ksc_model_frame::channel(coded, snr_db, rng, llr, unquantized);
       CH_ZERO:  foreach (llr[m]) llr[m] = 0;
@@ -472,6 +680,27 @@ module tb_core;
       job.chan[j] = int'(chan_real[j]);
       if (kind == CH_SAT_CHAN) job.chan[j] = rng.coin() ? LLR_MAX : -LLR_MAX;
     end
+  endfunction
+
+  // One UCI segment of a payload bits in E_r = e soft bits
+  function automatic ksc_core_job make_uci_job(string label, int a, int e, channel_e kind,
+                                               real snr_db, int ctx);
+    ksc_core_job job = new;
+    bit coded[];
+    job.id            = jobs_made++;
+    job.label         = label;
+    job.group         = pick_group();
+    job.ctx           = ctx;
+    job.et_en         = phase_et[ctx];
+    job.code          = new(a, e, 0, 1);
+    job.rnti_table    = phase_table;
+    job.tx_index      = 0;
+    job.rnti_mask     = '0;
+    job.release_delay = rng.range(0, 3) == 0 ? rng.range(0, 200) : rng.range(0, 3);
+    job.tx_payload    = new[a];
+    foreach (job.tx_payload[i]) job.tx_payload[i] = rng.coin();
+    job.code.encode(job.tx_payload, '0, coded);
+    send(job, coded, kind, snr_db);
     return job;
   endfunction
 
@@ -479,6 +708,7 @@ module tb_core;
   function automatic ksc_core_job job_from_frame(ksc_model_frame frame, int index);
     ksc_core_job job = new;
     real chan_real[];
+    if (frame.kind inside {"uci", "uci_noise"}) return job_from_uci_frame(frame);
     job.id            = jobs_made++;
     job.label         = $sformatf("frame %0d %s", frame.index, frame.kind);
     job.group         = pick_group();
@@ -497,8 +727,34 @@ module tb_core;
     return job;
   endfunction
 
+  function automatic ksc_core_job job_from_uci_frame(ksc_model_frame frame);
+    ksc_core_job job = new;
+    real chan_real[];
+    job.id            = jobs_made++;
+    job.label         = $sformatf("frame %0d %s", frame.index, frame.kind);
+    job.group         = pick_group();
+    job.ctx           = rng.range(0, 1);
+    job.et_en         = phase_et[job.ctx];
+    job.code          = new(frame.a, frame.e, 0, 1);
+    job.rnti_table    = phase_table;
+    job.tx_index      = 0;
+    job.rnti_mask     = '0;
+    job.release_delay = rng.range(0, 3);
+    job.tx_payload    = frame.payload;
+    job.clean         = uci_clean_frames && frame.kind == "uci";
+    if (job.code.n != frame.n || job.code.k != frame.k)
+      fail($sformatf("%s: model N=%0d K=%0d, frame N=%0d K=%0d", job.describe(), job.code.n,
+                     job.code.k, frame.n, frame.k));
+    job.code.recover_fixed(frame.llr, chan_real);
+    job.chan = new[job.code.n];
+    foreach (job.chan[j]) job.chan[j] = int'(chan_real[j]);
+    return job;
+  endfunction
+
   task automatic run(ksc_core_job job);
     job.predict(decoder);
+    if (job.cancel && job.cancel_delay < 0)
+      job.cancel_delay = rng.range(10, (job.cycles > 22) ? job.cycles / 2 : 11);
     spc_full_splits += job.spc_full_splits;
     metric_ties += job.metric_ties;
     sat_hits += job.sat_hits;
@@ -513,7 +769,7 @@ module tb_core;
     for (int c = 0; c < NUM_CTX; c++) begin
       for (int r = 0; r < NUM_RNTI; r++) ctx_if.cfg[c].rnti[r] <= phase_table[r];
       ctx_if.cfg[c].et_en   <= phase_et[c];
-      ctx_if.cfg[c].gate_en <= 1'b0;
+      ctx_if.cfg[c].gate_en <= phase_gate[c];
     end
     @(posedge clk);
   endtask
@@ -674,6 +930,97 @@ module tb_core;
   endtask
 
   // ==========================================================================
+  // UCI phases
+  // ==========================================================================
+
+  localparam int UCI_BUDGET_POINTS = 6;
+  localparam int UCI_BUDGET_K[UCI_BUDGET_POINTS] = '{100, 300, 500, 700, 875, 1023};
+  localparam int UCI_BUDGET_CYCLES[UCI_BUDGET_POINTS] = '{460, 1020, 1540, 1950, 2270, 2460};
+  localparam int UCI_BUDGET_E = 1024;
+
+  // Payload, E_r and Es/N0 spread over every code size, centred near the code rate's threshold
+  function automatic ksc_core_job random_uci_job(string label, int ctx);
+    int       a = rng.coin() ? rng.range(UCI_A_MIN, 40) : rng.range(UCI_A_MIN, UCI_K_MAX - CRC11_W);
+    int       k = a + ((a <= UCI_A_PC_MAX) ? CRC6_W : CRC11_W);
+    int       e_low = k + ((a <= UCI_A_PC_MAX) ? UCI_PC_BITS : 0);
+    int       e_high = (8 * k < UCI_ER_MAX) ? 8 * k : UCI_ER_MAX;
+    real      spread = rng.uniform();
+    int       e = e_low + int'($floor(spread * spread * real'(e_high - e_low)));
+    real      snr = 10.0 * $log10(real'(k) / real'(e)) - 1.0 + 6.0 * rng.uniform();
+    channel_e kind = CH_AWGN;
+    case (rng.range(0, 11))
+      0: kind = CH_NOISE;
+      1: kind = CH_ZERO;
+      2: kind = CH_SAT;
+      3: kind = CH_SAT_CHAN;
+      4: snr = 20.0;
+      default: ;
+    endcase
+    return make_uci_job($sformatf("%s_%s", label, kind.name()), a, e, kind, snr, ctx);
+  endfunction
+
+  task automatic phase_uci_cycles();
+    new_phase("uci_cycles", 0, 0);
+    pay_ready_percent = 100;
+    for (int i = 0; i < UCI_BUDGET_POINTS; i++) begin
+      ksc_core_job job = make_uci_job("uci_cycles", UCI_BUDGET_K[i] - CRC11_W, UCI_BUDGET_E, CH_AWGN,
+                                      20.0, 0);
+      job.check_cycles  = 1;
+      job.release_delay = 0;
+      job.budget        = UCI_BUDGET_CYCLES[i];
+      run(job);
+    end
+    drain();
+  endtask
+
+  // Early termination on context 1 and the gate on, neither of which may act on UCI
+  task automatic phase_uci_random(int jobs);
+    phase_gate[1] = 1;
+    new_phase("uci_random", 0, 1);
+    pay_ready_percent = 60;
+    for (int i = 0; i < jobs; i++) run(random_uci_job("uci_random", rng.range(0, 1)));
+    drain();
+    phase_gate[1] = 0;
+  endtask
+
+  task automatic phase_uci_mix(int jobs);
+    new_phase("uci_mix", 0, 1);
+    pay_ready_percent = 40;
+    for (int i = 0; i < jobs; i++) begin
+      if (rng.coin()) begin
+        run(random_uci_job("uci_mix", rng.range(0, 1)));
+      end else begin
+        int al_log = rng.range(0, AL_LOG_MAX);
+        int e = e_of(al_log);
+        run(make_job("uci_mix_dci", rng.range(A_MIN, a_top(e)), e, CH_AWGN,
+                     -14.0 + 18.0 * rng.uniform(), rng.range(0, 1)));
+      end
+    end
+    drain();
+  endtask
+
+  // Cancels inside a UCI decode, and after it while its payload still streams
+  task automatic phase_uci_cancel();
+    new_phase("uci_cancel", 0, 0);
+    pay_ready_percent = 15;
+    for (int i = 0; i < 4; i++) begin
+      ksc_core_job job = make_uci_job("uci_cancel", rng.range(UCI_A_MIN, UCI_K_MAX - CRC11_W),
+                                      UCI_BUDGET_E, CH_AWGN, 20.0, 0);
+      job.cancel       = 1;
+      job.cancel_delay = -1;
+      run(job);
+      job = make_uci_job("uci_late_cancel", rng.range(600, UCI_K_MAX - CRC11_W), UCI_BUDGET_E,
+                         CH_AWGN, 20.0, 0);
+      job.late_cancel   = 1;
+      job.release_delay = 40;
+      run(job);
+      run(make_job("uci_cancel_dci", rng.range(A_MIN, A_MAX), 864, CH_AWGN, 20.0, 0));
+    end
+    drain();
+    if (late_cancels_streaming == 0) fail("no cancel arrived while a payload was streaming");
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
 
@@ -683,10 +1030,14 @@ module tb_core;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("count=%d", count)) count = 40;
     if (!$value$plusargs("phases=%s", phases)) phases = "all";
+    if (!$value$plusargs("pay_ready=%d", pay_ready_percent)) pay_ready_percent = 100;
+    uci_clean_frames = $test$plusargs("uci_clean");
     rng     = new(longint'(seed));
+    pay_rng = new(longint'(seed) + 64'd7919);
     decoder = new;
     $display("tb_core: seed %0d count %0d phases %s", seed, count, phases);
 
+    foreach (phase_gate[c]) phase_gate[c] = 0;
     foreach (cancel_at[g]) begin
       cancel_at[g]     = 0;
       release_count[g] = 0;
@@ -712,6 +1063,10 @@ module tb_core;
     if (phases == "all" || phases == "cancel") phase_cancel();
     if (phases == "all" || phases == "hostile") phase_hostile(count);
     if (phases == "all" || phases == "random") phase_random(count);
+    if (phases == "uci" || phases == "uci_cycles") phase_uci_cycles();
+    if (phases == "uci" || phases == "uci_random") phase_uci_random(count);
+    if (phases == "uci" || phases == "uci_mix") phase_uci_mix(count);
+    if (phases == "uci" || phases == "uci_cancel") phase_uci_cancel();
     if ($value$plusargs("frames=%s", path)) phase_frames(path);
     drain();
 
@@ -727,6 +1082,17 @@ module tb_core;
       if (cancels_seen == 0 || early_stops == 0)
         fail("cancel or early termination was not exercised");
     end
+    $display("tb_core: %0d UCI results checked, %0d passed their CRC, %0d payload streams, %0d stall cycles, %0d late cancels (%0d while streaming), %0d over the cycle budget",
+             uci_checked, uci_passed, streams_done, pay_stalls, late_cancels,
+             late_cancels_streaming, uci_budget_misses);
+    if (pay_jobs.size() != 0 || pay_streams.size() != 0 || pay_in_stream)
+      fail($sformatf("%0d UCI results without a payload, %0d payloads without a UCI result",
+                     pay_jobs.size(), pay_streams.size() + pay_in_stream));
+    if (streams_matched != uci_results)
+      fail($sformatf("%0d UCI results but %0d payload streams", uci_results, streams_matched));
+    if (phases.substr(0, 2) == "uci" && uci_checked == 0) fail("no UCI result was checked");
+    if ((phases == "uci" || phases == "uci_random" || phases == "uci_mix") && pay_stalls == 0)
+      fail("the payload stream was never held by ready");
     if (decodes_checked != jobs_made)
       fail($sformatf("%0d jobs but %0d results", jobs_made, decodes_checked));
     if (errors != 0 || decodes_checked == 0) $fatal(1, "tb_core: FAIL, %0d errors", errors);
