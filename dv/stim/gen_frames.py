@@ -96,12 +96,12 @@ UCI_MODES = [("uci", 12, 24, 0, HIGH_SNR), ("uci", 300, 600, 0, HIGH_SNR),
              ("uci", 100, 700, 0, HIGH_SNR), ("uci", 200, 900, 0, HIGH_SNR),
              ("uci", 20, 100, 0, HIGH_SNR), ("uci", 50, 2000, 0, HIGH_SNR),
              ("uci", 300, 8128, 0, HIGH_SNR), ("uci", 12, 8192, 0, HIGH_SNR)]
-UCI_AWGN = [("uci", 12, 60, 0, snr) for snr in (-4.0, -2.0, 0.0)] + \
-           [("uci", 19, 215, 0, snr) for snr in (-9.0, -7.0, -5.0)] + \
-           [("uci", 100, 500, 0, snr) for snr in (-5.0, -3.0, -1.0)] + \
-           [("uci", 300, 600, 0, snr) for snr in (0.0, 1.5, 3.0)] + \
-           [("uci", 1012, 1024, 0, snr) for snr in (8.0, 10.0, 12.0)] + \
-           [("uci", 1706, 16384, 1, snr) for snr in (-10.0, -8.0, -6.0)]
+UCI_AWGN = [("uci", 12, 60, 0, snr) for snr in (-8.0, -6.0, -4.0)] + \
+           [("uci", 19, 215, 0, snr) for snr in (-11.0, -9.0, -7.0)] + \
+           [("uci", 100, 500, 0, snr) for snr in (-7.0, -5.0, -3.0)] + \
+           [("uci", 300, 600, 0, snr) for snr in (-1.0, 0.0, 1.0)] + \
+           [("uci", 1012, 1024, 0, snr) for snr in (6.0, 7.0, 8.0)] + \
+           [("uci", 1706, 16384, 1, snr) for snr in (-8.0, -7.0, -6.0)]
 UCI_NOISE = [("uci_noise", a, e, 0, None)
              for a, e in ((12, 24), (19, 215), (40, 200), (359, 1087), (1012, 1024), (1706, 16384))]
 
