@@ -209,7 +209,7 @@ module tb_core;
     if (!rst_n) begin
       held_valid = 1'b0;
     end else begin
-      if (pay_if.valid === 1'bx || pay_if.valid === 1'bz) fail("payload valid is unknown");
+      if ($isunknown(pay_if.valid)) fail("payload valid is unknown");
       if (held_valid && !held_ready) begin
         if (pay_if.valid !== 1'b1) fail("payload valid fell before ready");
         else if (pay_if.data !== held_data || pay_if.last !== held_last)
