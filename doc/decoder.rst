@@ -363,7 +363,7 @@ entry are zero. The fields of an entry are listed below.
 Rate recovery turns the E received LLRs e_0 .. e_{E-1} into the N channel LLRs of the decoder.
 Each e value is clamped to -31 .. +31 before use.
 
-* Repetition (E >= N): y_k = R_s(sat127(v_k)), where v_k is the exact sum of e_m over every m
+* Repetition (E >= N): y_k = sat127(R_s(v_k)), where v_k is the exact sum of e_m over every m
   with m mod N = k, and R_s is the scale of section 10.1.
 * Puncturing (E < N): y_k = 0 for k < N - E and y_k = e_{k-(N-E)} otherwise.
 * Shortening (E < N): y_k = e_k for k < E and y_k = +127 otherwise.
@@ -508,8 +508,10 @@ triangle column by column, each column from row 0 down, and skips the empty cell
 first undoes this permutation, so that soft bit f_k returns to its place e_m, and then applies
 section 10 unchanged.
 
-Note that the de-repetition shift s of section 10.1 reaches 5 for a UCI segment (N = 256 and
-E = 8,192), and that sat127 acts on a repeated sum when E > 4N.
+The de-repetition shift s of section 10.1 reaches 5 for a UCI segment (N = 256 and E = 8,192).
+A position then sums up to 32 soft bits, so the scale must act on the exact sum before sat127.
+Because a position sums at most 2^(s+1) soft bits, y_k stays within -62 .. +62 and sat127
+never acts.
 
 11.4 Parity-check register in the decoder
 -----------------------------------------
