@@ -275,8 +275,8 @@ def fixed_rate_recover(code, llr):
     if code.mode == "repeat":
         for m in range(code.e):
             y[:, m % code.n] += llr[:, m]
-        y = np.clip(y, -INTERNAL_LLR_MAX, INTERNAL_LLR_MAX)
         y = round_shift(y, derepetition_shift(code))
+        y = np.clip(y, -INTERNAL_LLR_MAX, INTERNAL_LLR_MAX)
     elif code.mode == "puncture":
         y[:, code.n - code.e :] = llr
     else:
