@@ -493,6 +493,14 @@ def test_uci_noiseless(rng):
         fixed = kp.uci_fixed_rate_recover(code, 8 * (1 - 2 * f_bits.astype(int)))[0]
         check(np.array_equal(fixed < 0, soft < 0) and np.all(fixed[soft == 0] == 0),
               f"{where}: fixed-point recovery signs differ")
+        if code.mode == "repeat":
+            # all soft bits at +31: position k sums ceil((E - k) / N) of them, scaled, not saturated
+            shift = max(s for s in range(8) if code.n << s <= code.e)
+            counts = (code.e - np.arange(code.n) + code.n - 1) // code.n
+            expected = (31 * counts + ((1 << shift) >> 1)) >> shift
+            full = kp.uci_fixed_rate_recover(code, np.full(code.e, 31))[0]
+            check(np.array_equal(full[kp.subblock_pattern(code.n)], expected) and full.max() <= 62,
+                  f"{where}: de-repetition of +31 soft bits")
 
 
 def test_uci_sets():
