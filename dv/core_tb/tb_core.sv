@@ -56,52 +56,52 @@ module tb_core;
   // Run state
   // ==========================================================================
 
-  ksc_model_rng              rng;
-  ksc_model_scl              decoder;
-  ksc_core_job               written             [          $];
-  ksc_core_job               running             [          $];
-  longint                    cycle = 0;
-  longint                    last_progress = 0;
-  longint                    release_cycle = 0;
-  int                        watchdog;
-  int                        seed;
-  int                        count;
-  int                        jobs_made = 0;
-  int                        decodes_checked = 0;
-  int                        errors = 0;
-  int                        cycle_misses = 0;
-  int                        spc_full_splits = 0;
-  int                        metric_ties = 0;
-  int                        sat_hits = 0;
-  int                        early_stops = 0;
-  int                        cancels_seen = 0;
-  int                        found_checked = 0;
-  longint                    cancel_cycle        [TABLE_DEPTH];
-  longint                    cancel_at           [TABLE_DEPTH];
-  int                        release_count       [TABLE_DEPTH];
-  int                        release_seen        [TABLE_DEPTH];
-  logic         [RNTI_W-1:0] phase_table         [   NUM_RNTI];
-  bit                        phase_et            [    NUM_CTX];
-  bit                        phase_gate          [    NUM_CTX];
-  bit                        uci_clean_frames = 0;
-  int                        uci_checked = 0;
-  int                        uci_passed = 0;
-  int                        uci_budget_misses = 0;
-  int                        late_cancels = 0;
-  int                        late_cancels_streaming = 0;
+  ksc_model_rng                rng;
+  ksc_model_scl                decoder;
+  ksc_core_job                 written                    [          $];
+  ksc_core_job                 running                    [          $];
+  longint                      cycle = 0;
+  longint                      last_progress = 0;
+  longint                      release_cycle = 0;
+  int                          watchdog;
+  int                          seed;
+  int                          count;
+  int                          jobs_made = 0;
+  int                          decodes_checked = 0;
+  int                          errors = 0;
+  int                          cycle_misses = 0;
+  int                          spc_full_splits = 0;
+  int                          metric_ties = 0;
+  int                          sat_hits = 0;
+  int                          early_stops = 0;
+  int                          cancels_seen = 0;
+  int                          found_checked = 0;
+  longint                      cancel_cycle               [TABLE_DEPTH];
+  longint                      cancel_at                  [TABLE_DEPTH];
+  int                          release_count              [TABLE_DEPTH];
+  int                          release_seen               [TABLE_DEPTH];
+  logic           [RNTI_W-1:0] phase_table                [   NUM_RNTI];
+  bit                          phase_et                   [    NUM_CTX];
+  bit                          phase_gate                 [    NUM_CTX];
+  bit                          uci_clean_frames = 0;
+  int                          uci_checked = 0;
+  int                          uci_passed = 0;
+  int                          uci_budget_misses = 0;
+  int                          late_cancels = 0;
+  int                          late_cancels_streaming = 0;
 
   // Payload stream
-  ksc_model_rng              pay_rng;
-  int                        pay_ready_percent = 100;
-  ksc_core_stream            pay_streams         [          $];
-  ksc_core_job               pay_jobs            [          $];
-  ksc_core_stream            pay_current;
-  bit                        pay_in_stream = 0;
-  int                        streams_done = 0;
-  int                        streams_matched = 0;
-  int                        uci_results = 0;
-  int                        pay_stalls = 0;
-  longint                    last_stream_end = -1;
+  ksc_model_rng                pay_rng;
+  int                          pay_ready_percent = 100;
+  ksc_core_stream              pay_streams                [          $];
+  ksc_core_job                 pay_jobs                   [          $];
+  ksc_core_stream              pay_current;
+  bit                          pay_in_stream = 0;
+  int                          streams_done = 0;
+  int                          streams_matched = 0;
+  int                          uci_results = 0;
+  int                          pay_stalls = 0;
+  longint                      last_stream_end = -1;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -123,14 +123,9 @@ module tb_core;
       if (cycle - last_progress > longint'(watchdog)) begin
         $display("TEST FAILED: watchdog after %0d quiet cycles", watchdog);
         $fatal(
-            1,
-            "watchdog: no start or result for %0d cycles, %0d written, %0d running (%s)",
-            watchdog,
-            written.size(),
-            running.size(),
-            running.size() != 0 ? running[0].describe() :
-                (written.size() != 0 ? written[0].describe() : "no job")
-        );
+            1, "watchdog: no start or result for %0d cycles, %0d written, %0d running (%s)",
+            watchdog, written.size(), running.size(),
+            running.size() != 0 ? running[0].describe() : (written.size() != 0 ? written[0].describe() : "no job"));
       end
     end
   end
@@ -185,15 +180,27 @@ module tb_core;
       string          where = job.describe();
       streams_matched++;
       if (stream.start_cycle > job.result_cycle)
-        fail($sformatf("%s: first payload beat offered at cycle %0d, after res_valid rose at %0d",
-                       where, stream.start_cycle, job.result_cycle));
+        fail($sformatf(
+             "%s: first payload beat offered at cycle %0d, after res_valid rose at %0d",
+             where,
+             stream.start_cycle,
+             job.result_cycle
+             ));
       if (stream.beats.size() != job.payload_beats())
-        fail($sformatf("%s: %0d payload beats, expected %0d", where, stream.beats.size(),
-                       job.payload_beats()));
+        fail($sformatf(
+             "%s: %0d payload beats, expected %0d", where, stream.beats.size(), job.payload_beats()
+             ));
       foreach (stream.beats[b]) begin
         if (b < job.payload_beats() && stream.beats[b] !== job.payload_beat(b)) begin
-          fail($sformatf("%s: payload beat %0d is %h, expected %h", where, b, stream.beats[b],
-                         job.payload_beat(b)));
+          fail($sformatf(
+               "%s: payload beat %0d is %h, expected %h",
+               where,
+               b,
+               stream.beats[b],
+               job.payload_beat(
+                   b
+               )
+               ));
           break;
         end
       end
@@ -283,7 +290,8 @@ module tb_core;
     for (int w = 0; w < job.code.pc_words(); w++) begin
       logic [CODE_DATA_W-1:0] word = job.code.pc_word(w);
       logic [CODE_DATA_W-1:0] filler = {rng.next(), rng.next()};
-      for (int b = 0; b < CODE_DATA_W; b++) if (CODE_DATA_W * w + b >= job.code.n) word[b] = filler[b];
+      for (int b = 0; b < CODE_DATA_W; b++)
+      if (CODE_DATA_W * w + b >= job.code.n) word[b] = filler[b];
       code_words.push_back(word);
       code_kinds.push_back(CODE_PC);
       code_addrs.push_back(8'(w));
@@ -522,13 +530,17 @@ module tb_core;
            job.result[0].metric
            ));
     for (int r = 1; r < NUM_RNTI; r++)
-      if (dec_if.res_rnti[r].found !== 1'b0) fail($sformatf("%s: rnti %0d found", where, r));
+    if (dec_if.res_rnti[r].found !== 1'b0) fail($sformatf("%s: rnti %0d found", where, r));
     if (dec_if.res_payload !== '0) fail($sformatf("%s: res_payload is not zero", where));
 
     // model against its own CRC rule and the transmitted word
     if (job.uci_c.size() != job.code.k || job.uci_payload.size() != job.code.a)
-      fail($sformatf("%s: model gives %0d decided and %0d payload bits", where, job.uci_c.size(),
-                     job.uci_payload.size()));
+      fail($sformatf(
+           "%s: model gives %0d decided and %0d payload bits",
+           where,
+           job.uci_c.size(),
+           job.uci_payload.size()
+           ));
     if ((remainder == 0) != job.uci_pass)
       fail($sformatf("%s: model pass flag %0d with remainder %0h", where, job.uci_pass, remainder));
     if (job.result[0].found != job.uci_pass || job.result[0].path != job.survivor)
@@ -540,8 +552,13 @@ module tb_core;
                job.code.k, job.code.n, dec_if.res_cycles, job.cycles, job.budget, CYCLE_OVERHEAD);
       if (real'(dec_if.res_cycles) > limit) begin
         uci_budget_misses++;
-        fail($sformatf("%s: res_cycles %0d more than 10%% above the cost model %0d + %0d", where,
-                       dec_if.res_cycles, job.budget, CYCLE_OVERHEAD));
+        fail($sformatf(
+             "%s: res_cycles %0d more than 10%% above the cost model %0d + %0d",
+             where,
+             dec_if.res_cycles,
+             job.budget,
+             CYCLE_OVERHEAD
+             ));
       end
     end
     if (job.clean) begin
@@ -663,7 +680,7 @@ module tb_core;
   // Channel LLRs of the coded bits, recovered to the N channel LLRs of the core
   function automatic void send(ksc_core_job job, const ref bit coded[], input channel_e kind,
                                input real snr_db);
-    int  llr[];
+    int llr[];
     real unquantized[];
     real chan_real[];
     job.clean = (kind == CH_AWGN && snr_db >= 10.0);
@@ -743,8 +760,14 @@ module tb_core;
     job.tx_payload    = frame.payload;
     job.clean         = uci_clean_frames && frame.kind == "uci";
     if (job.code.n != frame.n || job.code.k != frame.k)
-      fail($sformatf("%s: model N=%0d K=%0d, frame N=%0d K=%0d", job.describe(), job.code.n,
-                     job.code.k, frame.n, frame.k));
+      fail($sformatf(
+           "%s: model N=%0d K=%0d, frame N=%0d K=%0d",
+           job.describe(),
+           job.code.n,
+           job.code.k,
+           frame.n,
+           frame.k
+           ));
     job.code.recover_fixed(frame.llr, chan_real);
     job.chan = new[job.code.n];
     foreach (job.chan[j]) job.chan[j] = int'(chan_real[j]);
@@ -948,7 +971,9 @@ module tb_core;
     int       e = e_low + int'($floor(spread * spread * real'(e_high - e_low)));
     real      snr = 10.0 * $log10(real'(k) / real'(e)) - 1.0 + 6.0 * rng.uniform();
     channel_e kind = CH_AWGN;
-    case (rng.range(0, 11))
+    case (rng.range(
+        0, 11
+    ))
       0: kind = CH_NOISE;
       1: kind = CH_ZERO;
       2: kind = CH_SAT;
@@ -963,8 +988,9 @@ module tb_core;
     new_phase("uci_cycles", 0, 0);
     pay_ready_percent = 100;
     for (int i = 0; i < UCI_BUDGET_POINTS; i++) begin
-      ksc_core_job job = make_uci_job("uci_cycles", UCI_BUDGET_K[i] - CRC11_W, UCI_BUDGET_E, CH_AWGN,
-                                      20.0, 0);
+      ksc_core_job job = make_uci_job(
+          "uci_cycles", UCI_BUDGET_K[i] - CRC11_W, UCI_BUDGET_E, CH_AWGN, 20.0, 0
+      );
       job.check_cycles  = 1;
       job.release_delay = 0;
       job.budget        = UCI_BUDGET_CYCLES[i];
@@ -992,8 +1018,17 @@ module tb_core;
       end else begin
         int al_log = rng.range(0, AL_LOG_MAX);
         int e = e_of(al_log);
-        run(make_job("uci_mix_dci", rng.range(A_MIN, a_top(e)), e, CH_AWGN,
-                     -14.0 + 18.0 * rng.uniform(), rng.range(0, 1)));
+        run(make_job(
+            "uci_mix_dci",
+            rng.range(
+                A_MIN, a_top(e)
+            ),
+            e,
+            CH_AWGN,
+            -14.0 + 18.0 * rng.uniform(),
+            rng.range(
+                0, 1)
+            ));
       end
     end
     drain();
@@ -1004,14 +1039,15 @@ module tb_core;
     new_phase("uci_cancel", 0, 0);
     pay_ready_percent = 15;
     for (int i = 0; i < 4; i++) begin
-      ksc_core_job job = make_uci_job("uci_cancel", rng.range(UCI_A_MIN, UCI_K_MAX - CRC11_W),
-                                      UCI_BUDGET_E, CH_AWGN, 20.0, 0);
+      ksc_core_job job = make_uci_job(
+          "uci_cancel", rng.range(UCI_A_MIN, UCI_K_MAX - CRC11_W), UCI_BUDGET_E, CH_AWGN, 20.0, 0
+      );
       job.cancel       = 1;
       job.cancel_delay = -1;
       run(job);
       job = make_uci_job("uci_late_cancel", rng.range(600, UCI_K_MAX - CRC11_W), UCI_BUDGET_E,
                          CH_AWGN, 20.0, 0);
-      job.late_cancel   = 1;
+      job.late_cancel = 1;
       job.release_delay = 40;
       run(job);
       run(make_job("uci_cancel_dci", rng.range(A_MIN, A_MAX), 864, CH_AWGN, 20.0, 0));
@@ -1032,9 +1068,9 @@ module tb_core;
     if (!$value$plusargs("phases=%s", phases)) phases = "all";
     if (!$value$plusargs("pay_ready=%d", pay_ready_percent)) pay_ready_percent = 100;
     uci_clean_frames = $test$plusargs("uci_clean");
-    rng     = new(longint'(seed));
-    pay_rng = new(longint'(seed) + 64'd7919);
-    decoder = new;
+    rng              = new(longint'(seed));
+    pay_rng          = new(longint'(seed) + 64'd7919);
+    decoder          = new;
     $display("tb_core: seed %0d count %0d phases %s", seed, count, phases);
 
     foreach (phase_gate[c]) phase_gate[c] = 0;
@@ -1082,12 +1118,16 @@ module tb_core;
       if (cancels_seen == 0 || early_stops == 0)
         fail("cancel or early termination was not exercised");
     end
-    $display("tb_core: %0d UCI results checked, %0d passed their CRC, %0d payload streams, %0d stall cycles, %0d late cancels (%0d while streaming), %0d over the cycle budget",
-             uci_checked, uci_passed, streams_done, pay_stalls, late_cancels,
-             late_cancels_streaming, uci_budget_misses);
+    $display(
+        "tb_core: %0d UCI results checked, %0d passed their CRC, %0d payload streams, %0d stall cycles, %0d late cancels (%0d while streaming), %0d over the cycle budget",
+        uci_checked, uci_passed, streams_done, pay_stalls, late_cancels, late_cancels_streaming,
+        uci_budget_misses);
     if (pay_jobs.size() != 0 || pay_streams.size() != 0 || pay_in_stream)
-      fail($sformatf("%0d UCI results without a payload, %0d payloads without a UCI result",
-                     pay_jobs.size(), pay_streams.size() + pay_in_stream));
+      fail($sformatf(
+           "%0d UCI results without a payload, %0d payloads without a UCI result",
+           pay_jobs.size(),
+           pay_streams.size() + pay_in_stream
+           ));
     if (streams_matched != uci_results)
       fail($sformatf("%0d UCI results but %0d payload streams", uci_results, streams_matched));
     if (phases.substr(0, 2) == "uci" && uci_checked == 0) fail("no UCI result was checked");
