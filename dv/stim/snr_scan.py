@@ -90,6 +90,56 @@ class ListDecoder:
         return c[np.arange(len(rnti)), choice], found
 
 
+class UciListDecoder(ListDecoder):
+    """CRC-aided SCL for a UCI segment. Each path keeps the 5-bit cyclic register, a
+    parity-check leaf takes y_0 without a split, and the survivor has a zero CRC remainder."""
+
+    def __init__(self, code, list_size=8):
+        super().__init__(code, list_size)
+        self.frozen = np.array(code.frozen, dtype=bool)
+        self.pc = np.array(code.pc, dtype=bool)
+
+    def decode(self, llr):
+        frames = llr.shape[0]
+        self.register = np.zeros((frames, self.list_size, kp.PC_REGISTER), dtype=np.uint8)
+        alpha = np.stack([kp.uci_rate_recover(self.code, row) for row in llr])
+        alpha = np.repeat(alpha[:, None, :], self.list_size, axis=1)
+        self.rows = np.arange(frames)[:, None]
+        self.metric = np.zeros((frames, self.list_size))
+        self.metric[:, 1:] = np.inf
+        self.bits = np.zeros((frames, self.list_size, self.code.k), dtype=np.uint8)
+        self.node(alpha, 0, self.code.n)
+        return self.select()
+
+    def node(self, alpha, low, high):
+        if self.frozen[low:high].all():
+            # S frozen leaves rotate the register S times and add nothing
+            self.register = np.roll(self.register, -(high - low), axis=-1)
+        return super().node(alpha, low, high)
+
+    def leaf(self, alpha, position):
+        self.register = np.roll(self.register, -1, axis=-1)
+        if self.pc[position]:
+            bit = self.register[..., 0].copy()
+            self.metric = self.metric + np.where((alpha < 0) != (bit == 1), np.abs(alpha), 0.0)
+            self.register[..., 0] = 0
+            return bit[..., None], None
+        bit, parent = super().leaf(alpha, position)
+        self.register = self.register[self.rows, parent]
+        self.register[..., 0] ^= bit[..., 0]
+        return bit, parent
+
+    def select(self):
+        """Best-metric path with a zero CRC remainder, or found = False per frame."""
+        code = self.code
+        passed = np.array([[kp.crc_remainder(path, code.l_crc) == 0 for path in frame]
+                           for frame in self.bits])
+        metric = np.where(passed, self.metric, np.inf)
+        choice = np.argmin(metric, axis=1)
+        found = np.isfinite(metric[self.rows[:, 0], choice])
+        return self.bits[self.rows[:, 0], choice], found
+
+
 # ----------------------------------------------------------------------------
 # Scan
 # ----------------------------------------------------------------------------
@@ -100,6 +150,15 @@ def block_errors(al, a, snr_db, count, rng, list_size=8):
     truth = [kp.dci_crc_attach(rng.integers(0, 2, a), int(r)) for r in rnti]
     llr = np.stack([kp.bpsk_awgn(kp.encode(code, c), snr_db, rng) for c in truth])
     decoded, found = ListDecoder(code, list_size).decode(llr, rnti)
+    wrong = ~found | np.any(decoded != np.stack(truth), axis=1)
+    return int(wrong.sum())
+
+
+def uci_block_errors(a, e, snr_db, count, rng, list_size=8):
+    code = kp.uci_construction(a, e)
+    truth = [kp.uci_c_bits(code, rng.integers(0, 2, a)) for _ in range(count)]
+    llr = np.stack([kp.bpsk_awgn(kp.uci_encode(code, c[:a]), snr_db, rng) for c in truth])
+    decoded, found = UciListDecoder(code, list_size).decode(llr)
     wrong = ~found | np.any(decoded != np.stack(truth), axis=1)
     return int(wrong.sum())
 
@@ -129,10 +188,22 @@ def find_point(al, a, target, count, rng, list_size):
 def file_errors(path, list_size):
     """Block errors of the list decoder on the DCI frames of a frame file."""
     groups = {}
+    uci_groups = {}
     for frame in kp.parse_frames(path):
         if frame.kind == "dci":
             groups.setdefault((frame.al, frame.a), []).append(frame)
+        if frame.kind == "uci":
+            uci_groups.setdefault((frame.a, frame.e), []).append(frame)
     total = errors = 0
+    for (a, e), frames in sorted(uci_groups.items()):
+        code = kp.uci_construction(a, e)
+        llr = np.stack([f.llr for f in frames])
+        truth = np.stack([kp.uci_c_bits(code, f.payload) for f in frames])
+        decoded, found = UciListDecoder(code, list_size).decode(llr)
+        wrong = int((~found | np.any(decoded != truth, axis=1)).sum())
+        print(f"uci {a} {e} {len(frames)} {wrong}", flush=True)
+        total += len(frames)
+        errors += wrong
     for (al, a), frames in sorted(groups.items()):
         code = kp.build_code(a, al * kp.CCE_BITS)
         llr = np.stack([f.llr for f in frames])
@@ -143,7 +214,7 @@ def file_errors(path, list_size):
         print(f"{al} {a} {len(frames)} {wrong}", flush=True)
         total += len(frames)
         errors += wrong
-    print(f"# {path}: L = {list_size}, {total} DCI frames, {errors} block errors")
+    print(f"# {path}: L = {list_size}, {total} DCI and UCI frames, {errors} block errors")
 
 
 def main():
@@ -153,6 +224,8 @@ def main():
     parser.add_argument("--snr", type=float, nargs="+")
     parser.add_argument("--find", type=float, help="search the Es/N0 of this BLER instead")
     parser.add_argument("--frames", help="decode the DCI frames of this frame file instead")
+    parser.add_argument("--uci", type=int, nargs="+",
+                        help="scan UCI segments of these E_r, with --a as segment payload bits")
     parser.add_argument("--count", type=int, default=1000)
     parser.add_argument("--list", type=int, default=8)
     parser.add_argument("--seed", type=int, default=1)
@@ -164,6 +237,17 @@ def main():
         file_errors(args.frames, args.list)
         return
     rng = np.random.default_rng(args.seed)
+    if args.uci:
+        if args.snr is None:
+            parser.error("--uci needs --snr")
+        print("# UCI a E_r Es/N0_dB frames errors BLER")
+        for e in args.uci:
+            for a in args.a:
+                for snr in args.snr:
+                    errors = uci_block_errors(a, e, snr, args.count, rng, args.list)
+                    print(f"uci {a} {e} {snr:.2f} {args.count} {errors} {errors / args.count:.4f}",
+                          flush=True)
+        return
     print("# AL A Es/N0_dB frames errors BLER")
     for al in args.al:
         for a in args.a:

@@ -20,7 +20,7 @@ from py3gpp.nrRateMatchPolar import subblock_interleaving
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import gen_frames as gf  # noqa: E402
 import ksc_polar as kp  # noqa: E402
-from snr_scan import ListDecoder  # noqa: E402
+from snr_scan import ListDecoder, UciListDecoder  # noqa: E402
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.abspath(os.path.join(HERE, "..", ".."))
@@ -503,6 +503,22 @@ def test_uci_noiseless(rng):
                   f"{where}: de-repetition of +31 soft bits")
 
 
+def test_uci_list_decoder(rng):
+    """The float UCI list decoder at L = 1 makes the SC decisions, and at L = 8 finds clean words."""
+    for a, e, snr in ((12, 60, -6.0), (19, 215, -9.0), (100, 500, -5.0), (300, 600, 0.0)):
+        code = kp.uci_construction(a, e)
+        truth = [kp.uci_c_bits(code, rng.integers(0, 2, a)) for _ in range(8)]
+        llr = np.stack([kp.bpsk_awgn(kp.uci_encode(code, c[:a]), snr, rng) for c in truth])
+        decoder = UciListDecoder(code, 1)
+        decoder.decode(llr)
+        reference = np.stack([sc_decode_uci(code, kp.uci_rate_recover(code, row))[code.info] for row in llr])
+        check(np.array_equal(decoder.bits[:, 0, :], reference), f"UCI L = 1 decoder a = {a}, E = {e}")
+        clean = np.stack([kp.bpsk_awgn(kp.uci_encode(code, c[:a]), 20.0, rng) for c in truth])
+        decoded, found = UciListDecoder(code).decode(clean)
+        check(np.all(found) and np.array_equal(decoded, np.stack(truth)),
+              f"UCI L = 8 decoder misses clean words a = {a}, E = {e}")
+
+
 def test_uci_sets():
     """Every UCI set is written quickly, parses back and its clean frames decode to the payload."""
     with tempfile.TemporaryDirectory() as folder:
@@ -656,7 +672,7 @@ def main():
                  test_uci_interleaver, test_uci_sets):
         test()
     for test in (test_uci_crc, test_uci_encode, test_uci_rate_match, test_uci_segments,
-                 test_uci_pc_rule, test_uci_noiseless):
+                 test_uci_pc_rule, test_uci_noiseless, test_uci_list_decoder):
         test(rng)
     test_cases()
     test_pbch_pattern()
