@@ -20,13 +20,20 @@ module ksc_tree_ctrl
   // Node-type map
   // ==========================================================================
 
-  // Pattern flags per stage
+  // Leaf kinds. A parity-check leaf is neither frozen nor information, so no node that holds
+  // one can be special.
   logic [N_MAX-1:0] leaf_frozen;
+  logic [N_MAX-1:0] leaf_info;
+  logic [N_MAX-1:0] leaf_pc;
+
   assign leaf_frozen = ctl.frozen;
+  assign leaf_pc     = ctl.pc;
+  assign leaf_info   = ~(ctl.frozen | ctl.pc);
 
   // Flags of the root, the f-step child and the next g-step child. Lookups use registered
   // positions only, so the type is ready before the walk picks its step.
   typedef struct packed {
+    logic pc;
     logic frozen;
     logic info;
     logic rep;
@@ -42,17 +49,21 @@ module ksc_tree_ctrl
 
   for (genvar s = 0; s <= STAGES; s++) begin : g_map
     localparam int NODES = N_MAX >> s;
+    logic [NODES-1:0] pc;
     logic [NODES-1:0] all_frozen;
     logic [NODES-1:0] all_info;
     logic [NODES-1:0] rep;
     logic [NODES-1:0] spc;
 
     if (s == 0) begin : g_leaf
+      assign pc         = leaf_pc;
       assign all_frozen = leaf_frozen;
-      assign all_info   = ~leaf_frozen;
-      assign rep        = ~leaf_frozen;
+      assign all_info   = leaf_info;
+      assign rep        = leaf_info;
       assign spc        = leaf_frozen;
     end else begin : g_inner
+      assign pc = '0;
+
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           all_frozen <= '0;
@@ -70,7 +81,7 @@ module ksc_tree_ctrl
       end
     end
 
-    assign root_hit[s] = '{all_frozen[0], all_info[0], rep[0], spc[0]};
+    assign root_hit[s] = '{pc[0], all_frozen[0], all_info[0], rep[0], spc[0]};
 
     if (s == STAGES) begin : g_root
       assign left_hit[s]  = root_hit[s];
@@ -81,12 +92,14 @@ module ksc_tree_ctrl
       assign left_index = cur_leaf_q[STAGES-1:s];
       assign right_index = next_leaf_q[STAGES-1:s];
       assign left_hit[s] = '{
+              pc[left_index],
               all_frozen[left_index],
               all_info[left_index],
               rep[left_index],
               spc[left_index]
           };
       assign right_hit[s] = '{
+              pc[right_index],
               all_frozen[right_index],
               all_info[right_index],
               rep[right_index],
@@ -108,6 +121,7 @@ module ksc_tree_ctrl
 
   // Node type within size limits
   function automatic node_e node_type(input node_hit_t hit, input logic [N_LOG_W-1:0] stage);
+    if (hit.pc) return NODE_PC;
     if (hit.frozen) return NODE_RATE0;
     if (hit.info && (stage <= N_LOG_W'($clog2(RATE1_MAX)))) return NODE_RATE1;
     if (hit.rep && (stage >= N_LOG_W'(1)) && (stage <= N_LOG_W'($clog2(REP_MAX)))) return NODE_REP;
@@ -136,6 +150,7 @@ module ksc_tree_ctrl
   // Node latencies
   localparam int SPLIT_CYCLES = 1;
   localparam int RATE0_CYCLES = 1;
+  localparam int PC_CYCLES = 1;
   localparam int REP_CYCLES = 3;
   localparam int RATE1_1_CYCLES = 2;
   localparam int RATE1_2_CYCLES = 4;
@@ -161,6 +176,7 @@ module ksc_tree_ctrl
 
   // Last beat of a step
   function automatic logic [STEP_BEAT_W-1:0] step_last_beat(input logic [N_LOG_W-1:0] stage);
+    if (stage == N_LOG_W'(9)) return STEP_BEAT_W'(7);
     if (stage == N_LOG_W'(8)) return STEP_BEAT_W'(3);
     if (stage == N_LOG_W'(7)) return STEP_BEAT_W'(1);
     return STEP_BEAT_W'(0);
@@ -171,6 +187,7 @@ module ksc_tree_ctrl
                                                      input logic [N_LOG_W-1:0] stage);
     case (kind)
       NODE_RATE0: return WAIT_W'(RATE0_CYCLES);
+      NODE_PC:    return WAIT_W'(PC_CYCLES);
       NODE_REP:   return WAIT_W'(REP_CYCLES);
       NODE_RATE1: begin
         case (stage)
