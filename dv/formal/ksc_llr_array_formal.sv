@@ -31,6 +31,10 @@ module ksc_llr_array_formal
     input logic [NUM_RNTI-1:0][RNTI_W-1:0] rnti_in,
     input logic                            et_en_in,
     input logic [   N_MAX-1:0]             frozen_in,
+    input logic                            uci_in,
+    input logic                            crc11_in,
+    input logic [     K_W-1:0]             uci_k_in,
+    input logic [   N_MAX-1:0]             pc_in,
 
     // steps
     input logic               step_valid_in,
@@ -86,11 +90,13 @@ module ksc_llr_array_formal
   // Inputs
   // ==========================================================================
 
+  localparam int BEAT_W = STEP_BEAT_W;
+
   logic               cont;
   logic [N_LOG_W-1:0] cont_stage_q;
   logic               cont_gstep_q;
-  logic [        1:0] cont_beat_q;
-  logic [        1:0] beats_left_q;
+  logic [ BEAT_W-1:0] cont_beat_q;
+  logic [ BEAT_W-1:0] beats_left_q;
 
   always_comb begin
     chan.valid       = chan_valid;
@@ -107,6 +113,10 @@ module ksc_llr_array_formal
     ctl.rnti         = rnti_in;
     ctl.et_en        = et_en_in;
     ctl.frozen       = frozen_in;
+    ctl.uci          = uci_in;
+    ctl.crc11        = crc11_in;
+    ctl.uci_k        = uci_k_in;
+    ctl.pc           = pc_in;
 
     // The later beats of a step follow its first beat in consecutive cycles
     cont             = beats_left_q != '0;
@@ -139,10 +149,11 @@ module ksc_llr_array_formal
   assign parent = step.stage + 1'b1;
 
   // Beats of a step at stage s: one up to 64 LLRs, else 2^s / 64
-  function automatic logic [1:0] extra_beats(input logic [N_LOG_W-1:0] stage);
-    if (stage == N_LOG_W'(7)) return 2'd1;
-    if (stage == N_LOG_W'(8)) return 2'd3;
-    return 2'd0;
+  function automatic logic [BEAT_W-1:0] extra_beats(input logic [N_LOG_W-1:0] stage);
+    if (stage == N_LOG_W'(7)) return BEAT_W'(1);
+    if (stage == N_LOG_W'(8)) return BEAT_W'(3);
+    if (stage == N_LOG_W'(9)) return BEAT_W'(7);
+    return '0;
   endfunction
 
   // home_q[l][s] is the bank that holds the newest stage-s LLRs of path l's lineage
@@ -258,8 +269,9 @@ module ksc_llr_array_formal
   // Reachability
   // ==========================================================================
 
-  // A read through a copied pointer, a write with every path live, and a g step at stage 0
-  // through a copied pointer show that the assumptions leave the lazy copy exercised.
+  // A read through a copied pointer, a write with every path live, a g step at stage 0 and a
+  // read of the stage-9 bank through a copied pointer show that the assumptions leave the lazy
+  // copy exercised up to the largest bank.
   logic borrowed_read;
 
   always_comb begin
@@ -280,6 +292,8 @@ module ksc_llr_array_formal
 
       c_borrowed_gstep :
       cover (borrowed_read && step.gstep && (step.stage == '0) && (path.live[7]));
+
+      c_borrowed_top : cover (borrowed_read && (parent == N_LOG_W'(N_LOG_MAX - 1)));
     end
   end
 

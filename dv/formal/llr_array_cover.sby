@@ -15,7 +15,7 @@ vcd off
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -f dv/formal/ksc_llr_array_formal.f --top ksc_llr_array_formal --blackboxed-module ksc_core_node_stat
+read_slang -D FORMAL --unroll-limit 100000 -f dv/formal/ksc_llr_array_formal.f --top ksc_llr_array_formal --blackboxed-module ksc_core_node_stat
 opt_clean
 prep -top ksc_llr_array_formal
 chformal -assert -remove
