@@ -108,6 +108,41 @@ module ksc_core_array_chk
   assert property (copy_valid |-> !step_valid && !pe_valid);
 
   // ==========================================================================
+  // Step beats
+  // ==========================================================================
+
+  // A bank is written 64 LLRs a beat, so a step that ends early leaves stale LLRs in the upper
+  // part of a stage 7, 8 or 9 bank that no lineage check sees.
+  localparam int PE_LOG = $clog2(PE_COUNT);
+
+  logic [STEP_BEAT_W-1:0] beats_left_q;
+  logic [    N_LOG_W-1:0] beat_stage_q;
+
+  function automatic logic [STEP_BEAT_W-1:0] last_beat(input logic [N_LOG_W-1:0] stage);
+    if (stage <= N_LOG_W'(PE_LOG)) return '0;
+    return (STEP_BEAT_W'(1) << (stage - N_LOG_W'(PE_LOG))) - STEP_BEAT_W'(1);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beats_left_q <= '0;
+      beat_stage_q <= '0;
+    end else if (step_valid && step_first) begin
+      beats_left_q <= last_beat(step_stage);
+      beat_stage_q <= step_stage;
+    end else if (beats_left_q != '0) begin
+      beats_left_q <= beats_left_q - STEP_BEAT_W'(1);
+    end
+  end
+
+  a_beats_follow :
+  assert property ((beats_left_q != '0) |->
+                   step_valid && !step_first && (step_stage == beat_stage_q));
+
+  a_beats_end :
+  assert property (step_valid && !step_first |-> (beats_left_q != '0));
+
+  // ==========================================================================
   // Proof mirrors
   // ==========================================================================
 
