@@ -30,6 +30,7 @@ rtl/core/ksc_gate.sv
 rtl/core/ksc_core_node_stat.sv
 rtl/core/ksc_core_select.sv
 rtl/core/ksc_core_psum.sv
+rtl/core/ksc_core_uci_path.sv
 rtl/core/ksc_tree_ctrl.sv
 rtl/core/ksc_llr_array.sv
 rtl/core/ksc_path_mgr.sv

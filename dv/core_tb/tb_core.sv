@@ -34,6 +34,9 @@ module tb_core;
   ksc_code_if code_if ();
   ksc_ctx_if ctx_if ();
   ksc_dec_if dec_if ();
+  ksc_pay_if pay_if ();
+
+  assign pay_if.ready = 1'b1;
 
   ksc_core #(
       .CORE_ID(CORE_ID),
@@ -44,7 +47,8 @@ module tb_core;
       .chan (chan_if),
       .code (code_if),
       .ctx  (ctx_if),
-      .dec  (dec_if)
+      .dec  (dec_if),
+      .pay  (pay_if)
   );
 
   // ==========================================================================

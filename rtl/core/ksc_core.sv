@@ -14,7 +14,8 @@ module ksc_core
           ksc_chan_if.core_in chan,
           ksc_code_if.core_in code,
           ksc_ctx_if.user     ctx,
-          ksc_dec_if.core     dec
+          ksc_dec_if.core     dec,
+          ksc_pay_if.core     pay
 );
 
   ksc_core_ctl_if ctl ();
@@ -48,6 +49,10 @@ module ksc_core
   logic        [   NUM_RNTI-1:0] rnti_mask_next_q;
   logic        [      CRC_W-1:0] crc_seed_next_q;
   logic        [      N_MAX-1:0] frozen_next_q;
+  logic        [      N_MAX-1:0] pc_next_q;
+  logic                          uci_next_q;
+  logic                          crc11_next_q;
+  logic        [        K_W-1:0] uci_k_next_q;
   info_table_t                   info_next_q;
   logic        [    N_LOG_W-1:0] n_log_q;
   logic                          pbch_q;
@@ -55,6 +60,10 @@ module ksc_core
   logic        [   NUM_RNTI-1:0] rnti_mask_q;
   logic        [      CRC_W-1:0] crc_seed_q;
   logic        [      N_MAX-1:0] frozen_q;
+  logic        [      N_MAX-1:0] pc_q;
+  logic                          uci_q;
+  logic                          crc11_q;
+  logic        [        K_W-1:0] uci_k_q;
   info_table_t                   info_q;
 
   always_ff @(posedge clk) begin
@@ -75,7 +84,9 @@ module ksc_core
     code_data_q <= code.data;
   end
 
-  // K and A follow from the frozen mask and the info entries, so neither is kept.
+  // K and A of DCI and PBCH follow from the frozen mask and the info entries, so only the K of
+  // UCI is kept. A UCI code sends parity-check words after its frozen words, and every other code
+  // sends none, so the parameter word clears the parity-check map.
   assign code_param = code_data_q[$bits(code_param_t)-1:0];
 
   always_ff @(posedge clk) begin
@@ -88,6 +99,10 @@ module ksc_core
           n_log_next_q     <= code_param.n_log;
           rnti_mask_next_q <= code_param.rnti_mask;
           crc_seed_next_q  <= code_param.crc_seed;
+          uci_next_q       <= code_param.uci;
+          crc11_next_q     <= code_param.crc11;
+          uci_k_next_q     <= code_param.k;
+          pc_next_q        <= '0;
           // The last row has entries beyond K_MAX, which no info word writes
           for (int k = INFO_WORDS * INFO_PER_WORD; k < INFO_ROWS * NODE_BITS; k++) begin
             info_next_q[k/NODE_BITS][k%NODE_BITS] <= '0;
@@ -97,6 +112,13 @@ module ksc_core
           for (int w = 0; w < CODE_FROZEN_WORDS; w++) begin
             if (code_addr_q == CODE_ADDR_W'(w)) begin
               frozen_next_q[CODE_DATA_W*w+:CODE_DATA_W] <= code_data_q;
+            end
+          end
+        end
+        CODE_PC: begin
+          for (int w = 0; w < CODE_FROZEN_WORDS; w++) begin
+            if (code_addr_q == CODE_ADDR_W'(w)) begin
+              pc_next_q[CODE_DATA_W*w+:CODE_DATA_W] <= code_data_q;
             end
           end
         end
@@ -199,6 +221,10 @@ module ksc_core
       rnti_mask_q <= rnti_mask_next_q;
       crc_seed_q  <= crc_seed_next_q;
       frozen_q    <= frozen_next_q;
+      pc_q        <= pc_next_q;
+      uci_q       <= uci_next_q;
+      crc11_q     <= crc11_next_q;
+      uci_k_q     <= uci_k_next_q;
       info_q      <= info_next_q;
     end
   end
@@ -255,12 +281,14 @@ module ksc_core
   // ==========================================================================
 
   logic        res_valid_q;
+  logic        pay_valid_q;
   logic        early;
   logic        verdict_q;
   logic        verdict_gate_q;
   dec_status_e status;
 
-  assign result_load = (state_q == CORE_RESULT) && !res_valid_q;
+  // The result slot holds until both the result and the whole UCI payload have been taken
+  assign result_load = (state_q == CORE_RESULT) && !res_valid_q && !pay_valid_q;
   assign early       = ctl.et_en && bits.all_failed;
 
   // Early termination and the gate can report in the same cycle. The first cycle with either
@@ -303,7 +331,7 @@ module ksc_core
       dec.res_group   <= group_q;
       dec.res_status  <= status;
       dec.res_cycles  <= (cycles_q == '1) ? cycles_q : cycles_q + DEC_CYCLE_W'(1);
-      dec.res_payload <= final_res.payload;
+      dec.res_payload <= uci_q ? '0 : final_res.payload;
       for (int r = 0; r < NUM_RNTI; r++) begin
         dec.res_rnti[r] <= final_res.rnti[r];
         if (status != DEC_DONE) dec.res_rnti[r].found <= 1'b0;
@@ -315,20 +343,74 @@ module ksc_core
   assign dec.start       = start;
   assign dec.drop        = drop;
   assign dec.start_group = group_next_q;
-  assign dec.busy        = (state_q != CORE_IDLE) || res_valid_q;
+  assign dec.busy        = (state_q != CORE_IDLE) || res_valid_q || pay_valid_q;
+
+  // ==========================================================================
+  // UCI payload stream
+  // ==========================================================================
+
+  // The survivor's payload bits are copied out at the result load, so the next decode can start
+  // while the stream waits. Each beat shifts the buffer down by one beat.
+  logic                                  pay_start;
+  logic [       K_W-1:0]                 pay_bits;
+  logic [PAY_BEAT_W-1:0]                 pay_left_q;
+  logic [PAY_LANE_W-1:0]                 pay_tail_q;
+  logic [ PAY_BEATS-1:0][AXI_DATA_W-1:0] pay_buf_q;
+  logic [AXI_DATA_W-1:0]                 pay_mask;
+
+  assign pay_start = result_load && uci_q && (status != DEC_CANCELLED);
+  assign pay_bits  = ctl.uci_k - (crc11_q ? K_W'(CRC11_W) : K_W'(CRC6_W));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pay_valid_q <= 1'b0;
+      pay_left_q  <= '0;
+      pay_tail_q  <= '0;
+    end else if (pay_start) begin
+      pay_valid_q <= 1'b1;
+      pay_left_q  <= PAY_BEAT_W'((pay_bits - K_W'(1)) >> PAY_LANE_W);
+      pay_tail_q  <= pay_bits[PAY_LANE_W-1:0];
+    end else if (pay_valid_q && pay.ready) begin
+      if (pay_left_q == '0) pay_valid_q <= 1'b0;
+      else pay_left_q <= pay_left_q - PAY_BEAT_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pay_start) begin
+      pay_buf_q <= (PAY_BEATS * AXI_DATA_W)'(final_res.uci_bits[final_res.rnti[0].path]);
+    end else if (pay_valid_q && pay.ready) begin
+      pay_buf_q <= pay_buf_q >> AXI_DATA_W;
+    end
+  end
+
+  // Parity bits that share the last beat are masked
+  always_comb begin
+    for (int i = 0; i < AXI_DATA_W; i++) begin
+      pay_mask[i] = (pay_left_q != '0) || (pay_tail_q == '0) || (PAY_LANE_W'(i) < pay_tail_q);
+    end
+  end
+
+  assign pay.valid     = pay_valid_q;
+  assign pay.data      = pay_buf_q[0] & pay_mask;
+  assign pay.last      = pay_left_q == '0;
 
   // ==========================================================================
   // Units
   // ==========================================================================
 
-  assign ctl.init        = state_q == CORE_INIT;
-  assign ctl.n_log       = n_log_q;
-  assign ctl.pbch        = pbch_q;
-  assign ctl.rnti_mask   = rnti_mask_q;
-  assign ctl.crc_seed    = crc_seed_q;
-  assign ctl.rnti        = ctx.cfg[ctx_q].rnti;
-  assign ctl.et_en       = ctx.cfg[ctx_q].et_en;
-  assign ctl.frozen      = frozen_q;
+  assign ctl.init      = state_q == CORE_INIT;
+  assign ctl.n_log     = n_log_q;
+  assign ctl.pbch      = pbch_q;
+  assign ctl.rnti_mask = rnti_mask_q;
+  assign ctl.crc_seed  = crc_seed_q;
+  assign ctl.rnti      = ctx.cfg[ctx_q].rnti;
+  assign ctl.et_en     = ctx.cfg[ctx_q].et_en && !uci_q;
+  assign ctl.frozen    = frozen_q;
+  assign ctl.uci       = uci_q;
+  assign ctl.crc11     = crc11_q;
+  assign ctl.uci_k     = uci_k_q;
+  assign ctl.pc        = pc_q;
 
   // Info entries of the issued node. Bank b holds the entries k with k mod NODE_BITS = b,
   // so the node's entries are one row per bank followed by a rotation.

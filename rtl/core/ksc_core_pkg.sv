@@ -22,6 +22,15 @@ package ksc_core_pkg;
   localparam int ABS_W = LLR_W - 1;
   localparam int STEP_BEAT_W = $clog2(N_MAX / 2 / PE_COUNT);
 
+  // UCI decided bits, payload beats and the parity-check register
+  localparam int UCI_BITS = UCI_K_MAX;
+  localparam int UCI_ROWS = (UCI_BITS + NODE_BITS - 1) / NODE_BITS;
+  localparam int UCI_ROW_W = $clog2(UCI_ROWS);
+  localparam int PAY_BEATS = (UCI_BITS + AXI_DATA_W - 1) / AXI_DATA_W;
+  localparam int PAY_BEAT_W = $clog2(PAY_BEATS);
+  localparam int PAY_LANE_W = $clog2(AXI_DATA_W);
+  localparam int PC_REG_W = 5;
+
   typedef logic [ABS_W-1:0] llr_abs_t;
 
   // ==========================================================================
@@ -119,6 +128,24 @@ package ksc_core_pkg;
       end
     end
     return x;
+  endfunction
+
+  // Parity-check register after amount rotations, amount below PC_REG_W. One rotation moves
+  // y1 to y0 and y0 to y4.
+  function automatic logic [PC_REG_W-1:0] pc_rotate(input logic [PC_REG_W-1:0] y, input int amount);
+    logic [PC_REG_W-1:0] result;
+    for (int j = 0; j < PC_REG_W; j++) result[j] = y[(j+amount)%PC_REG_W];
+    return result;
+  endfunction
+
+  // Rotations of a node of 2^stage leaves, 2^stage mod 5, from the stage's two low bits
+  function automatic int pc_turns(input logic [1:0] stage);
+    case (stage)
+      2'd0:    return 1;
+      2'd1:    return 2;
+      2'd2:    return 4;
+      default: return 3;
+    endcase
   endfunction
 
 endpackage

@@ -96,7 +96,42 @@ module ksc_crc_select
       end
       mask_next[t] = mask_q[p] & keep;
       if (bits.node_end && !ctl.pbch && (mask_next[t] == '0)) failed_next[t] = 1'b1;
+      if (ctl.uci) failed_next[t] = 1'b0;
     end
+  end
+
+  // ==========================================================================
+  // UCI remainders
+  // ==========================================================================
+
+  // The decided bits run in payload order, so a plain CRC6 or CRC11 register per path takes the
+  // node's bits in one step. Both registers are formed and one is picked at the end.
+  logic [LIST_SIZE-1:0][CRC11_W-1:0] rem_q;
+  logic [LIST_SIZE-1:0][CRC11_W-1:0] rem_next;
+  logic [LIST_SIZE-1:0]              rem_zero;
+
+  always_comb begin
+    logic [ CRC6_W-1:0] short_rem;
+    logic [CRC11_W-1:0] long_rem;
+    logic               feedback;
+    feedback = 1'b0;
+    for (int t = 0; t < LIST_SIZE; t++) begin
+      short_rem = rem_q[bits.parent[t]][CRC6_W-1:0];
+      long_rem  = rem_q[bits.parent[t]];
+      for (int e = 0; e < NODE_BITS; e++) begin
+        if (bits.node_end && (e < int'(bits.count))) begin
+          feedback  = short_rem[CRC6_W-1] ^ bits.dbits[t][e];
+          short_rem = {short_rem[CRC6_W-2:0], 1'b0} ^ (feedback ? ksc_tables_pkg::CRC6_POLY : '0);
+          feedback  = long_rem[CRC11_W-1] ^ bits.dbits[t][e];
+          long_rem  = {long_rem[CRC11_W-2:0], 1'b0} ^ (feedback ? ksc_tables_pkg::CRC11_POLY : '0);
+        end
+      end
+      rem_next[t] = ctl.crc11 ? long_rem : CRC11_W'(short_rem);
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < LIST_SIZE; l++) rem_zero[l] = rem_q[l] == '0;
   end
 
   // ==========================================================================
@@ -105,7 +140,10 @@ module ksc_crc_select
 
   // Stage one registers the passing paths per RNTI index, the absolute metrics and the order of
   // every pair of paths. Stage two takes, per index, the passing path that beats every other
-  // passing path: smaller metric, lower slot on ties.
+  // passing path: smaller metric, lower slot on ties. A UCI decode uses index 0 only, and when
+  // no live path has a zero remainder every live path takes part, so the best of them is
+  // reported with found cleared.
+  logic                                        uci_pass_q;
   logic                                        pick_q;
   logic                                        done_q;
   logic         [ NUM_RNTI-1:0][LIST_SIZE-1:0] pass_q;
@@ -125,9 +163,14 @@ module ksc_crc_select
 
   always_ff @(posedge clk) begin
     if (final_res.req) begin
+      uci_pass_q <= (live_q & rem_zero) != '0;
       for (int r = 0; r < NUM_RNTI; r++) begin
         for (int l = 0; l < LIST_SIZE; l++) begin
-          pass_q[r][l] <= live_q[l] && !failed_q[l] && (ctl.pbch ? (r == 0) : mask_q[l][r]);
+          if (ctl.uci) begin
+            pass_q[r][l] <= live_q[l] && (r == 0) && (rem_zero[l] || ((live_q & rem_zero) == '0));
+          end else begin
+            pass_q[r][l] <= live_q[l] && !failed_q[l] && (ctl.pbch ? (r == 0) : mask_q[l][r]);
+          end
         end
       end
       for (int l = 0; l < LIST_SIZE; l++) begin
@@ -158,6 +201,7 @@ module ksc_crc_select
             best.metric = best.metric | abs_q[l];
           end
         end
+        if (ctl.uci) best.found = best.found && uci_pass_q;
         result_q[r] <= best;
       end
     end
@@ -188,6 +232,14 @@ module ksc_crc_select
       mask_q   <= mask_next;
       failed_q <= failed_next;
       live_q   <= bits.live;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctl.init) begin
+      rem_q <= '0;
+    end else if (bits.valid) begin
+      rem_q <= rem_next;
     end
   end
 

@@ -302,7 +302,7 @@ module ksc_path_mgr
         leaf_q <= node.leaf;
         split_last_q <= last_split(node.kind, node.stage);
         split_q <= NODE_POS_W'(node.kind == NODE_SPC);
-        zero_sum_q <= node.kind == NODE_RATE0;
+        zero_sum_q <= (node.kind == NODE_RATE0) || (node.kind == NODE_PC);
       end
 
       if (c1_fire) begin
@@ -326,13 +326,20 @@ module ksc_path_mgr
     if (add_now) offset_amount_q <= add_min;
   end
 
-  // Rate-0 sums
+  // Parity-check register of every path, and the bit of a parity-check leaf
+  logic [LIST_SIZE-1:0][PC_REG_W-1:0] parity_reg;
+  logic [LIST_SIZE-1:0]               pc_bit;
+
+  // Rate-0 and parity-check sums
   always_ff @(posedge clk) begin
     for (int l = 0; l < LIST_SIZE; l++) begin
       logic [ACC_W-1:0] total;
       total = (path.alpha_first ? '0 : zero_acc_q[l]) + ACC_W'(path.neg_sum[l]);
       if (path.alpha_valid) zero_acc_q[l] <= total;
-      if (node.valid) zero_pen_q[l] <= sat_metric((ACC_W + 1)'(total));
+      if (node.valid) begin
+        zero_pen_q[l] <= ((node.kind == NODE_PC) && pc_bit[l]) ?
+            sat_metric((ACC_W + 1)'(path.pos_sum[l])) : sat_metric((ACC_W + 1)'(total));
+      end
       if (zero_sum_q) zero_total_q[l] <= {1'b0, metric_q[l]} + {1'b0, zero_pen_q[l]};
     end
   end
@@ -368,6 +375,7 @@ module ksc_path_mgr
                 metric_t'(path.order_abs[l][1]) + metric_t'(path.least_abs[l]);
             if (path.parity[l]) word_q[l][path.order[l][0]] <= !path.hard[l][path.order[l][0]];
           end
+          NODE_PC: word_q[l] <= NODE_BITS'(pc_bit[l]);
           default: ;
         endcase
       end
@@ -403,6 +411,12 @@ module ksc_path_mgr
   // Copy stage A: partial sums and decided bits
   // ==========================================================================
 
+  // A parity-check leaf makes no split, so it passes stage A as a copy of every slot onto itself
+  // to put its bit into the partial sums and the parity-check register
+  logic pc_start;
+
+  assign pc_start = node.valid && (node.kind == NODE_PC);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       a_valid_q  <= 1'b0;
@@ -410,10 +424,15 @@ module ksc_path_mgr
       a_live_q   <= '0;
       a_end_q    <= 1'b0;
     end else begin
-      a_valid_q  <= commit;
-      a_parent_q <= new_parent;
-      a_live_q   <= new_live;
-      a_end_q    <= c2_end_q;
+      a_valid_q <= commit || pc_start;
+      a_end_q   <= c2_end_q || pc_start;
+      if (pc_start) begin
+        for (int l = 0; l < LIST_SIZE; l++) a_parent_q[l] <= PATH_W'(l);
+        a_live_q <= live_q;
+      end else begin
+        a_parent_q <= new_parent;
+        a_live_q   <= new_live;
+      end
     end
   end
 
@@ -526,6 +545,41 @@ module ksc_path_mgr
   end
 
   assign final_res.payload = payload_q;
+
+  // ==========================================================================
+  // Parity-check registers and UCI decided bits
+  // ==========================================================================
+
+  logic [K_W-1:0] k0_q;
+
+  always_ff @(posedge clk) begin
+    if (node.valid) k0_q <= node.k0;
+  end
+
+  // The leaf's bit is y0 after its rotation
+  always_comb begin
+    for (int l = 0; l < LIST_SIZE; l++) pc_bit[l] = parity_reg[l][1];
+  end
+
+  ksc_core_uci_path u_uci_path (
+      .clk         (clk),
+      .init        (ctl.init),
+      .rotate      (node.valid && (node.kind == NODE_RATE0)),
+      .rotate_stage(node.stage[1:0]),
+      .copy_valid  (a_valid_q),
+      .copy_parent (a_parent_q),
+      .node_end    (a_end_q),
+      .node_kind   (kind_q),
+      .node_stage  (stage_q),
+      .node_word   (word_q),
+      .bits_valid  (b_valid_q),
+      .bits_parent (b_parent_q),
+      .bits_count  (b_count_q),
+      .bits        (b_bits_q),
+      .bits_k0     (k0_q),
+      .parity      (parity_reg),
+      .decided     (final_res.uci_bits)
+  );
 
   // ==========================================================================
   // Node boundary

@@ -88,6 +88,7 @@ module ksc_top
   ksc_code_if code ();
   ksc_rec_if records ();
   ksc_dec_if dec[NUM_CORES] ();
+  ksc_pay_if pay[NUM_CORES] ();
 
   // ==========================================================================
   // Flat ports
@@ -227,8 +228,14 @@ module ksc_top
         .chan (chan),
         .code (code),
         .ctx  (ctx),
-        .dec  (dec[core_index])
+        .dec  (dec[core_index]),
+        .pay  (pay[core_index])
     );
+
+    // The scheduler dispatches no UCI yet, so no payload is ever offered
+    logic unused_pay;
+    assign pay[core_index].ready = 1'b1;
+    assign unused_pay = ^{pay[core_index].valid, pay[core_index].data, pay[core_index].last};
   end
 
   // ==========================================================================

@@ -35,6 +35,9 @@ module ksc_core_unit_tb;
   ksc_code_if code ();
   ksc_ctx_if ctx ();
   ksc_dec_if dec ();
+  ksc_pay_if pay ();
+
+  assign pay.ready = 1'b1;
 
   ksc_core #(
       .CORE_ID(0),
@@ -45,7 +48,8 @@ module ksc_core_unit_tb;
       .chan (chan),
       .code (code),
       .ctx  (ctx),
-      .dec  (dec)
+      .dec  (dec),
+      .pay  (pay)
   );
 
   // ==========================================================================
