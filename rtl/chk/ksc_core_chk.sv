@@ -4,6 +4,7 @@
 
 module ksc_core_chk
   import ksc_pkg::*;
+  import ksc_core_pkg::*;
 (
     input logic                           clk,
     input logic                           rst_n,
@@ -23,7 +24,16 @@ module ksc_core_chk
     input logic         [    GROUP_W-1:0] res_group,
     input dec_status_e                    res_status,
     input rnti_result_t [   NUM_RNTI-1:0] res_rnti,
-    input logic         [DEC_CYCLE_W-1:0] res_cycles
+    input logic         [DEC_CYCLE_W-1:0] res_cycles,
+    input logic                           res_load,
+    input logic                           uci,
+    input logic                           crc11,
+    input logic         [        K_W-1:0] uci_k,
+    input dec_status_e                    status,
+    input logic                           pay_valid,
+    input logic                           pay_ready,
+    input logic         [ AXI_DATA_W-1:0] pay_data,
+    input logic                           pay_last
 );
 
   localparam int CANCEL_BOUND = 32;
@@ -125,5 +135,68 @@ module ksc_core_chk
 
   c_gate :
   cover property (res_valid && (res_status == DEC_GATE));
+
+  // ==========================================================================
+  // UCI payload stream
+  // ==========================================================================
+
+  // Beats still owed and the payload bits of the last beat, from K and the CRC length of the
+  // decode whose result is loaded
+  logic [     K_W-1:0] payload_bits;
+  logic [PAY_BEAT_W:0] beats_left_q;
+  logic [     K_W-1:0] tail_bits_q;
+
+  assign payload_bits = uci_k - (crc11 ? K_W'(11) : K_W'(6));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beats_left_q <= '0;
+      tail_bits_q  <= '0;
+    end else if (res_load && uci && (status != DEC_CANCELLED)) begin
+      beats_left_q <= (PAY_BEAT_W + 1)'((payload_bits + K_W'(AXI_DATA_W - 1)) / K_W'(AXI_DATA_W));
+      tail_bits_q  <= payload_bits - K_W'(AXI_DATA_W) *
+          ((payload_bits - K_W'(1)) / K_W'(AXI_DATA_W));
+    end else if (pay_valid && pay_ready) begin
+      beats_left_q <= beats_left_q - (PAY_BEAT_W + 1)'(1);
+    end
+  end
+
+  a_pay_valid_known :
+  assert property (!$isunknown(pay_valid));
+
+  a_pay_known :
+  assert property (pay_valid |-> !$isunknown({pay_data, pay_last}));
+
+  a_pay_hold :
+  assert property (pay_valid && !pay_ready |=> pay_valid && $stable(pay_data) && $stable(pay_last));
+
+  // A stream starts with its result, and only for a UCI decode that was not cancelled
+  a_pay_with_result :
+  assert property (res_load |=> pay_valid == $past(uci && (status != DEC_CANCELLED)));
+
+  a_pay_owed :
+  assert property (pay_valid |-> beats_left_q != '0);
+
+  a_pay_last :
+  assert property (pay_valid |-> pay_last == (beats_left_q == (PAY_BEAT_W + 1)'(1)));
+
+  a_pay_end :
+  assert property (pay_valid && pay_ready && pay_last |=> !pay_valid);
+
+  a_pay_tail_zero :
+  assert property (pay_valid && pay_last |-> (pay_data >> tail_bits_q) == '0);
+
+  // A payload not yet taken holds the next result
+  a_pay_holds_slot :
+  assert property (pay_valid |-> !res_load);
+
+  c_pay_stall :
+  cover property (pay_valid && !pay_ready);
+
+  c_pay_multi :
+  cover property (pay_valid && pay_ready && !pay_last);
+
+  c_pay_overlap :
+  cover property (pay_valid && start);
 
 endmodule

@@ -6,26 +6,44 @@ module ksc_core_path_chk
   import ksc_pkg::*;
   import ksc_core_pkg::*;
 (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic                                    init,
-    input logic                                    node_valid,
-    input logic                                    c1_fire,
-    input logic                                    c1_sched,
-    input logic                                    commit,
-    input logic                                    add_now,
-    input logic                                    offset_wait,
-    input logic                                    done,
-    input logic                                    stage_a,
-    input logic        [LIST_SIZE-1:0]             live,
-    input metric_t     [LIST_SIZE-1:0]             metric,
-    input metric_t     [LIST_SIZE-1:0]             room,
-    input metric_t     [LIST_SIZE-1:0]             penalty0,
-    input metric_t     [LIST_SIZE-1:0]             penalty1,
-    input logic        [LIST_SIZE-1:0]             new_live,
-    input logic        [LIST_SIZE-1:0][PATH_W-1:0] new_parent,
-    input logic        [LIST_SIZE-1:0][ CANDS-1:0] new_take,
-    input metric_abs_t                             offset
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       init,
+    input logic                                       node_valid,
+    input logic                                       c1_fire,
+    input logic                                       c1_sched,
+    input logic                                       commit,
+    input logic                                       add_now,
+    input logic                                       offset_wait,
+    input logic                                       done,
+    input logic                                       stage_a,
+    input logic        [LIST_SIZE-1:0]                live,
+    input metric_t     [LIST_SIZE-1:0]                metric,
+    input metric_t     [LIST_SIZE-1:0]                room,
+    input metric_t     [LIST_SIZE-1:0]                penalty0,
+    input metric_t     [LIST_SIZE-1:0]                penalty1,
+    input logic        [LIST_SIZE-1:0]                new_live,
+    input logic        [LIST_SIZE-1:0][   PATH_W-1:0] new_parent,
+    input logic        [LIST_SIZE-1:0][    CANDS-1:0] new_take,
+    input metric_abs_t                                offset,
+    input logic        [  N_LOG_W-1:0]                n_log,
+    input logic                                       rotate,
+    input logic        [  N_LOG_W-1:0]                rotate_stage,
+    input logic        [LIST_SIZE-1:0][   PATH_W-1:0] stage_a_parent,
+    input logic                                       stage_a_end,
+    input node_e                                      end_kind,
+    input logic        [  N_LOG_W-1:0]                end_stage,
+    input logic        [LIST_SIZE-1:0][NODE_BITS-1:0] end_word,
+    input logic        [LIST_SIZE-1:0][ PC_REG_W-1:0] parity_reg,
+    input logic                                       pc_leaf,
+    input logic        [LIST_SIZE-1:0][    SUM_W-1:0] neg_sum,
+    input logic        [LIST_SIZE-1:0][    SUM_W-1:0] pos_sum,
+    input metric_t     [LIST_SIZE-1:0]                zero_pen,
+    input logic                                       zero_add,
+    input logic        [LIST_SIZE-1:0][   METRIC_W:0] zero_total,
+    input logic                                       bits_end,
+    input logic        [LIST_SIZE-1:0]                bits_live,
+    input logic        [LIST_SIZE-1:0][ UCI_BITS-1:0] decided
 );
 
   default clocking cb @(posedge clk);
@@ -176,5 +194,210 @@ module ksc_core_path_chk
 
   a_done_pulse :
   assert property (done |=> !done);
+
+  // ==========================================================================
+  // Parity-check register
+  // ==========================================================================
+
+  // Bit-serial reference: per leaf, rotate once, then y0 takes the leaf's bit. A parity-check
+  // leaf's bit is y0 after its rotation.
+  function automatic logic [PC_REG_W-1:0] leaf_step(input logic [PC_REG_W-1:0] y, input logic u);
+    logic [PC_REG_W-1:0] turned;
+    turned    = {y[0], y[PC_REG_W-1:1]};
+    turned[0] = turned[0] ^ u;
+    return turned;
+  endfunction
+
+  // u bits of a node from its codeword, by the butterflies of the polar transform
+  function automatic logic [NODE_BITS-1:0] node_u(input logic [NODE_BITS-1:0] word, input int size);
+    logic [NODE_BITS-1:0] u;
+    u = '0;
+    for (int i = 0; i < size; i++) u[i] = word[i];
+    for (int span = 1; span < size; span = span * 2) begin
+      for (int i = 0; i < size; i++) begin
+        if ((i % (2 * span)) < span) u[i] = u[i] ^ u[i+span];
+      end
+    end
+    return u;
+  endfunction
+
+  logic [LIST_SIZE-1:0][PC_REG_W-1:0] reference_q;
+  logic [LIST_SIZE-1:0]               reference_bit;
+
+  always_comb begin
+    for (int l = 0; l < LIST_SIZE; l++) reference_bit[l] = reference_q[l][1];
+  end
+
+  always_ff @(posedge clk) begin
+    if (init) begin
+      reference_q <= '0;
+    end else if (stage_a) begin
+      for (int t = 0; t < LIST_SIZE; t++) begin
+        logic [PC_REG_W-1:0] y;
+        logic [NODE_BITS-1:0] u;
+        int size;
+        y    = reference_q[stage_a_parent[t]];
+        size = 1 << end_stage;
+        if (stage_a_end) begin
+          case (end_kind)
+            NODE_PC: y = leaf_step(y, y[1]);
+            NODE_REP: begin
+              for (int i = 0; i < size - 1; i++) y = leaf_step(y, 1'b0);
+              y = leaf_step(y, end_word[t][0]);
+            end
+            default: begin
+              u = node_u(end_word[t], size);
+              for (int i = 0; i < size; i++) y = leaf_step(y, u[i]);
+            end
+          endcase
+        end
+        reference_q[t] <= y;
+      end
+    end else if (rotate) begin
+      for (int l = 0; l < LIST_SIZE; l++) begin
+        logic [PC_REG_W-1:0] y;
+        y = reference_q[l];
+        for (int i = 0; i < (1 << rotate_stage); i++) y = leaf_step(y, 1'b0);
+        reference_q[l] <= y;
+      end
+    end
+  end
+
+  a_pc_register :
+  assert property (loaded_q |-> parity_reg == reference_q);
+
+  // A parity-check leaf is charged |alpha| when alpha's sign disagrees with its bit
+  logic [LIST_SIZE-1:0] pc_bit_q;
+  logic [LIST_SIZE-1:0][SUM_W-1:0] pc_charge_q;
+  logic pc_check_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pc_check_q <= 1'b0;
+    end else begin
+      pc_check_q <= pc_leaf;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pc_leaf) begin
+      pc_bit_q <= reference_bit;
+      for (int l = 0; l < LIST_SIZE; l++) begin
+        pc_charge_q[l] <= reference_bit[l] ? pos_sum[l] : neg_sum[l];
+      end
+    end
+  end
+
+  logic pc_charged;
+
+  always_comb begin
+    pc_charged = 1'b1;
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      if (live[l] && (32'(zero_pen[l]) != ((32'(pc_charge_q[l]) > METRIC_MAX) ? METRIC_MAX :
+                                            32'(pc_charge_q[l])))) begin
+        pc_charged = 1'b0;
+      end
+    end
+  end
+
+  a_pc_charge :
+  assert property (pc_check_q |-> pc_charged);
+
+  a_pc_leaf_alone :
+  assert property (pc_leaf |=> !rotate && !commit && !c1_fire);
+
+  c_pc_leaf_one :
+  cover property (pc_check_q && (pc_bit_q != '0));
+
+  // ==========================================================================
+  // Rate-0 and parity-check metric update
+  // ==========================================================================
+
+  // Each live metric becomes its saturated sum less the smallest saturated sum
+  function automatic int saturated(input logic [METRIC_W:0] total);
+    return (int'(total) > METRIC_MAX) ? METRIC_MAX : int'(total);
+  endfunction
+
+  logic [LIST_SIZE-1:0]             zero_live_q;
+  logic [LIST_SIZE-1:0][METRIC_W:0] zero_total_q;
+  logic                             zero_check_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      zero_check_q <= 1'b0;
+    end else begin
+      zero_check_q <= zero_add;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (zero_add) begin
+      zero_live_q  <= live;
+      zero_total_q <= zero_total;
+    end
+  end
+
+  logic zero_rebased;
+
+  always_comb begin
+    int least;
+    least = METRIC_MAX;
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      if (zero_live_q[l] && (saturated(zero_total_q[l]) < least))
+        least = saturated(zero_total_q[l]);
+    end
+    zero_rebased = 1'b1;
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      if (zero_live_q[l] && (int'(metric[l]) != saturated(zero_total_q[l]) - least)) begin
+        zero_rebased = 1'b0;
+      end
+    end
+  end
+
+  a_zero_rebased :
+  assert property (zero_check_q |-> zero_rebased);
+
+  // ==========================================================================
+  // Distinct paths
+  // ==========================================================================
+
+  // At every node end the live paths hold different decided bits, because frozen and
+  // parity-check bits follow from them
+  logic                 distinct_check_q;
+  logic [LIST_SIZE-1:0] distinct_live_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      distinct_check_q <= 1'b0;
+    end else begin
+      distinct_check_q <= bits_end;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bits_end) distinct_live_q <= bits_live;
+  end
+
+  logic histories_differ;
+
+  always_comb begin
+    histories_differ = 1'b1;
+    for (int t = 0; t < LIST_SIZE; t++) begin
+      for (int u = t + 1; u < LIST_SIZE; u++) begin
+        if (distinct_live_q[t] && distinct_live_q[u] && (decided[t] == decided[u])) begin
+          histories_differ = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_histories_differ :
+  assert property (distinct_check_q |-> histories_differ);
+
+  c_full_length :
+  cover property (commit && (n_log == N_LOG_W'(N_LOG_MAX)));
+
+  c_full_length_distinct :
+  cover property (distinct_check_q && (n_log == N_LOG_W'(N_LOG_MAX)) && (distinct_live_q == '1));
 
 endmodule
