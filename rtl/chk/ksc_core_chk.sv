@@ -153,9 +153,8 @@ module ksc_core_chk
       beats_left_q <= '0;
       tail_bits_q  <= '0;
     end else if (res_load && uci && (status != DEC_CANCELLED)) begin
-      beats_left_q <= (PAY_BEAT_W + 1)'((payload_bits + K_W'(AXI_DATA_W - 1)) / K_W'(AXI_DATA_W));
-      tail_bits_q  <= payload_bits - K_W'(AXI_DATA_W) *
-          ((payload_bits - K_W'(1)) / K_W'(AXI_DATA_W));
+      beats_left_q <= (PAY_BEAT_W + 1)'((int'(payload_bits) + AXI_DATA_W - 1) / AXI_DATA_W);
+      tail_bits_q  <= K_W'(int'(payload_bits) - AXI_DATA_W * ((int'(payload_bits) - 1) / AXI_DATA_W));
     end else if (pay_valid && pay_ready) begin
       beats_left_q <= beats_left_q - (PAY_BEAT_W + 1)'(1);
     end
