@@ -384,7 +384,7 @@ module ksc_core
     end
   end
 
-  // Parity bits that share the last beat are masked
+  // CRC bits that share the last beat are masked
   always_comb begin
     for (int i = 0; i < AXI_DATA_W; i++) begin
       pay_mask[i] = (pay_left_q != '0) || (pay_tail_q == '0) || (PAY_LANE_W'(i) < pay_tail_q);
