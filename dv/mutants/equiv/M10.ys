@@ -1,7 +1,7 @@
 # ----------------------------------------------------------------------------
 # M10.ys : mutant M10 against the unmutated path manager
 # ----------------------------------------------------------------------------
-# node_info_bits is K_W = 8 bits wide, so the narrower cast keeps its value and the sum is still
+# node_info_bits never exceeds 8, so the narrower cast keeps its value and the sum is still
 # formed at the width of its widest operand. The selection and partial-sum submodules are read
 # from the same files on both sides and kept as black boxes, so the proof covers the path
 # manager's own logic, which holds the mutated line. Every signal is matched by name, the cells
@@ -10,7 +10,7 @@
 # than eqy's partitions on this block.
 
 # gold, the unchanged sources
-read_slang rtl/pkg/ksc_pkg.sv rtl/pkg/ksc_tables_pkg.sv rtl/core/ksc_core_pkg.sv rtl/core/ksc_core_ctl_if.sv rtl/core/ksc_core_node_if.sv rtl/core/ksc_core_path_if.sv rtl/core/ksc_core_bits_if.sv rtl/core/ksc_core_info_if.sv rtl/core/ksc_core_final_if.sv rtl/core/ksc_core_select.sv rtl/core/ksc_core_psum.sv rtl/core/ksc_path_mgr.sv dv/mutants/equiv/ksc_path_mgr_flat.sv --blackboxed-module ksc_core_select --blackboxed-module ksc_core_psum --unroll-limit=100000 --top ksc_path_mgr_flat
+read_slang rtl/pkg/ksc_pkg.sv rtl/pkg/ksc_tables_pkg.sv rtl/core/ksc_core_pkg.sv rtl/core/ksc_core_ctl_if.sv rtl/core/ksc_core_node_if.sv rtl/core/ksc_core_path_if.sv rtl/core/ksc_core_bits_if.sv rtl/core/ksc_core_info_if.sv rtl/core/ksc_core_final_if.sv rtl/core/ksc_core_select.sv rtl/core/ksc_core_psum.sv rtl/core/ksc_core_uci_path.sv rtl/core/ksc_path_mgr.sv dv/mutants/equiv/ksc_path_mgr_flat.sv --blackboxed-module ksc_core_select --blackboxed-module ksc_core_psum --unroll-limit=100000 --top ksc_path_mgr_flat
 prep -flatten -top ksc_path_mgr_flat
 setundef -undriven -undef
 rename ksc_path_mgr_flat gold
@@ -18,7 +18,7 @@ write_rtlil gold.il
 design -reset
 
 # gate, the row's tree
-read_slang mutant/rtl/pkg/ksc_pkg.sv mutant/rtl/pkg/ksc_tables_pkg.sv mutant/rtl/core/ksc_core_pkg.sv mutant/rtl/core/ksc_core_ctl_if.sv mutant/rtl/core/ksc_core_node_if.sv mutant/rtl/core/ksc_core_path_if.sv mutant/rtl/core/ksc_core_bits_if.sv mutant/rtl/core/ksc_core_info_if.sv mutant/rtl/core/ksc_core_final_if.sv mutant/rtl/core/ksc_core_select.sv mutant/rtl/core/ksc_core_psum.sv mutant/rtl/core/ksc_path_mgr.sv dv/mutants/equiv/ksc_path_mgr_flat.sv --blackboxed-module ksc_core_select --blackboxed-module ksc_core_psum --unroll-limit=100000 --top ksc_path_mgr_flat
+read_slang mutant/rtl/pkg/ksc_pkg.sv mutant/rtl/pkg/ksc_tables_pkg.sv mutant/rtl/core/ksc_core_pkg.sv mutant/rtl/core/ksc_core_ctl_if.sv mutant/rtl/core/ksc_core_node_if.sv mutant/rtl/core/ksc_core_path_if.sv mutant/rtl/core/ksc_core_bits_if.sv mutant/rtl/core/ksc_core_info_if.sv mutant/rtl/core/ksc_core_final_if.sv mutant/rtl/core/ksc_core_select.sv mutant/rtl/core/ksc_core_psum.sv mutant/rtl/core/ksc_core_uci_path.sv mutant/rtl/core/ksc_path_mgr.sv dv/mutants/equiv/ksc_path_mgr_flat.sv --blackboxed-module ksc_core_select --blackboxed-module ksc_core_psum --unroll-limit=100000 --top ksc_path_mgr_flat
 prep -flatten -top ksc_path_mgr_flat
 setundef -undriven -undef
 rename ksc_path_mgr_flat gate
