@@ -96,9 +96,9 @@ module ksc_core_crc_chk
   a_uci_remainder :
   assert property (loaded_q && uci |-> remainder == reference_q);
 
-  // UCI never fails a path early
+  // UCI never fails a path. The flags of the previous decode are cleared by init.
   a_uci_no_failure :
-  assert property (loaded_q && uci |-> failed == '0);
+  assert property (loaded_q && uci && !init |-> failed == '0);
 
   // ==========================================================================
   // UCI survivor
