@@ -132,19 +132,18 @@ package ksc_core_pkg;
 
   // Parity-check register after amount rotations, amount below PC_REG_W. One rotation moves
   // y1 to y0 and y0 to y4.
-  function automatic logic [PC_REG_W-1:0] pc_rotate(input logic [PC_REG_W-1:0] y, input int amount);
-    logic [PC_REG_W-1:0] result;
-    for (int j = 0; j < PC_REG_W; j++) result[j] = y[(j+amount)%PC_REG_W];
-    return result;
+  function automatic logic [PC_REG_W-1:0] pc_rotate(input logic [PC_REG_W-1:0] y,
+                                                    input logic [2:0] amount);
+    return PC_REG_W'({y, y} >> amount);
   endfunction
 
   // Rotations of a node of 2^stage leaves, 2^stage mod 5, from the stage's two low bits
-  function automatic int pc_turns(input logic [1:0] stage);
+  function automatic logic [2:0] pc_turns(input logic [1:0] stage);
     case (stage)
-      2'd0:    return 1;
-      2'd1:    return 2;
-      2'd2:    return 4;
-      default: return 3;
+      2'd0:    return 3'd1;
+      2'd1:    return 3'd2;
+      2'd2:    return 3'd4;
+      default: return 3'd3;
     endcase
   endfunction
 
