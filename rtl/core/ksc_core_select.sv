@@ -23,40 +23,116 @@ module ksc_core_select
     output metric_t                             min_metric
 );
 
+  localparam int TOTAL_W = METRIC_W + 1;
+
   // ==========================================================================
-  // Cycle one: candidate metrics, ranks and survivors
+  // Sum arithmetic
   // ==========================================================================
 
-  // Compares run on the unsaturated sums, because sat(x) <= sat(y) exactly when x <= y or y
-  // saturates. Ties go to the lower candidate.
-  logic    [CANDS-1:0][METRIC_W:0] total;
-  logic    [CANDS-1:0]             full;
-  metric_t [CANDS-1:0]             cand;
-  logic    [CANDS-1:0]             exists;
-  logic    [CANDS-1:0][ CANDS-1:0] outranks;
-  logic    [CANDS-1:0]             survive;
-  logic    [CANDS-1:0]             best;
+  // Carry out of left + right + carry_in as a parallel-prefix tree
+  function automatic logic carry_out(input logic [TOTAL_W-1:0] left,
+                                     input logic [TOTAL_W-1:0] right, input logic carry_in);
+    logic [TOTAL_W-1:0] generate_bits;
+    logic [TOTAL_W-1:0] propagate_bits;
+    generate_bits    = left & right;
+    propagate_bits   = left ^ right;
+    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
+    for (int span = 1; span < TOTAL_W; span = span * 2) begin
+      logic [TOTAL_W-1:0] generate_next;
+      logic [TOTAL_W-1:0] propagate_next;
+      generate_next  = generate_bits;
+      propagate_next = propagate_bits;
+      for (int i = span; i < TOTAL_W; i++) begin
+        generate_next[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-span]);
+        propagate_next[i] = propagate_bits[i] & propagate_bits[i-span];
+      end
+      generate_bits  = generate_next;
+      propagate_bits = propagate_next;
+    end
+    return generate_bits[TOTAL_W-1];
+  endfunction
 
-  // Candidate sums, split penalty selected behind the adders
+  // left + left_penalty <= right + right_penalty, from the sign of the four-operand difference.
+  // Two carry-save layers reduce right + right_penalty + ~left + ~left_penalty + 2 to a sum and
+  // a carry word, so that one carry chain decides the compare. The two constant ones enter in the
+  // free low bits of the carry words.
+  function automatic logic sum_at_most(input metric_t left, input metric_t left_penalty,
+                                       input metric_t right, input metric_t right_penalty);
+    metric_t               first_sum;
+    logic    [TOTAL_W-1:0] first_carry;
+    logic    [TOTAL_W-1:0] second_sum;
+    logic    [TOTAL_W-1:0] second_carry;
+    first_sum = right ^ right_penalty ^ ~left;
+    first_carry = {(right & right_penalty) | (right & ~left) | (right_penalty & ~left), 1'b1};
+    second_sum = {first_carry[METRIC_W], first_sum ^ first_carry[METRIC_W-1:0] ^ ~left_penalty};
+    second_carry = {
+      (first_sum & first_carry[METRIC_W-1:0]) | (first_sum & ~left_penalty) |
+          (first_carry[METRIC_W-1:0] & ~left_penalty),
+      1'b1
+    };
+    return carry_out(second_sum, second_carry, 1'b0);
+  endfunction
+
+  // metric + penalty >= METRIC_MAX, the carry out of metric + penalty + 1
+  function automatic logic sum_full(input metric_t value, input metric_t penalty);
+    return carry_out({1'b1, value}, {1'b0, penalty}, 1'b1);
+  endfunction
+
+  // ==========================================================================
+  // Cycle one: compares, ranks and survivors
+  // ==========================================================================
+
+  // Candidate c < d outranks d when sat(t_c) <= sat(t_d), that is when t_c <= t_d or t_d
+  // saturates, and d outranks c otherwise, so one compare serves both. The compares read the
+  // metrics and penalties directly, because a sum formed ahead of them would put a second carry
+  // chain and its fan-out of 15 compares into this cycle.
+  metric_t [CANDS-1:0]            penalty;
+  logic    [CANDS-1:0]            full;
+  metric_t [CANDS-1:0]            cand;
+  logic    [CANDS-1:0]            exists;
+  logic    [CANDS-1:0][CANDS-1:0] at_most;
+  logic    [CANDS-1:0][CANDS-1:0] outranks;
+  logic    [CANDS-1:0]            survive;
+  logic    [CANDS-1:0]            best;
+
+  // Candidate penalties
   always_comb begin
     for (int l = 0; l < LIST_SIZE; l++) begin
-      logic [METRIC_W:0] first_total;
-      logic [METRIC_W:0] next_total;
-      first_total   = prefix_add(metric[l], first_penalty1[l]);
-      next_total    = prefix_add(metric[l], penalty1[l]);
-      total[2*l]    = prefix_add(metric[l], penalty0[l]);
-      total[2*l+1]  = scheduled[l] ? next_total : first_total;
-      exists[2*l]   = live[l];
-      exists[2*l+1] = live[l];
+      penalty[2*l]   = penalty0[l];
+      penalty[2*l+1] = scheduled[l] ? penalty1[l] : first_penalty1[l];
+      exists[2*l]    = live[l];
+      exists[2*l+1]  = live[l];
     end
+  end
+
+  // Saturated candidate metrics, for cycle two only
+  always_comb begin
     for (int c = 0; c < CANDS; c++) begin
-      full[c] = total[c] >= (METRIC_W + 1)'(METRIC_MAX);
-      cand[c] = full[c] ? metric_t'(METRIC_MAX) : total[c][METRIC_W-1:0];
+      full[c] = sum_full(metric[c/2], penalty[c]);
+      cand[c] = full[c] ? metric_t'(METRIC_MAX) : metric_t'(prefix_add(metric[c/2], penalty[c]));
     end
+  end
+
+  // Pairwise compares. The two candidates of one path differ by their penalties alone.
+  always_comb begin
+    at_most = '0;
+    for (int c = 0; c < CANDS; c++) begin
+      for (int d = c + 1; d < CANDS; d++) begin
+        if (c / 2 == d / 2) begin
+          at_most[c][d] = prefix_ge({1'b0, penalty[d]}, {1'b0, penalty[c]}) || full[d];
+        end else begin
+          at_most[c][d] = sum_at_most(metric[c/2], penalty[c], metric[d/2], penalty[d]) || full[d];
+        end
+      end
+    end
+  end
+
+  // Ranks, ties to the lower candidate
+  always_comb begin
     for (int c = 0; c < CANDS; c++) begin
       for (int d = 0; d < CANDS; d++) begin
-        if (c < d) outranks[c][d] = exists[c] && ((total[c] <= total[d]) || full[d]);
-        else if (c > d) outranks[c][d] = exists[c] && (total[c] < total[d]) && !full[c];
+        if (c < d) outranks[c][d] = exists[c] && at_most[c][d];
+        else if (c > d) outranks[c][d] = exists[c] && !at_most[d][c];
         else outranks[c][d] = 1'b0;
       end
     end
