@@ -78,16 +78,32 @@ module ksc_core
   // K and A follow from the frozen mask and the info entries, so neither is kept.
   assign code_param = code_data_q[$bits(code_param_t)-1:0];
 
+  // Parameters of the buffered job. The group and context indices select a cancel flag and the
+  // gate settings in every cycle, so these registers are reset.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      group_next_q     <= '0;
+      dtype_next_q     <= '0;
+      ctx_next_q       <= '0;
+      n_log_next_q     <= '0;
+      rnti_mask_next_q <= '0;
+      crc_seed_next_q  <= '0;
+    end else if (code_valid_q && (code_kind_q == CODE_PARAM)) begin
+      group_next_q     <= code_param.group;
+      dtype_next_q     <= code_param.dtype;
+      ctx_next_q       <= code_param.ctx;
+      n_log_next_q     <= code_param.n_log;
+      rnti_mask_next_q <= code_param.rnti_mask;
+      crc_seed_next_q  <= code_param.crc_seed;
+    end
+  end
+
+  // Code tables. A job writes every entry that its decode reads before its start, so they have
+  // no reset.
   always_ff @(posedge clk) begin
     if (code_valid_q) begin
       case (code_kind_q)
         CODE_PARAM: begin
-          group_next_q     <= code_param.group;
-          dtype_next_q     <= code_param.dtype;
-          ctx_next_q       <= code_param.ctx;
-          n_log_next_q     <= code_param.n_log;
-          rnti_mask_next_q <= code_param.rnti_mask;
-          crc_seed_next_q  <= code_param.crc_seed;
           // The last row has entries beyond K_MAX, which no info word writes
           for (int k = INFO_WORDS * INFO_PER_WORD; k < INFO_ROWS * NODE_BITS; k++) begin
             info_next_q[k/NODE_BITS][k%NODE_BITS] <= '0;
@@ -192,14 +208,25 @@ module ksc_core
   end
 
   always_ff @(posedge clk) begin
-    if (start) begin
+    if (!rst_n) begin
+      n_log_q     <= '0;
+      pbch_q      <= 1'b0;
+      ctx_q       <= '0;
+      rnti_mask_q <= '0;
+      crc_seed_q  <= '0;
+    end else if (start) begin
       n_log_q     <= n_log_next_q;
       pbch_q      <= dtype_next_q == DTYPE_W'(DESC_PBCH);
       ctx_q       <= ctx_next_q;
       rnti_mask_q <= rnti_mask_next_q;
       crc_seed_q  <= crc_seed_next_q;
-      frozen_q    <= frozen_next_q;
-      info_q      <= info_next_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      frozen_q <= frozen_next_q;
+      info_q   <= info_next_q;
     end
   end
 

@@ -151,18 +151,20 @@ module ksc_core_select
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid_q <= 1'b0;
+      valid_q   <= 1'b0;
+      survive_q <= '0;
+      best_q    <= '0;
     end else begin
       valid_q <= start;
+      if (start) begin
+        survive_q <= survive;
+        best_q    <= best;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (start) begin
-      cand_q    <= cand;
-      survive_q <= survive;
-      best_q    <= best;
-    end
+    if (start) cand_q <= cand;
   end
 
   // ==========================================================================
