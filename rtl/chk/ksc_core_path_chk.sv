@@ -112,6 +112,66 @@ module ksc_core_path_chk
   ) * 2));
 
   // ==========================================================================
+  // Selection
+  // ==========================================================================
+
+  // Survivors and rebased metrics by the rank rule, from saturated candidate metrics
+  metric_t [CANDS-1:0] expect_cand;
+  logic    [CANDS-1:0] expect_survive;
+  metric_t             expect_min;
+
+  always_comb begin
+    expect_min = metric_t'(METRIC_MAX);
+    for (int c = 0; c < CANDS; c++) begin
+      expect_cand[c] = metric_add(metric[c/2], (c % 2 == 0) ? penalty0[c/2] : penalty1[c/2]);
+    end
+    for (int d = 0; d < CANDS; d++) begin
+      int rank;
+      rank = 0;
+      for (int c = 0; c < CANDS; c++) begin
+        if (live[c/2] && (c != d) && ((expect_cand[c] < expect_cand[d]) ||
+                                      ((expect_cand[c] == expect_cand[d]) && (c < d)))) begin
+          rank++;
+        end
+      end
+      expect_survive[d] = live[d/2] && (rank < LIST_SIZE);
+      if (expect_survive[d] && (expect_cand[d] < expect_min)) expect_min = expect_cand[d];
+    end
+  end
+
+  metric_t [CANDS-1:0] expect_cand_q;
+  logic    [CANDS-1:0] expect_survive_q;
+  metric_t             expect_min_q;
+
+  always_ff @(posedge clk) begin
+    if (c1_fire) begin
+      expect_cand_q    <= expect_cand;
+      expect_survive_q <= expect_survive;
+      expect_min_q     <= expect_min;
+    end
+  end
+
+  logic    [    CANDS-1:0] taken;
+  metric_t [LIST_SIZE-1:0] expect_metric;
+
+  always_comb begin
+    taken = '0;
+    for (int t = 0; t < LIST_SIZE; t++) begin
+      taken            = taken | new_take[t];
+      expect_metric[t] = '0;
+      for (int c = 0; c < CANDS; c++) begin
+        if (new_take[t][c]) expect_metric[t] = expect_cand_q[c] - expect_min_q;
+      end
+    end
+  end
+
+  a_survivors :
+  assert property (commit |-> taken == expect_survive_q);
+
+  a_new_metrics :
+  assert property (commit |=> metric == $past(expect_metric));
+
+  // ==========================================================================
   // Metrics
   // ==========================================================================
 
