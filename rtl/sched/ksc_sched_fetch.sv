@@ -162,20 +162,32 @@ module ksc_sched_fetch
   // Round-robin pick and read address
   // ==========================================================================
 
-  logic [NUM_CARRIERS-1:0] eligible;
-  logic [NUM_CARRIERS-1:0] issue;
-  logic [   CARRIER_W-1:0] issue_ring;
-  logic                    issue_any;
-  logic [   CARRIER_W-1:0] last_q;
-  logic                    ar_valid_q;
-  logic [   CARRIER_W-1:0] ar_ring_q;
-  logic [  AXI_ADDR_W-1:0] ar_addr_q;
-  logic [     BEATS_W-1:0] ar_beats_q;
+  localparam int CAP_LEVELS = 1 << CAP_W;
 
-  // The cap is checked again here because a lowered CARRIER_CAP reaches beats_q two cycles late
+  logic [NUM_CARRIERS-1:0][  CAP_LEVELS-1:0] fits;
+  logic [NUM_CARRIERS-1:0]                   room;
+  logic [NUM_CARRIERS-1:0]                   eligible;
+  logic [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] ahead;
+  logic [NUM_CARRIERS-1:0]                   issue;
+  logic [   CARRIER_W-1:0]                   issue_ring;
+  logic                                      issue_any;
+  logic [   CARRIER_W-1:0]                   last_q;
+  logic                                      ar_valid_q;
+  logic [   CARRIER_W-1:0]                   ar_ring_q;
+  logic [  AXI_ADDR_W-1:0]                   ar_addr_q;
+  logic [     BEATS_W-1:0]                   ar_beats_q;
+
+  // The cap is checked again here because a lowered CARRIER_CAP reaches beats_q two cycles late.
+  // The sum of held and sized entries is compared with every cap value from registers alone, and
+  // the live cap only selects the answer, to keep the comparison off the issue path.
   always_comb begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
-      eligible[c] = (beats_q[c] != '0) && !lock_q[c] && ((held_q[c] + HELD_W'(beats_q[c])) <= cap);
+      for (int level = 0; level < CAP_LEVELS; level++) begin
+        fits[c][level] = (held_q[c] + HELD_W'(beats_q[c])) <=
+            ((level > CARRIER_CAP_MAX) ? HELD_W'(CARRIER_CAP_MAX) : HELD_W'(level));
+      end
+      room[c] = fits[c][ring.carrier_cap];
+      eligible[c] = (beats_q[c] != '0) && !lock_q[c] && room[c];
     end
 
     // Sizes taken with ENABLE high are not used in the cycle in which ENABLE falls
@@ -185,18 +197,25 @@ module ksc_sched_fetch
     end
   end
 
+  // Rotation order after the last ring served, from last_q alone
   always_comb begin
-    issue      = '0;
-    issue_ring = '0;
-    issue_any  = 1'b0;
-    for (int step = 1; step <= NUM_CARRIERS; step++) begin
-      logic [CARRIER_W-1:0] c;
-      c = last_q + CARRIER_W'(step);
-      if (eligible[c] && !issue_any) begin
-        issue[c]   = 1'b1;
-        issue_ring = c;
-        issue_any  = 1'b1;
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int other = 0; other < NUM_CARRIERS; other++) begin
+        logic [CARRIER_W-1:0] rank_c;
+        logic [CARRIER_W-1:0] rank_other;
+        rank_c = CARRIER_W'(c) - last_q - 1'b1;
+        rank_other = CARRIER_W'(other) - last_q - 1'b1;
+        ahead[c][other] = rank_other < rank_c;
       end
+    end
+  end
+
+  always_comb begin
+    issue_any  = eligible != '0;
+    issue_ring = '0;
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      issue[c] = eligible[c] && ((eligible & ahead[c]) == '0);
+      if (issue[c]) issue_ring = issue_ring | CARRIER_W'(c);
     end
   end
 
@@ -214,11 +233,26 @@ module ksc_sched_fetch
     end
   end
 
+  // One-hot select, since issue has at most one bit set
+  logic [AXI_ADDR_W-1:0] issue_addr;
+  logic [   BEATS_W-1:0] issue_beats;
+
+  always_comb begin
+    issue_addr  = '0;
+    issue_beats = '0;
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      if (issue[c]) begin
+        issue_addr  = issue_addr | addr_q[c];
+        issue_beats = issue_beats | beats_q[c];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (issue_any) begin
       ar_ring_q  <= issue_ring;
-      ar_addr_q  <= addr_q[issue_ring];
-      ar_beats_q <= beats_q[issue_ring];
+      ar_addr_q  <= issue_addr;
+      ar_beats_q <= issue_beats;
     end
   end
 
@@ -293,6 +327,25 @@ module ksc_sched_fetch
     end
   end
 
+  // Both outcomes of an issue are formed ahead, so that issue only selects
+  logic [NUM_CARRIERS-1:0][     HELD_W-1:0] held_kept;
+  logic [NUM_CARRIERS-1:0][     HELD_W-1:0] held_taken;
+  logic [NUM_CARRIERS-1:0][BURST_CNT_W-1:0] out_kept;
+  logic [NUM_CARRIERS-1:0][BURST_CNT_W-1:0] out_taken;
+  logic [NUM_CARRIERS-1:0][ RING_IDX_W-1:0] fptr_taken;
+  logic [BURST_CNT_W-1:0]                   total_kept;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      held_kept[c]  = held_q[c] - HELD_W'(freed[c]);
+      held_taken[c] = held_kept[c] + HELD_W'(beats_q[c]);
+      out_kept[c]   = out_ring_q[c] - BURST_CNT_W'(ended[c]);
+      out_taken[c]  = out_kept[c] + 1'b1;
+      fptr_taken[c] = fptr_q[c] + RING_IDX_W'(beats_q[c]);
+    end
+    total_kept = out_total_q - BURST_CNT_W'(r_end);
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fptr_q      <= '0;
@@ -305,15 +358,15 @@ module ksc_sched_fetch
     end else begin
       reset_q     <= ring.ring_reset;
       lock_q      <= issue | ring.ring_reset | reset_q;
-      out_total_q <= out_total_q + BURST_CNT_W'(issue_any) - BURST_CNT_W'(r_end);
+      out_total_q <= issue_any ? total_kept + 1'b1 : total_kept;
       for (int c = 0; c < NUM_CARRIERS; c++) begin
-        held_q[c]     <= held_q[c] + (issue[c] ? HELD_W'(beats_q[c]) : '0) - HELD_W'(freed[c]);
-        out_ring_q[c] <= out_ring_q[c] + BURST_CNT_W'(issue[c]) - BURST_CNT_W'(ended[c]);
+        held_q[c]     <= issue[c] ? held_taken[c] : held_kept[c];
+        out_ring_q[c] <= issue[c] ? out_taken[c] : out_kept[c];
         if (ring.ring_reset[c]) begin
           fptr_q[c] <= '0;
           cons_q[c] <= '0;
         end else begin
-          if (issue[c]) fptr_q[c] <= fptr_q[c] + RING_IDX_W'(beats_q[c]);
+          if (issue[c]) fptr_q[c] <= fptr_taken[c];
           if (arrived[c]) cons_q[c] <= cons_q[c] + 1'b1;
         end
       end
