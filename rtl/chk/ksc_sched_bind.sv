@@ -21,6 +21,7 @@ bind ksc_sched ksc_sched_chk #(
     .size_log(ring.size_log),
     .carrier_cap(ring.carrier_cap),
     .held(u_fetch.held_q),
+    .room(u_fetch.room),
     .issue(u_fetch.issue),
     .beats(u_fetch.beats_q),
     .enable(ring.enable),

@@ -30,6 +30,7 @@ module ksc_sched_chk
     input logic [NUM_CARRIERS-1:0][RING_LOG_W-1:0] size_log,
     input logic [       CAP_W-1:0]                 carrier_cap,
     input logic [NUM_CARRIERS-1:0][    HELD_W-1:0] held,
+    input logic [NUM_CARRIERS-1:0]                 room,
     input logic [NUM_CARRIERS-1:0]                 issue,
     input logic [NUM_CARRIERS-1:0][   BEATS_W-1:0] beats,
     input logic                                    enable,
@@ -182,7 +183,18 @@ module ksc_sched_chk
     end
   end
 
+  logic [HELD_W-1:0] cap_level;
+
+  assign cap_level = (carrier_cap > CAP_W'(CARRIER_CAP_MAX)) ? HELD_W'(CARRIER_CAP_MAX) :
+      HELD_W'(carrier_cap);
+
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
+    // The room flag must match the rule in both directions, so that it neither lets a burst
+    // past the cap nor holds back one that fits
+    a_room_exact :
+    assert property (@(posedge clk) !rst_n ||
+                     (room[c] == ((held[c] + HELD_W'(beats[c])) <= cap_level)));
+
     a_cap_at_issue :
     assert property (@(posedge clk) !rst_n || !issue[c] ||
                      ((held[c] + HELD_W'(beats[c])) <= HELD_W'(carrier_cap)));
