@@ -81,6 +81,7 @@ module tb_ksc_sched #(
   int                              dec_min = 20;
   int                              dec_max = 120;
   bit                              rec_block = 1'b0;
+  int                              rec_grant = 0;
   bit                              dec_block = 1'b0;
   ksc_unit_report                  report = new("tb_ksc_sched");
 
@@ -297,13 +298,21 @@ module tb_ksc_sched #(
   // Post one descriptor at the producer index, waiting while the ring is full
   task automatic post(input int c, input logic [AXI_DATA_W-1:0] beat, input int x,
                       input code_set_t allowed);
+    int idx;
+    while (((ring.prod[c] - ring.cons[c]) & 16'hFFFF) >= (1 << ring.size_log[c])) @(posedge clk);
+    idx = ring.prod[c];
+    place(c, idx, beat, x, allowed);
+    @(posedge clk);
+    ring.prod[c] = RING_IDX_W'(idx + 1);
+  endtask
+
+  // Descriptor into ring memory and the scoreboard, RING_PROD left as it is
+  function automatic void place(input int c, input int idx, input logic [AXI_DATA_W-1:0] beat,
+                                input int x, input code_set_t allowed);
     exp_t   e;
-    int     idx;
     longint addr;
     desc_t  d;
-    while (((ring.prod[c] - ring.cons[c]) & 16'hFFFF) >= (1 << ring.size_log[c])) @(posedge clk);
     d                  = desc_unpack(beat);
-    idx                = ring.prod[c];
     addr               = ring.base[c] + 16 * (idx % (1 << ring.size_log[c]));
     mem[addr>>4]       = beat;
     e.retired          = 1'b0;
@@ -323,9 +332,7 @@ module tb_ksc_sched #(
     e.code             = RES_NONE;
     sb[sb_key(c, idx)] = e;
     posted++;
-    @(posedge clk);
-    ring.prod[c] = RING_IDX_W'(idx + 1);
-  endtask
+  endfunction
 
   // Random valid DCI candidate in a region of REGION_CCES
   function automatic logic [AXI_DATA_W-1:0] rand_dci(input int c, input int slot);
@@ -459,7 +466,8 @@ module tb_ksc_sched #(
       end
       if (rec.ready) ready_total++;
       if (rec.valid && rec.ready) check_record(rec.rec);
-      rec.ready <= !rec_block && ($urandom_range(99) < p_rec_ready);
+      rec.ready <= (rec_grant > 0) || (!rec_block && ($urandom_range(99) < p_rec_ready));
+      if (rec_grant > 0) rec_grant--;
     end
   end
 

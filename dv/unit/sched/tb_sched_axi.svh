@@ -108,11 +108,99 @@ task automatic check_ar(input burst_t b);
   if ((b.addr + 16 * b.len) % 4096 == 0 && b.len < DESC_BURST_MAX) split_page++;
   if (slot + b.len == size && b.len < DESC_BURST_MAX) split_end++;
   fetched[c] += b.len;
-  if (fetched[c] - records_of[c] > ring.carrier_cap)
-    fail($sformatf(
-         "ring %0d: %0d descriptors held, cap %0d", c, fetched[c] - records_of[c], ring.carrier_cap
-         ));
   if (bursts.size() > DESC_BURSTS_OUT) fail("more than 4 bursts outstanding");
+endtask
+
+// ==========================================================================
+// Carrier cap monitor
+// ==========================================================================
+
+// A burst is decided in the cycle before ARVALID rises, and ARVALID is low for at least one
+// cycle between bursts. The rule holds the ring's descriptors of earlier bursts, less its records
+// handed off before that cycle, plus the new burst, to the CARRIER_CAP of that cycle. A record
+// handed off in the decision cycle still counts.
+int cap_issued         [NUM_CARRIERS];
+int cap_handed         [NUM_CARRIERS];
+int cap_held_prev      [NUM_CARRIERS];
+bit cap_freed_prev     [NUM_CARRIERS];
+int cap_prev;
+int cap_before_prev;
+bit cap_arvalid_prev;
+int cap_bursts;
+int cap_full_bursts;
+int cap_change_bursts;
+int cap_free_bursts;
+
+// First burst of each ring after the test clears its entry
+longint cap_first_at [NUM_CARRIERS];
+int     cap_first_len[NUM_CARRIERS];
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      cap_issued[c]     = 0;
+      cap_handed[c]     = 0;
+      cap_held_prev[c]  = 0;
+      cap_freed_prev[c] = 1'b0;
+      cap_first_at[c]   = 0;
+      cap_first_len[c]  = 0;
+    end
+    cap_prev          = ring.carrier_cap;
+    cap_before_prev   = ring.carrier_cap;
+    cap_arvalid_prev  = 1'b0;
+    cap_bursts        = 0;
+    cap_full_bursts   = 0;
+    cap_change_bursts = 0;
+    cap_free_bursts   = 0;
+  end else begin
+    // Burst decided in the previous cycle
+    if (axi.arvalid && !cap_arvalid_prev) begin
+      int c;
+      int len;
+      c   = axi.arid;
+      len = axi.arlen + 1;
+      cap_bursts++;
+      if (cap_held_prev[c] + len > cap_prev) begin
+        fail($sformatf("ring %0d: burst of %0d decided with %0d held under a cap of %0d", c, len,
+                       cap_held_prev[c], cap_prev));
+      end
+      if (cap_held_prev[c] + len == cap_prev) cap_full_bursts++;
+      if (cap_prev != cap_before_prev) cap_change_bursts++;
+      if (cap_freed_prev[c]) cap_free_bursts++;
+      if (cap_first_at[c] < 0) begin
+        cap_first_at[c]  = now - 1;
+        cap_first_len[c] = len;
+      end
+      cap_issued[c] += len;
+    end
+
+    // Held entries of this cycle, then its hand-off
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      cap_held_prev[c]  = cap_issued[c] - cap_handed[c];
+      cap_freed_prev[c] = 1'b0;
+    end
+    if (rec.valid && rec.ready) begin
+      cap_handed[rec.rec.carrier]++;
+      cap_freed_prev[rec.rec.carrier] = 1'b1;
+    end
+    cap_before_prev  = cap_prev;
+    cap_prev         = ring.carrier_cap;
+    cap_arvalid_prev = axi.arvalid;
+  end
+end
+
+// A ring with work and room for one more descriptor must be fetched. Called when nothing else
+// moves, after a wait far longer than a fetch takes.
+task automatic cap_settled(input int c, input string what);
+  int held;
+  int work;
+  wait_cycles(32);
+  held = cap_issued[c] - cap_handed[c];
+  work = (ring.prod[c] - cap_issued[c]) & 16'hFFFF;
+  if ((work != 0) && (held + 1 <= ring.carrier_cap)) begin
+    fail($sformatf("%s: ring %0d holds %0d under a cap of %0d with %0d descriptors not fetched",
+                   what, c, held, ring.carrier_cap, work));
+  end
 endtask
 
 // RING_CONS counts returned beats only

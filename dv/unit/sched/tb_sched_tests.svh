@@ -341,6 +341,109 @@ task automatic t_cap();
   wait_retired(posted, "late carriers");
 endtask
 
+// Two descriptors of each ring wait in the table, and three more fit under a cap of 8 but not
+// of 4. CARRIER_CAP falls to 4 at a later cycle for each ring, so that the fall meets the decision
+// of their burst, and then rises to 8 again.
+task automatic t_cap_write();
+  longint moved      [NUM_CARRIERS];
+  longint changed    [NUM_CARRIERS];
+  longint natural;
+  bit     taken_last;
+  bit     refused_first;
+  lat_min   = 1;
+  lat_max   = 3;
+  p_arready = 100;
+  p_rgap    = 0;
+  setup_rings(6, 0);
+  commit(0, 30);
+  natural = -1;
+  for (int c = 0; c < NUM_CARRIERS; c++) begin
+    int idx;
+    idx = ring.prod[c];
+    for (int i = 0; i < 2; i++) place(c, idx + i, rand_dci(c, 30), 0, DECODED);
+    @(posedge clk);
+    ring.prod[c] <= RING_IDX_W'(idx + 2);
+    cap_settled(c, "two held");
+
+    idx = ring.prod[c];
+    for (int i = 0; i < 3; i++) place(c, idx + i, rand_dci(c, 30), 0, DECODED);
+    cap_first_at[c] = -1;
+    @(posedge clk);
+    ring.prod[c] <= RING_IDX_W'(idx + 3);
+    moved[c] = now + 1;
+    repeat (c) @(posedge clk);
+    ring.carrier_cap <= CAP_W'(4);
+    changed[c] = now + 1;
+    cap_settled(c, "cap lowered");
+    @(posedge clk);
+    ring.carrier_cap <= CAP_W'(8);
+    cap_settled(c, "cap raised");
+
+    $display("ring %0d: RING_PROD moved in cycle %0d, cap 4 from %0d, first burst of %0d decided in %0d",
+             c, moved[c], changed[c], cap_first_len[c], cap_first_at[c]);
+    if (cap_first_at[c] < changed[c]) begin
+      if (natural < 0) natural = cap_first_at[c] - moved[c];
+      if ((cap_first_at[c] == changed[c] - 1) && (cap_first_len[c] == 3)) taken_last = 1'b1;
+    end
+  end
+
+  // The fall must have met the decision in its first cycle, and the old cap must have served
+  // in its last
+  for (int c = 0; c < NUM_CARRIERS; c++) begin
+    if ((natural >= 0) && (changed[c] - moved[c] == natural) && (cap_first_len[c] <= 2))
+      refused_first = 1'b1;
+  end
+  if (!taken_last) fail("no burst was decided in the last cycle of the old cap");
+  if (!refused_first) fail("the cap never fell in the cycle of a burst decision");
+  fill_all(0);
+  wait_retired(posted, "cap write");
+endtask
+
+// Three descriptors of a ring at a cap of 4 wait for their records, and two more arrive, one for
+// the last free entry and one that waits for a hand-off. One record is handed off at a later
+// cycle on each pass, so that the hand-off meets the decision of a burst of the same ring.
+task automatic t_cap_free();
+  lat_min   = 1;
+  lat_max   = 3;
+  p_arready = 100;
+  p_rgap    = 0;
+  setup_rings(6, 0);
+  commit(0, 31);
+  @(posedge clk);
+  ring.carrier_cap <= CAP_W'(4);
+  rec_block = 1'b1;
+  for (int pass = 0; pass < 2 * NUM_CARRIERS; pass++) begin
+    int c;
+    int idx;
+    c   = pass % NUM_CARRIERS;
+    idx = ring.prod[c];
+    for (int i = 0; i < 3; i++) place(c, idx + i, rand_dci(c, 99), 0, code_bit(RES_STALE_SLOT));
+    @(posedge clk);
+    ring.prod[c] <= RING_IDX_W'(idx + 3);
+    cap_settled(c, "three held");
+
+    idx = ring.prod[c];
+    for (int i = 0; i < 2; i++) place(c, idx + i, rand_dci(c, 99), 0, code_bit(RES_STALE_SLOT));
+    @(posedge clk);
+    ring.prod[c] <= RING_IDX_W'(idx + 2);
+    repeat (pass / 2) @(posedge clk);
+    rec_grant <= 1;
+    cap_settled(c, "one handed off");
+    if (cap_issued[c] - cap_handed[c] != 4) begin
+      fail($sformatf("ring %0d holds %0d after one hand-off, expected the cap of 4", c,
+                     cap_issued[c] - cap_handed[c]));
+    end
+
+    rec_block = 1'b0;
+    wait_retired(posted, "cap free pass");
+    rec_block = 1'b1;
+  end
+  rec_block = 1'b0;
+  $display("bursts %0d, at the cap %0d, decided in a cycle with a hand-off of their ring %0d",
+           cap_bursts, cap_full_bursts, cap_free_bursts);
+  if (cap_free_bursts == 0) fail("no hand-off met a burst decision of its ring");
+endtask
+
 // Carrier 3 expires with descriptors still in its ring, then the context closes
 task automatic t_deadline_ring();
   setup_rings(6, 0);
@@ -1404,6 +1507,8 @@ initial begin
     "dedup_stream":   t_dedup_stream();
     "probe":          t_probe();
     "cap":            t_cap();
+    "cap_write":      t_cap_write();
+    "cap_free":       t_cap_free();
     "deadline_ring":  t_deadline_ring();
     "deadline_rec":   t_deadline_rec();
     "abort":          t_abort();
