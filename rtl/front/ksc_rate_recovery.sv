@@ -80,7 +80,11 @@ module ksc_rate_recovery
   logic [NUM_BUFS-1:0]              drop;
 
   always_ff @(posedge clk) begin
-    if (accept) buf_group[alloc_buf] <= job.group;
+    if (!rst_n) begin
+      buf_group <= '0;
+    end else if (accept) begin
+      buf_group[alloc_buf] <= job.group;
+    end
   end
 
   // Jobs are held while offered, so the registered flag of the offered group is valid from the
@@ -103,7 +107,11 @@ module ksc_rate_recovery
   end
 
   always_ff @(posedge clk) begin
-    if (take_skip) skip_core <= job.core;
+    if (!rst_n) begin
+      skip_core <= '0;
+    end else if (take_skip) begin
+      skip_core <= job.core;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -143,7 +151,16 @@ module ksc_rate_recovery
   end
 
   always_ff @(posedge clk) begin
-    if (accept) begin
+    if (!rst_n) begin
+      j0_pbch        <= 1'b0;
+      j0_bank        <= '0;
+      j0_core        <= '0;
+      j0_buf         <= 1'b0;
+      j0_cce         <= '0;
+      j0_al_log      <= '0;
+      j0_a           <= '0;
+      j0_region_base <= '0;
+    end else if (accept) begin
       j0_pbch        <= (job.dtype == DESC_PBCH);
       j0_bank        <= job.ctx;
       j0_core        <= job.core;
@@ -165,7 +182,14 @@ module ksc_rate_recovery
 
   // An aggregation level above 16 is invalid and is read as 16, so E stays in range.
   always_ff @(posedge clk) begin
-    if (j0_valid) begin
+    if (!rst_n) begin
+      j1_k       <= '0;
+      j1_e       <= '0;
+      j1_cce_abs <= '0;
+      j1_bank    <= '0;
+      j1_core    <= '0;
+      j1_buf     <= 1'b0;
+    end else if (j0_valid) begin
       j1_k <= j0_pbch ? K_W'(PBCH_K) : j0_a + K_W'(CRC_W);
       if (j0_pbch) begin
         j1_e <= E_W'(PBCH_E);
@@ -194,7 +218,15 @@ module ksc_rate_recovery
   assign n_log_code = code_n_log(j1_k, j1_e);
 
   always_ff @(posedge clk) begin
-    if (j1_valid) begin
+    if (!rst_n) begin
+      j2_n_log    <= '0;
+      j2_puncture <= 1'b0;
+      j2_cce_rows <= '0;
+      j2_e_quads  <= '0;
+      j2_bank     <= '0;
+      j2_core     <= '0;
+      j2_buf      <= 1'b0;
+    end else if (j1_valid) begin
       j2_n_log    <= (n_log_code < N_LOG_W'(RR_N_LOG_MIN)) ? N_LOG_W'(RR_N_LOG_MIN) : n_log_code;
       j2_puncture <= code_puncture(j1_k, j1_e);
       j2_cce_rows <= CCE_ROWS_W'(j1_cce_abs) * CCE_ROWS_W'(REGION_UNIT_ROWS);
@@ -237,7 +269,9 @@ module ksc_rate_recovery
   end
 
   always_ff @(posedge clk) begin
-    if (j2_valid) begin
+    if (!rst_n) begin
+      params <= '0;
+    end else if (j2_valid) begin
       params[j2_buf] <= j3;
     end
   end
@@ -296,7 +330,12 @@ module ksc_rate_recovery
   end
 
   always_ff @(posedge clk) begin
-    if (j2_valid) begin
+    if (!rst_n) begin
+      req_bank <= '0;
+      req_row  <= '0;
+      req_left <= '0;
+      req_buf  <= 1'b0;
+    end else if (j2_valid) begin
       req_bank <= j3.bank;
       req_row  <= j3.first_row;
       req_left <= j3.rows;

@@ -133,23 +133,35 @@ module ksc_rate_recovery_drain
   end
 
   always_ff @(posedge clk) begin
-    if (active) begin
-      d1_buf   <= drain_buf;
-      d1_core  <= job.core;
-      d1_row   <= row;
-      d1_last  <= end_row;
-      d1_drop  <= drop[drain_buf];
-      d1_skip  <= 1'b0;
-      d1_quad  <= y_quad;
-      d1_zero  <= y_zero;
-      d1_max   <= y_max;
-      d1_shift <= job.derep_shift;
+    if (!rst_n) begin
+      d1_buf  <= 1'b0;
+      d1_core <= '0;
+      d1_row  <= '0;
+      d1_last <= 1'b0;
+      d1_drop <= 1'b0;
+      d1_skip <= 1'b0;
+    end else if (active) begin
+      d1_buf  <= drain_buf;
+      d1_core <= job.core;
+      d1_row  <= row;
+      d1_last <= end_row;
+      d1_drop <= drop[drain_buf];
+      d1_skip <= 1'b0;
     end else if (skip_sent) begin
       d1_core <= skip_core;
       d1_row  <= '0;
       d1_last <= 1'b1;
       d1_drop <= 1'b1;
       d1_skip <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (active) begin
+      d1_quad  <= y_quad;
+      d1_zero  <= y_zero;
+      d1_max   <= y_max;
+      d1_shift <= job.derep_shift;
     end
   end
 

@@ -207,7 +207,9 @@ module ksc_rate_recovery_intake
 
   // Buffer of a row or flush
   always_ff @(posedge clk) begin
-    if (head_valid || flush) begin
+    if (!rst_n) begin
+      p_buf <= 1'b0;
+    end else if (head_valid || flush) begin
       p_buf <= proc_buf;
     end
   end
