@@ -77,8 +77,15 @@ module ksc_code_build
   assign pbch         = job.dtype == DESC_PBCH;
 
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      core_q <= '0;
+    end else if (accept) begin
+      core_q <= job.core;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (accept) begin
-      core_q      <= job.core;
       group_q     <= job.group;
       dtype_q     <= job.dtype;
       ctx_q       <= job.ctx;

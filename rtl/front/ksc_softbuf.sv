@@ -92,6 +92,16 @@ module ksc_softbuf
       for (int lane = 0; lane < LANES; lane++) begin
         s1_row[lane*LLR_CH_W+:LLR_CH_W] <= clamp_lane(axis.tdata[lane*LLR_W+:LLR_W]);
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_first   <= 1'b0;
+      s1_last    <= 1'b0;
+      s1_carrier <= '0;
+      s1_slot    <= '0;
+    end else if (beat) begin
       s1_first   <= axis.tuser[TUSER_FIRST_BIT];
       s1_last    <= axis.tlast;
       s1_carrier <= axis.tuser[TUSER_CARRIER_LSB+:CARRIER_W];
@@ -153,7 +163,20 @@ module ksc_softbuf
 
   always_ff @(posedge clk) begin
     if (s1_valid) begin
-      s2_row         <= s1_row;
+      s2_row <= s1_row;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_first       <= 1'b0;
+      s2_last        <= 1'b0;
+      s2_carrier     <= '0;
+      s2_hit         <= 1'b0;
+      s2_ctx         <= '0;
+      s2_base_row    <= '0;
+      s2_region_rows <= '0;
+    end else if (s1_valid) begin
       s2_first       <= s1_first;
       s2_last        <= s1_last;
       s2_carrier     <= s1_carrier;
