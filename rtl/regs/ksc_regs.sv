@@ -359,7 +359,10 @@ module ksc_regs
   end
 
   always_ff @(posedge clk) begin
-    if (capture) begin
+    if (!rst_n) begin
+      prod_new_q <= '0;
+      prod_old_q <= '0;
+    end else if (capture) begin
       prod_new_q <= wdata[RING_IDX_W-1:0];
       prod_old_q <= ring_prod_q[setup_ring];
     end
@@ -377,11 +380,15 @@ module ksc_regs
   end
 
   always_ff @(posedge clk) begin
-    for (int c = 0; c < NUM_CARRIERS; c++) begin
-      if (ring_used[c] > ring_capacity[c]) begin
-        ring_free_q[c] <= '0;
-      end else begin
-        ring_free_q[c] <= ring_capacity[c] - ring_used[c];
+    if (!rst_n) begin
+      ring_free_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        if (ring_used[c] > ring_capacity[c]) begin
+          ring_free_q[c] <= '0;
+        end else begin
+          ring_free_q[c] <= ring_capacity[c] - ring_used[c];
+        end
       end
     end
   end
@@ -853,7 +860,14 @@ module ksc_regs
 
   always_ff @(posedge clk) begin
     if (capture) begin
-      rdata_q  <= apb.pwrite ? '0 : read_value;
+      rdata_q <= apb.pwrite ? '0 : read_value;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slverr_q <= 1'b0;
+    end else if (capture) begin
       slverr_q <= (setup_hit.sel == SEL_NONE) && (setup_hit.arr == ARR_NONE);
     end
   end
