@@ -110,7 +110,14 @@ module ksc_sched_check
 
   // Last row, ceil(27 x end / 4)
   always_ff @(posedge clk) begin
-    if (beat.valid) begin
+    if (!rst_n) begin
+      b1_cand_q    <= '0;
+      b1_code_q    <= RES_NONE;
+      b1_has_ctx_q <= 1'b0;
+      b1_mark_q    <= 1'b0;
+      b1_end_q     <= '0;
+      b1_rows27_q  <= '0;
+    end else if (beat.valid) begin
       b1_cand_q.cand_id <= beat.err ? '0 : d.cand_id;
       b1_cand_q.ring_idx <= beat.idx;
       b1_cand_q.slot <= beat.err ? '0 : d.slot;

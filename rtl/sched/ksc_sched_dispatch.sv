@@ -79,7 +79,12 @@ module ksc_sched_dispatch
 
   // Job fields
   always_ff @(posedge clk) begin
-    if (load) begin
+    if (!rst_n) begin
+      job_group_q <= '0;
+      job_core_q  <= '0;
+      job_key_q   <= '0;
+      job_mask_q  <= '0;
+    end else if (load) begin
       job_group_q <= disp.grp_leader;
       job_core_q  <= sel_core_q;
       job_key_q   <= cand_key(disp.grp_cand);
@@ -134,18 +139,22 @@ module ksc_sched_dispatch
 
   // Group queues
   always_ff @(posedge clk) begin
-    for (int c = 0; c < NUM_CORES; c++) begin
-      logic push;
-      logic [QUEUE_CNT_W-1:0] slot;
-      push = load && (sel_core_q == CORE_W'(c));
-      slot = qcnt_q[c] - QUEUE_CNT_W'(core.pop[c]);
-      if (core.pop[c]) begin
-        for (int k = 0; k < QUEUE_DEPTH - 1; k++) begin
-          qmem_q[c][k]  <= qmem_q[c][k+1];
+    if (!rst_n) begin
+      qmem_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        logic push;
+        logic [QUEUE_CNT_W-1:0] slot;
+        push = load && (sel_core_q == CORE_W'(c));
+        slot = qcnt_q[c] - QUEUE_CNT_W'(core.pop[c]);
+        if (core.pop[c]) begin
+          for (int k = 0; k < QUEUE_DEPTH - 1; k++) begin
+            qmem_q[c][k] <= qmem_q[c][k+1];
+          end
         end
-      end
-      if (push) begin
-        qmem_q[c][slot]  <= disp.grp_members;
+        if (push) begin
+          qmem_q[c][slot] <= disp.grp_members;
+        end
       end
     end
   end

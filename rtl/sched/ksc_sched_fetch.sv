@@ -249,10 +249,18 @@ module ksc_sched_fetch
   end
 
   always_ff @(posedge clk) begin
-    if (issue_any) begin
+    if (!rst_n) begin
+      ar_ring_q  <= '0;
+      ar_beats_q <= '0;
+    end else if (issue_any) begin
       ar_ring_q  <= issue_ring;
-      ar_addr_q  <= issue_addr;
       ar_beats_q <= issue_beats;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_any) begin
+      ar_addr_q <= issue_addr;
     end
   end
 
@@ -294,10 +302,19 @@ module ksc_sched_fetch
   end
 
   always_ff @(posedge clk) begin
-    if (r_fire) begin
+    if (!rst_n) begin
+      b0_ring_q <= '0;
+      b0_idx_q  <= '0;
+      b0_err_q  <= 1'b0;
+    end else if (r_fire) begin
       b0_ring_q <= r_ring;
       b0_idx_q  <= cons_q[r_ring];
       b0_err_q  <= axi.rresp[1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_fire) begin
       b0_data_q <= axi.rdata;
     end
   end
@@ -421,8 +438,12 @@ module ksc_sched_fetch
   end
 
   always_ff @(posedge clk) begin
-    for (int c = 0; c < NUM_CARRIERS; c++) begin
-      if (abort_start[c]) snap_q[c] <= ring.prod[c];
+    if (!rst_n) begin
+      snap_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        if (abort_start[c]) snap_q[c] <= ring.prod[c];
+      end
     end
   end
 

@@ -89,7 +89,10 @@ module ksc_sched_retire
   end
 
   always_ff @(posedge clk) begin
-    if (accept) begin
+    if (!rst_n) begin
+      rem_q    <= '0;
+      status_q <= DEC_DONE;
+    end else if (accept) begin
       rem_q    <= core.head_members[accept_core];
       status_q <= core.res_status[accept_core];
     end else begin
@@ -167,7 +170,17 @@ module ksc_sched_retire
   );
 
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (!rst_n) begin
+      p1_idx_q        <= '0;
+      p1_cand_q       <= '0;
+      p1_mask_q       <= '0;
+      p1_decoded_q    <= 1'b0;
+      p1_pbch_q       <= 1'b0;
+      p1_cancel_q     <= 1'b0;
+      p1_code_q       <= RES_NONE;
+      p1_late_q       <= 1'b0;
+      p1_late_abort_q <= 1'b0;
+    end else if (advance) begin
       p1_idx_q        <= ret.sel_idx;
       p1_cand_q       <= ret.sel_base;
       p1_mask_q       <= ret.sel_mask;
@@ -231,7 +244,18 @@ module ksc_sched_retire
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (!rst_n) begin
+      p2_idx_q     <= '0;
+      p2_cand_q    <= '0;
+      p2_decoded_q <= 1'b0;
+      p2_pbch_q    <= 1'b0;
+      p2_cancel_q  <= 1'b0;
+      p2_code_q    <= RES_NONE;
+      p2_found_q   <= 1'b0;
+      p2_rnti_q    <= '0;
+      p2_metric_q  <= '0;
+      p2_path_q    <= '0;
+    end else if (advance) begin
       p2_idx_q <= p1_idx_q;
       p2_cand_q <= p1_cand_q;
       p2_decoded_q <= p1_decoded_q;
@@ -339,7 +363,12 @@ module ksc_sched_retire
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (!rst_n) begin
+      out_idx_q     <= '0;
+      out_ctx_q     <= '0;
+      out_decoded_q <= 1'b0;
+      out_q         <= '0;
+    end else if (advance) begin
       out_idx_q      <= p2_idx_q;
       out_ctx_q      <= p2_cand_q.ctx;
       out_decoded_q  <= p2_decoded_q && !p2_cancel_q && !p2_hit;
