@@ -911,6 +911,10 @@ its carrier's table entries plus its reserved entries would exceed CARRIER_CAP. 
 times the cap of 8 equals the table size of 64, every carrier always finds room for its own
 descriptors, however long other carriers' candidates wait.
 
+The rule is applied in the cycle before the burst's ARVALID rises, with the CARRIER_CAP value of
+that cycle. Each descriptor of an earlier burst of the ring counts from then until the end of the
+cycle in which its record is handed to the result writer, whether or not it entered the table.
+
 RING_CONS advances by one when each descriptor's read data has returned, never when the read is
 issued. Read data of different rings may return in any order and interleaved beat by beat, because
 each ring keeps its own indices. The beats of one ring's bursts return in order, as AXI4 requires
@@ -1379,6 +1383,14 @@ The outcome wherever two requests meet on one address or resource is given below
      - Two decodes
    * - Deadline and abort on one entry
      - The first event to act wins. In the same cycle the abort wins (section 8.6)
+   * - CARRIER_CAP write (access phase W) and a burst of a ring near its cap
+     - A burst whose ARVALID rises in cycle W + 1 or earlier was checked against the old value,
+       and one whose ARVALID rises from W + 2 against the new value (section 7.2). Bursts
+       already issued are not recalled, so a lowered value can leave a carrier above it until
+       its records are handed off
+   * - Record hand-off of a ring's descriptor and a burst decision of that ring in one cycle
+     - The handed-off descriptor still counts in that cycle, so its entry can be taken by a
+       burst whose ARVALID rises two cycles after the hand-off at the earliest (section 7.2)
    * - Cancel event and hand-off of a finished result in the same cycle
      - The record keeps its result. The event changes records handed off from the next cycle
        (section 8.6)
