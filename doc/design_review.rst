@@ -11,7 +11,7 @@ mid-operation) and by recomputing its budgets. A second reading of the plan and 
 added the cases R2-1 to R2-4, and a review of the reliability gate's rule before its RTL added
 G-1 to G-6. A later review of the interface specification against the requirements added IR-1 to
 IR-9, and the fixes of IR-1 to IR-3 changed the scheduler, the register block and rate recovery.
-Reviews of the RTL against the interface specification added RR-1 to RR-12. Each finding below
+Reviews of the RTL against the interface specification added RR-1 to RR-13. Each finding below
 gives the failing case, its severity, the fix or
 the reason for none, and the test or run that covers it. Test names are those of dv/tests.txt,
 where a name without its seed suffix stands for every seed of that test.
@@ -92,7 +92,7 @@ The findings and their coverage are listed below.
        starve ready work of other carriers.
      - Minor
      - Per-carrier cap on table entries (superseded by R2-1)
-     - sched_cap, top_late_stream
+     - sched_cap, sched_cap_write, sched_cap_free, top_late_stream
    * - DR-11
      - The cycle table charged nothing for sum trees and the reliability ranking of special nodes.
      - Minor
@@ -115,7 +115,9 @@ The findings and their coverage are listed below.
      - Serious
      - The cap is at most 8 and defaults to 8, counting entries reserved by bursts in flight, so
        eight carriers always find room
-     - sched_cap (four carriers full of next-slot candidates, four others decode)
+     - sched_cap (four carriers full of next-slot candidates, four others decode),
+       sched_cap_write and sched_cap_free (every burst checked against the cap and the held count
+       of its decision cycle)
    * - R2-2
      - AL4 and AL16 candidates share one slot. A fixed gate threshold that ends AL4 noise rejects
        valid AL16 DCIs, whose metric grows with the extra repetitions.
@@ -370,3 +372,13 @@ The findings and their coverage are listed below.
        in or before the cycle of a clear of its counter
      - writer_event_timing (CNT_RECORD and CNT_DROPPED), regs_count_clear (CNT_DESC), regs
        (the pulse window of each counter)
+   * - RR-13
+     - CARRIER_CAP is lowered from 8 to 4 while ring 2 holds 2 entries and a burst of 3 is
+       sized, or a record of a ring at its cap is handed off while a burst of that ring is
+       decided. The specification did not say which cap value and which count the rule takes in
+       that cycle, so a test could not tell a burst past the cap from a legal one.
+     - Minor
+     - The Interface Specification, section 7.2, gives the decision cycle, the cap of that cycle
+       and the count of a descriptor until its hand-off ends, and section 12 lists both meetings
+     - sched_cap_write, sched_cap_free, and the cap check of every burst in the scheduler
+       testbench
