@@ -350,7 +350,7 @@ module ksc_sched_fetch
   logic [NUM_CARRIERS-1:0][BURST_CNT_W-1:0] out_kept;
   logic [NUM_CARRIERS-1:0][BURST_CNT_W-1:0] out_taken;
   logic [NUM_CARRIERS-1:0][ RING_IDX_W-1:0] fptr_taken;
-  logic [BURST_CNT_W-1:0]                   total_kept;
+  logic [ BURST_CNT_W-1:0]                  total_kept;
 
   always_comb begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
