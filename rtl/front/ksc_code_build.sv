@@ -78,14 +78,17 @@ module ksc_code_build
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      core_q <= '0;
+      core_q      <= '0;
+      group_q     <= '0;
+      dtype_q     <= '0;
+      ctx_q       <= '0;
+      rnti_mask_q <= '0;
+      a_q         <= '0;
+      al_log_q    <= '0;
+      k_q         <= '0;
+      e_q         <= '0;
     end else if (accept) begin
-      core_q <= job.core;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (accept) begin
+      core_q      <= job.core;
       group_q     <= job.group;
       dtype_q     <= job.dtype;
       ctx_q       <= job.ctx;
@@ -99,10 +102,16 @@ module ksc_code_build
 
   // Code length, mode and seed
   always_ff @(posedge clk) begin
-    if (state_q == ST_SETUP) begin
-      n_log_q    <= code_n_log(k_q, e_q);
-      puncture_q <= code_puncture(k_q, e_q);
-      seed_q     <= (dtype_q == DESC_PBCH) ? '0 : DCI_SEEDS[a_q];
+    if (!rst_n) begin
+      n_log_q    <= '0;
+      puncture_q <= 1'b0;
+      seed_q     <= '0;
+    end else begin
+      if (state_q == ST_SETUP) begin
+        n_log_q    <= code_n_log(k_q, e_q);
+        puncture_q <= code_puncture(k_q, e_q);
+        seed_q     <= (dtype_q == DESC_PBCH) ? '0 : DCI_SEEDS[a_q];
+      end
     end
   end
 

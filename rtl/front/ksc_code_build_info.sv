@@ -98,7 +98,9 @@ module ksc_code_build_info
 
   // Lower bound, 164 - K
   always_ff @(posedge clk) begin
-    if (start) begin
+    if (!rst_n) begin
+      lower_q <= '0;
+    end else if (start) begin
       lower_q <= K_W'(PAYLOAD_LIMIT) - K_W'(a);
     end
   end
