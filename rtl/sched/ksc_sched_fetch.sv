@@ -63,10 +63,13 @@ module ksc_sched_fetch
       HELD_W'(ring.carrier_cap);
 
   // The ring registers are sampled first to keep the register block's outputs off the sizing
-  // path. A ring reset then locks the ring for the two cycles of sizes from old values.
+  // path, and the index mask and entry count of each ring are formed before they are sampled. A
+  // ring reset then locks the ring for the two cycles of sizes from old values.
   logic [NUM_CARRIERS-1:0][RING_IDX_W-1:0] prod_q;
   logic [NUM_CARRIERS-1:0][AXI_ADDR_W-1:0] base_q;
   logic [NUM_CARRIERS-1:0][RING_LOG_W-1:0] size_log_q;
+  logic [NUM_CARRIERS-1:0][RING_IDX_W-1:0] mask_q;
+  logic [NUM_CARRIERS-1:0][    SPAN_W-1:0] span_q;
   logic [      HELD_W-1:0]                 cap_q;
 
   always_ff @(posedge clk) begin
@@ -74,12 +77,18 @@ module ksc_sched_fetch
       prod_q     <= '0;
       base_q     <= '0;
       size_log_q <= '0;
+      mask_q     <= '0;
+      span_q     <= {NUM_CARRIERS{SPAN_W'(1)}};
       cap_q      <= '0;
     end else begin
       prod_q     <= ring.prod;
       base_q     <= ring.base;
       size_log_q <= ring.size_log;
       cap_q      <= cap;
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        mask_q[c] <= RING_IDX_W'((1 << clamp_log(ring.size_log[c])) - 1);
+        span_q[c] <= SPAN_W'(1 << clamp_log(ring.size_log[c]));
+      end
     end
   end
 
@@ -96,8 +105,6 @@ module ksc_sched_fetch
 
   always_comb begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
-      logic [RING_LOG_W-1:0] size_log;
-      logic [RING_IDX_W-1:0] mask;
       logic [RING_IDX_W-1:0] slot;
       logic [RING_IDX_W-1:0] avail;
       logic [    SPAN_W-1:0] to_end;
@@ -111,11 +118,9 @@ module ksc_sched_fetch
       logic [   BEATS_W-1:0] room_beats;
       logic [   BEATS_W-1:0] snap_beats;
 
-      size_log = clamp_log(size_log_q[c]);
-      mask = RING_IDX_W'((1 << size_log) - 1);
-      slot = fptr_q[c] & mask;
+      slot = fptr_q[c] & mask_q[c];
       avail = prod_q[c] - fptr_q[c];
-      to_end = SPAN_W'(1 << size_log) - SPAN_W'(slot);
+      to_end = span_q[c] - SPAN_W'(slot);
       page_pos = base_q[c][BYTE_SHIFT+:PAGE_W] + slot[PAGE_W-1:0];
       to_page = (PAGE_W + 1)'(PAGE_BEATS) - (PAGE_W + 1)'(page_pos);
       room = (cap_q > held_q[c]) ? cap_q - held_q[c] : '0;
