@@ -24,6 +24,7 @@ module ksc_sched_fetch
   localparam int PAGE_W = $clog2(PAGE_BEATS);
   localparam int BYTE_SHIFT = $clog2(DESC_BYTES);
   localparam int SPAN_W = RING_LOG_MAX + 1;
+  localparam int OFFSET_W = RING_LOG_MAX + BYTE_SHIFT;
 
   function automatic logic [RING_LOG_W-1:0] clamp_log(input logic [RING_LOG_W-1:0] size_log);
     return (size_log > RING_LOG_W'(RING_LOG_MAX)) ? RING_LOG_W'(RING_LOG_MAX) : size_log;
@@ -105,20 +106,21 @@ module ksc_sched_fetch
 
   always_comb begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
-      logic [RING_IDX_W-1:0] slot;
-      logic [RING_IDX_W-1:0] avail;
-      logic [    SPAN_W-1:0] to_end;
-      logic [    PAGE_W-1:0] page_pos;
-      logic [      PAGE_W:0] to_page;
-      logic [    HELD_W-1:0] room;
-      logic [RING_IDX_W-1:0] ahead;
-      logic [   BEATS_W-1:0] avail_beats;
-      logic [   BEATS_W-1:0] end_beats;
-      logic [   BEATS_W-1:0] page_beats;
-      logic [   BEATS_W-1:0] room_beats;
-      logic [   BEATS_W-1:0] snap_beats;
+      logic [RING_LOG_MAX-1:0] slot;
+      logic [  RING_IDX_W-1:0] avail;
+      logic [      SPAN_W-1:0] to_end;
+      logic [      PAGE_W-1:0] page_pos;
+      logic [        PAGE_W:0] to_page;
+      logic [      HELD_W-1:0] room;
+      logic [  RING_IDX_W-1:0] ahead;
+      logic [     BEATS_W-1:0] avail_beats;
+      logic [     BEATS_W-1:0] end_beats;
+      logic [     BEATS_W-1:0] page_beats;
+      logic [     BEATS_W-1:0] room_beats;
+      logic [     BEATS_W-1:0] snap_beats;
+      logic [      OFFSET_W:0] low_sum;
 
-      slot = fptr_q[c] & mask_q[c];
+      slot = RING_LOG_MAX'(fptr_q[c] & mask_q[c]);
       avail = prod_q[c] - fptr_q[c];
       to_end = span_q[c] - SPAN_W'(slot);
       page_pos = base_q[c][BYTE_SHIFT+:PAGE_W] + slot[PAGE_W-1:0];
@@ -143,7 +145,12 @@ module ksc_sched_fetch
       if (size_log_q[c] == '0) beats_next[c] = '0;
       if ((size_log_q[c] == '0) || !pend_q[c]) abort_beats_next[c] = '0;
 
-      addr_next[c] = base_q[c] + (AXI_ADDR_W'(slot) << BYTE_SHIFT);
+      // The entry offset spans 16 bits, so the upper base only takes the carry, and its
+      // increment is formed beside the low add.
+      low_sum = (OFFSET_W + 1)'(base_q[c][OFFSET_W-1:0]) + ((OFFSET_W + 1)'(slot) << BYTE_SHIFT);
+      addr_next[c][OFFSET_W-1:0] = low_sum[OFFSET_W-1:0];
+      addr_next[c][AXI_ADDR_W-1:OFFSET_W] = low_sum[OFFSET_W] ?
+          base_q[c][AXI_ADDR_W-1:OFFSET_W] + 1'b1 : base_q[c][AXI_ADDR_W-1:OFFSET_W];
     end
   end
 
