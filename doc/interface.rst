@@ -912,8 +912,9 @@ times the cap of 8 equals the table size of 64, every carrier always finds room 
 descriptors, however long other carriers' candidates wait.
 
 The rule is applied in the cycle before the burst's ARVALID rises, with the CARRIER_CAP value of
-that cycle. Each descriptor of an earlier burst of the ring counts from then until the end of the
-cycle in which its record is handed to the result writer, whether or not it entered the table.
+that cycle. Each descriptor of the ring's earlier bursts counts from the decision cycle of its
+burst until the end of the cycle in which its record is handed to the result writer, whether or
+not it entered the table.
 
 RING_CONS advances by one when each descriptor's read data has returned, never when the read is
 issued. Read data of different rings may return in any order and interleaved beat by beat, because
