@@ -120,17 +120,7 @@ module ksc_sched_table
 
   // Insert stage fields
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      i_cand_q    <= '0;
-      i_code_q    <= RES_NONE;
-      i_has_ctx_q <= 1'b0;
-      i_need_q    <= '0;
-      i_covered_q <= 1'b0;
-      i_mark_q    <= 1'b0;
-      i_match_q   <= '0;
-      i_fwd_q     <= 1'b0;
-      i_fwd_gid_q <= '0;
-    end else if (ins.valid) begin
+    if (ins.valid) begin
       i_cand_q    <= ins.cand;
       i_code_q    <= ins.code;
       i_has_ctx_q <= ins.has_ctx;
@@ -430,36 +420,22 @@ module ksc_sched_table
     end
   end
 
-  // Candidate fields
+  // Codes and candidate fields
   always_ff @(posedge clk) begin
     for (int e = 0; e < TABLE_DEPTH; e++) begin
       if (i_alloc && alloc_vec_q[e]) begin
         cand_q[e] <= i_cand_q;
-      end
-    end
-  end
-
-  // Codes, groups and rows needed
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      code_q <= '0;
-      gid_q  <= '0;
-      need_q <= '0;
-    end else begin
-      for (int e = 0; e < TABLE_DEPTH; e++) begin
-        if (i_alloc && alloc_vec_q[e]) begin
-          code_q[e] <= i_code;
-          gid_q[e]  <= i_gid;
-          need_q[e] <= i_need_q;
-        end else if (!cancel_q[e]) begin
-          if (is_wait[e] && !commit_members[e] && (hit_abort[e] || hit_expire[e])) begin
-            code_q[e] <= cancel_code(hit_abort[e], 1'b0, covered_q[e]);
-          end else if ((is_wait[e] || is_disp[e] || (is_ret[e] && decoded_q[e])) &&
-                       (hit_abort[e] || hit_expire[e])) begin
-            code_q[e] <= cancel_code(hit_abort[e], 1'b1, 1'b1);
-          end else if (is_wait[e] && trunc_q[e] && !covered_q[e]) begin
-            code_q[e] <= RES_TRUNCATED;
-          end
+        code_q[e] <= i_code;
+        gid_q[e]  <= i_gid;
+        need_q[e] <= i_need_q;
+      end else if (!cancel_q[e]) begin
+        if (is_wait[e] && !commit_members[e] && (hit_abort[e] || hit_expire[e])) begin
+          code_q[e] <= cancel_code(hit_abort[e], 1'b0, covered_q[e]);
+        end else if ((is_wait[e] || is_disp[e] || (is_ret[e] && decoded_q[e])) &&
+                     (hit_abort[e] || hit_expire[e])) begin
+          code_q[e] <= cancel_code(hit_abort[e], 1'b1, 1'b1);
+        end else if (is_wait[e] && trunc_q[e] && !covered_q[e]) begin
+          code_q[e] <= RES_TRUNCATED;
         end
       end
     end
