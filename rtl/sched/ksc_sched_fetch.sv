@@ -112,7 +112,7 @@ module ksc_sched_fetch
       logic [      PAGE_W-1:0] page_pos;
       logic [        PAGE_W:0] to_page;
       logic [      HELD_W-1:0] room;
-      logic [        SPAN_W:0] ahead;
+      logic [  RING_IDX_W-1:0] ahead;
       logic [     BEATS_W-1:0] avail_beats;
       logic [     BEATS_W-1:0] end_beats;
       logic [     BEATS_W-1:0] page_beats;
@@ -120,15 +120,15 @@ module ksc_sched_fetch
       logic [     BEATS_W-1:0] snap_beats;
       logic [      OFFSET_W:0] low_sum;
 
-      // A ring holds at most 2^12 entries, so the distances from the fetch pointer take 13 bits,
-      // and 14 with a sign. Sizes that wrap come only in the two locked cycles after a ring reset.
+      // A ring holds at most 2^12 entries, so the entries not yet fetched take 13 bits. Sizes that
+      // wrap come only in the two locked cycles after a ring reset.
       slot = RING_LOG_MAX'(fptr_q[c] & mask_q[c]);
       avail = SPAN_W'(prod_q[c]) - SPAN_W'(fptr_q[c]);
       to_end = span_q[c] - SPAN_W'(slot);
       page_pos = base_q[c][BYTE_SHIFT+:PAGE_W] + slot[PAGE_W-1:0];
       to_page = (PAGE_W + 1)'(PAGE_BEATS) - (PAGE_W + 1)'(page_pos);
       room = (cap_q > held_q[c]) ? cap_q - held_q[c] : '0;
-      ahead = (SPAN_W + 1)'(snap_q[c]) - (SPAN_W + 1)'(fptr_q[c]);
+      ahead = snap_q[c] - fptr_q[c];
 
       avail_beats = (avail < SPAN_W'(DESC_BURST_MAX)) ? BEATS_W'(avail) : BEATS_W'(DESC_BURST_MAX);
       end_beats = (to_end < SPAN_W'(DESC_BURST_MAX)) ? BEATS_W'(to_end) : BEATS_W'(DESC_BURST_MAX);
@@ -137,8 +137,8 @@ module ksc_sched_fetch
       room_beats = (room < HELD_W'(DESC_BURST_MAX)) ? BEATS_W'(room) : BEATS_W'(DESC_BURST_MAX);
 
       // Fetch pointer may pass snapshot
-      if (ahead[SPAN_W]) snap_beats = '0;
-      else if (ahead < (SPAN_W + 1)'(DESC_BURST_MAX)) snap_beats = BEATS_W'(ahead);
+      if (ahead[RING_IDX_W-1]) snap_beats = '0;
+      else if (ahead < RING_IDX_W'(DESC_BURST_MAX)) snap_beats = BEATS_W'(ahead);
       else snap_beats = BEATS_W'(DESC_BURST_MAX);
 
       beats_next[c] = smaller(smaller(avail_beats, end_beats), smaller(page_beats, room_beats));
