@@ -227,7 +227,11 @@ module ksc_sched_table
   end
 
   always_ff @(posedge clk) begin
-    if (commit) begin
+    if (!rst_n) begin
+      grp_lead_vec_q <= '0;
+      grp_leader_q   <= '0;
+      grp_members_q  <= '0;
+    end else if (commit) begin
       grp_lead_vec_q <= dpick_q;
       grp_leader_q   <= commit_leader;
       grp_members_q  <= commit_members;
