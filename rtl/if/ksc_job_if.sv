@@ -18,25 +18,32 @@ interface ksc_job_if;
   logic [   AL_LOG_W-1:0] al_log;
   logic [        A_W-1:0] a;
   logic [   NUM_RNTI-1:0] rnti_mask;
+  // UCI segment, payload bits with any filler and E_r
+  logic                   uci;
+  logic [    UCI_A_W-1:0] uci_a;
+  logic [   UCI_ER_W-1:0] uci_e;
   // Set until the entry retires
   logic [TABLE_DEPTH-1:0] cancel;
 
   modport sched(
-      output valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, cancel,
+      output valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, uci, uci_a, uci_e,
+      cancel,
       input rr_ready, cb_ready
   );
   modport rr(
-      input valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, cancel,
+      input valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, uci, uci_a, uci_e,
+      cancel,
       input cb_ready,
       output rr_ready
   );
   modport cb(
-      input valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, cancel,
+      input valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, uci, uci_a, uci_e,
+      cancel,
       input rr_ready,
       output cb_ready
   );
   modport observer(
-      input valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, cancel,
-                   rr_ready, cb_ready
+      input valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, uci, uci_a, uci_e,
+      cancel, rr_ready, cb_ready
   );
 endinterface

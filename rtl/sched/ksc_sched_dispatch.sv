@@ -98,6 +98,9 @@ module ksc_sched_dispatch
   assign job.al_log    = job_key_q.al_log;
   assign job.a         = job_key_q.a;
   assign job.rnti_mask = job_mask_q;
+  assign job.uci       = 1'b0;
+  assign job.uci_a     = '0;
+  assign job.uci_e     = '0;
   assign job.cancel    = disp.cancel;
 
   // ==========================================================================

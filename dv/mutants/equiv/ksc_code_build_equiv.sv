@@ -59,6 +59,9 @@ module ksc_code_build_equiv
     job.al_log    = job_al_log;
     job.a         = job_a;
     job.rnti_mask = job_rnti_mask;
+    job.uci       = 1'b0;
+    job.uci_a     = '0;
+    job.uci_e     = '0;
     job.cancel    = '0;
     job_cb_ready  = job.cb_ready;
     code_valid    = code.valid;

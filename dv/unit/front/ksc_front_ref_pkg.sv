@@ -107,6 +107,9 @@ package ksc_front_ref_pkg;
     job.core      = '0;
     job.group     = '0;
     job.rnti_mask = '0;
+    job.uci       = 1'b0;
+    job.uci_a     = '0;
+    job.uci_e     = '0;
   endtask
 
 endpackage
