@@ -43,6 +43,7 @@ rtl/front/ksc_rate_recovery_drain.sv
 rtl/front/ksc_rate_recovery.sv
 rtl/front/ksc_code_build_beat.sv
 rtl/front/ksc_code_build_frozen.sv
+rtl/front/ksc_code_build_pc.sv
 rtl/front/ksc_code_build_info.sv
 rtl/front/ksc_code_build.sv
 rtl/pbch/ksc_pbch_pkg.sv

@@ -18,6 +18,8 @@ module ksc_code_build
 
   localparam int FROZEN_WORD_W = $clog2(CODE_FROZEN_WORDS);
   localparam int WORD_LOG = $clog2(CODE_DATA_W);
+  localparam int STREAM_LANES = 8;
+  localparam int SELECT_W = UCI_ER_W + 4;
   localparam logic [NUM_RNTI-1:0] PBCH_RNTI_MASK = NUM_RNTI'(1);
 
   // DCI seeds, the CRC of 24 ones followed by A zeros. Entries above A_MAX are zero, so every
@@ -39,12 +41,50 @@ module ksc_code_build
 
   localparam logic [SEED_LEN-1:0][CRC_W-1:0] DCI_SEEDS = dci_seeds();
 
-  typedef enum logic [1:0] {
-    ST_IDLE   = 2'd0,
-    ST_SETUP  = 2'd1,
-    ST_STREAM = 2'd2,
-    ST_FROZEN = 2'd3
+  typedef enum logic [2:0] {
+    ST_IDLE   = 3'd0,
+    ST_SETUP  = 3'd1,
+    ST_STREAM = 3'd2,
+    ST_FROZEN = 3'd3,
+    ST_PC     = 3'd4
   } state_e;
+
+  // ==========================================================================
+  // Code length (TS 38.212 section 5.3.1), n_max = 9 for DCI and PBCH, 10 for UCI
+  // ==========================================================================
+
+  // ceil(log2(value)) for value >= 2
+  function automatic logic [N_LOG_W-1:0] ceil_log2(input logic [SELECT_W-1:0] value);
+    logic [N_LOG_W-1:0] result;
+    result = '0;
+    for (int bit_index = 0; bit_index < SELECT_W - 1; bit_index++) begin
+      if ((SELECT_W'(1) << bit_index) < value) begin
+        result = N_LOG_W'(bit_index + 1);
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic [N_LOG_W-1:0] select_n_log(
+      input logic [K_W-1:0] k, input logic [UCI_ER_W-1:0] e, input logic long_code);
+    logic [ N_LOG_W-1:0] n1;
+    logic [ N_LOG_W-1:0] n2;
+    logic [ N_LOG_W-1:0] n;
+    logic [ N_LOG_W-1:0] n_max;
+    logic [SELECT_W-1:0] half_pow;
+    n1       = ceil_log2(SELECT_W'(e));
+    half_pow = SELECT_W'(1) << (n1 - 1'b1);
+    if ((SELECT_W'(8) * SELECT_W'(e) <= SELECT_W'(9) * half_pow) &&
+        (SELECT_W'(16) * SELECT_W'(k) < SELECT_W'(9) * SELECT_W'(e))) begin
+      n1 = n1 - 1'b1;
+    end
+    n2    = ceil_log2(SELECT_W'(8) * SELECT_W'(k));
+    n_max = long_code ? N_LOG_W'(N_LOG_MAX) : N_LOG_W'(N_LOG_DCI_MAX);
+    n     = (n1 < n2) ? n1 : n2;
+    if (n > n_max) n = n_max;
+    if (n < N_LOG_W'(N_LOG_MIN)) n = N_LOG_W'(N_LOG_MIN);
+    return n;
+  endfunction
 
   // ==========================================================================
   // Job acceptance
@@ -58,6 +98,7 @@ module ksc_code_build
   logic                  stream_done;
   logic                  word_last;
   logic                  pbch;
+  logic                  short_crc;
 
   logic   [  CORE_W-1:0] core_q;
   logic   [ GROUP_W-1:0] group_q;
@@ -67,35 +108,65 @@ module ksc_code_build
   logic   [     A_W-1:0] a_q;
   logic   [AL_LOG_W-1:0] al_log_q;
   logic   [     K_W-1:0] k_q;
-  logic   [     E_W-1:0] e_q;
+  logic   [UCI_ER_W-1:0] e_q;
+  logic                  uci_q;
+  logic                  crc11_q;
+  logic                  parity_q;
   logic   [ N_LOG_W-1:0] n_log_q;
   logic                  puncture_q;
+  logic                  weight_min_q;
+  logic   [     K_W-1:0] count_q;
   logic   [   CRC_W-1:0] seed_q;
 
   assign job.cb_ready = ready_q;
   assign accept       = job.valid && job.rr_ready && ready_q;
   assign pbch         = job.dtype == DESC_PBCH;
+  assign short_crc    = job.uci_a <= UCI_A_W'(UCI_A_PC_MAX);
 
+  // A UCI segment takes CRC6 and three parity-check bits up to 19 payload bits, else CRC11
   always_ff @(posedge clk) begin
     if (accept) begin
-      core_q      <= job.core;
-      group_q     <= job.group;
-      dtype_q     <= job.dtype;
-      ctx_q       <= job.ctx;
-      rnti_mask_q <= pbch ? PBCH_RNTI_MASK : job.rnti_mask;
-      a_q         <= pbch ? A_W'(PBCH_A) : job.a;
-      al_log_q    <= job.al_log;
-      k_q         <= (pbch ? K_W'(PBCH_A) : K_W'(job.a)) + K_W'(CRC_W);
-      e_q         <= pbch ? E_W'(PBCH_E) : E_W'(CCE_LLRS) << job.al_log;
+      core_q  <= job.core;
+      group_q <= job.group;
+      ctx_q   <= job.ctx;
+      uci_q   <= job.uci;
+      if (job.uci) begin
+        dtype_q     <= DESC_UCI;
+        rnti_mask_q <= '0;
+        a_q         <= '0;
+        al_log_q    <= '0;
+        k_q         <= K_W'(job.uci_a) + (short_crc ? K_W'(CRC6_W) : K_W'(CRC11_W));
+        e_q         <= job.uci_e;
+        crc11_q     <= !short_crc;
+        parity_q    <= short_crc;
+      end else begin
+        dtype_q     <= job.dtype;
+        rnti_mask_q <= pbch ? PBCH_RNTI_MASK : job.rnti_mask;
+        a_q         <= pbch ? A_W'(PBCH_A) : job.a;
+        al_log_q    <= job.al_log;
+        k_q         <= (pbch ? K_W'(PBCH_A) : K_W'(job.a)) + K_W'(CRC_W);
+        e_q         <= pbch ? UCI_ER_W'(PBCH_E) : UCI_ER_W'(CCE_LLRS) << job.al_log;
+        crc11_q     <= 1'b0;
+        parity_q    <= 1'b0;
+      end
     end
   end
 
-  // Code length, mode and seed
+  // Row-weight rule E - K + 3 > 192 without a subtraction
+  logic [SELECT_W-1:0] weight_lhs;
+  logic [SELECT_W-1:0] weight_rhs;
+
+  assign weight_lhs = SELECT_W'(e_q) + SELECT_W'(UCI_PC_BITS);
+  assign weight_rhs = SELECT_W'(k_q) + SELECT_W'(UCI_PC_WM_LIMIT);
+
+  // Code length, mode, parity checks and seed
   always_ff @(posedge clk) begin
     if (state_q == ST_SETUP) begin
-      n_log_q    <= code_n_log(k_q, e_q);
-      puncture_q <= code_puncture(k_q, e_q);
-      seed_q     <= (dtype_q == DESC_PBCH) ? '0 : DCI_SEEDS[a_q];
+      n_log_q      <= select_n_log(k_q, e_q, uci_q);
+      puncture_q   <= SELECT_W'(16) * SELECT_W'(k_q) <= SELECT_W'(7) * SELECT_W'(e_q);
+      weight_min_q <= parity_q && (weight_lhs > weight_rhs);
+      count_q      <= k_q + (parity_q ? K_W'(UCI_PC_BITS) : '0);
+      seed_q       <= (uci_q || (dtype_q == DESC_PBCH)) ? '0 : DCI_SEEDS[a_q];
     end
   end
 
@@ -103,29 +174,63 @@ module ksc_code_build
   // Streams
   // ==========================================================================
 
-  logic                   frozen_done;
-  logic [      N_MAX-1:0] frozen;
-  logic                   info_valid;
-  logic [CODE_ADDR_W-1:0] info_addr;
-  logic [CODE_DATA_W-1:0] info_data;
-  logic                   info_done;
+  logic                               frozen_done;
+  logic [       N_MAX-1:0]            frozen;
+  logic                               pick_valid;
+  logic                               pick_last;
+  logic [STREAM_LANES-1:0]            pick;
+  logic [STREAM_LANES-1:0][  K_W-1:0] pick_left;
+  logic [STREAM_LANES-1:0][POS_W-1:0] pick_pos;
+  logic                               pc_done;
+  logic [ UCI_PC_BITS-1:0]            pc_valid;
+  logic [ UCI_PC_BITS-1:0][POS_W-1:0] pc_pos;
+  logic                               info_valid;
+  logic [ CODE_ADDR_W-1:0]            info_addr;
+  logic [ CODE_DATA_W-1:0]            info_data;
+  logic                               info_done;
 
-  ksc_code_build_frozen u_frozen (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .start   (start_q),
-      .k       (k_q),
-      .e       (e_q),
-      .n_log   (n_log_q),
-      .puncture(puncture_q),
-      .done    (frozen_done),
-      .frozen  (frozen)
-  );
-
-  ksc_code_build_info u_info (
+  ksc_code_build_frozen #(
+      .STREAM_LANES(STREAM_LANES)
+  ) u_frozen (
       .clk       (clk),
       .rst_n     (rst_n),
       .start     (start_q),
+      .count     (count_q),
+      .e         (e_q),
+      .n_log     (n_log_q),
+      .puncture  (puncture_q),
+      .done      (frozen_done),
+      .frozen    (frozen),
+      .pick_valid(pick_valid),
+      .pick_last (pick_last),
+      .pick      (pick),
+      .pick_left (pick_left),
+      .pick_pos  (pick_pos)
+  );
+
+  ksc_code_build_pc #(
+      .STREAM_LANES(STREAM_LANES)
+  ) u_pc (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (start_q),
+      .parity    (parity_q),
+      .weight_min(weight_min_q),
+      .pick_valid(pick_valid),
+      .pick_last (pick_last),
+      .pick      (pick),
+      .pick_left (pick_left),
+      .pick_pos  (pick_pos),
+      .done      (pc_done),
+      .pc_valid  (pc_valid),
+      .pc_pos    (pc_pos)
+  );
+
+  // A UCI code has no info words
+  ksc_code_build_info u_info (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (start_q && !uci_q),
       .a         (a_q),
       .word_valid(info_valid),
       .word_addr (info_addr),
@@ -141,7 +246,7 @@ module ksc_code_build
   logic [FROZEN_WORD_W-1:0] word_final;
 
   // Done flags still hold the previous job's value while start_q is high
-  assign stream_done = !start_q && frozen_done && info_done && !info_valid;
+  assign stream_done = !start_q && frozen_done && (uci_q ? pc_done : (info_done && !info_valid));
   assign word_final  = (n_log_q > N_LOG_W'(WORD_LOG)) ?
       FROZEN_WORD_W'((1 << (n_log_q - N_LOG_W'(WORD_LOG))) - 1) : '0;
   assign word_last = word_q == word_final;
@@ -152,7 +257,9 @@ module ksc_code_build
       ST_IDLE:   if (accept) state_next = ST_SETUP;
       ST_SETUP:  state_next = ST_STREAM;
       ST_STREAM: if (stream_done) state_next = ST_FROZEN;
-      ST_FROZEN: if (word_last) state_next = ST_IDLE;
+      ST_FROZEN: if (word_last) state_next = uci_q ? ST_PC : ST_IDLE;
+      ST_PC:     if (word_last) state_next = ST_IDLE;
+      default:   state_next = ST_IDLE;
     endcase
   end
 
@@ -166,7 +273,7 @@ module ksc_code_build
       state_q <= state_next;
       ready_q <= state_next == ST_IDLE;
       start_q <= state_q == ST_SETUP;
-      if (state_q == ST_FROZEN) begin
+      if ((state_q == ST_FROZEN || state_q == ST_PC) && !word_last) begin
         word_q <= word_q + 1'b1;
       end else begin
         word_q <= '0;
@@ -184,6 +291,7 @@ module ksc_code_build
   logic        [CODE_ADDR_W-1:0] out_addr_q;
   logic        [CODE_DATA_W-1:0] out_data_q;
   code_param_t                   param;
+  logic        [CODE_DATA_W-1:0] pc_word;
 
   always_comb begin
     param           = '0;
@@ -196,6 +304,17 @@ module ksc_code_build
     param.al_log    = al_log_q;
     param.rnti_mask = rnti_mask_q;
     param.crc_seed  = seed_q;
+    param.uci       = uci_q;
+    param.crc11     = crc11_q;
+  end
+
+  always_comb begin
+    pc_word = '0;
+    for (int place = 0; place < UCI_PC_BITS; place++) begin
+      if (pc_valid[place] && (pc_pos[place][POS_W-1:WORD_LOG] == word_q)) begin
+        pc_word[pc_pos[place][WORD_LOG-1:0]] = 1'b1;
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -203,8 +322,9 @@ module ksc_code_build
       out_valid_q <= 1'b0;
       out_last_q  <= 1'b0;
     end else begin
-      out_valid_q <= start_q || info_valid || (state_q == ST_FROZEN);
-      out_last_q  <= (state_q == ST_FROZEN) && word_last;
+      out_valid_q <= start_q || info_valid || (state_q == ST_FROZEN) || (state_q == ST_PC);
+      out_last_q  <= ((state_q == ST_FROZEN) && word_last && !uci_q) ||
+          ((state_q == ST_PC) && word_last);
     end
   end
 
@@ -218,6 +338,10 @@ module ksc_code_build
       out_kind_q <= CODE_INFO;
       out_addr_q <= info_addr;
       out_data_q <= info_data;
+    end else if (state_q == ST_PC) begin
+      out_kind_q <= CODE_PC;
+      out_addr_q <= CODE_ADDR_W'(word_q);
+      out_data_q <= pc_word;
     end else begin
       out_kind_q <= CODE_FROZEN;
       out_addr_q <= CODE_ADDR_W'(word_q);

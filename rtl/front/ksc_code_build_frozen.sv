@@ -5,28 +5,37 @@
 module ksc_code_build_frozen
   import ksc_pkg::*;
   import ksc_tables_pkg::*;
-(
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic               start,
-    input  logic [    K_W-1:0] k,
-    input  logic [    E_W-1:0] e,
-    input  logic [N_LOG_W-1:0] n_log,
-    input  logic               puncture,
-    output logic               done,
-    output logic [  N_MAX-1:0] frozen
+#(
+    parameter int STREAM_LANES = 8
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               start,
+    input  logic [         K_W-1:0]            count,
+    input  logic [    UCI_ER_W-1:0]            e,
+    input  logic [     N_LOG_W-1:0]            n_log,
+    input  logic                               puncture,
+    output logic                               done,
+    output logic [       N_MAX-1:0]            frozen,
+    // Q_I positions in reliability order
+    output logic                               pick_valid,
+    output logic                               pick_last,
+    output logic [STREAM_LANES-1:0]            pick,
+    output logic [STREAM_LANES-1:0][  K_W-1:0] pick_left,
+    output logic [STREAM_LANES-1:0][POS_W-1:0] pick_pos
 );
 
   // ==========================================================================
   // Constants
   // ==========================================================================
 
-  localparam int STREAM_LANES = 8;
   localparam int STREAM_LANE_W = $clog2(STREAM_LANES + 1);
-  localparam int BEATS = RELIABILITY_LEN / STREAM_LANES;
+  localparam int LANE_W = $clog2(STREAM_LANES);
+  localparam int BEATS = RELIABILITY_1024_LEN / STREAM_LANES;
   localparam int BEAT_W = $clog2(BEATS);
+  localparam int ENTRY_W = BEAT_W + LANE_W;
   localparam int SUBBLOCK_SHIFT_W = 3;
-  localparam int RATE_W = 14;
+  localparam int RATE_W = 16;
 
   // Inverse of the sub-block pattern, so a u position finds its place in y. The function
   // runs at elaboration only, so line coverage leaves it out.
@@ -62,7 +71,7 @@ module ksc_code_build_frozen
   logic        [SUBBLOCK_SHIFT_W-1:0] shift_q;
   logic        [           POS_W-1:0] offset_mask_q;
   rate_match_e                        mode_q;
-  logic        [             E_W-1:0] bound_q;
+  logic        [             POS_W:0] bound_q;
   logic        [          RATE_W-1:0] low_q;
 
   assign code_length        = RATE_W'(1) << n_log;
@@ -81,14 +90,14 @@ module ksc_code_build_frozen
   end
 
   // Puncturing compares the y index with N - E, shortening with E. With E = 108 AL every
-  // punctured code has E >= 3N/4, so the 9N/16 rule is kept for the standard but not reached.
+  // punctured DCI code has E >= 3N/4, so only a UCI segment reaches the 9N/16 rule.
   always_ff @(posedge clk) begin
     if (start) begin
       length_q      <= (POS_W + 1)'(code_length);
       shift_q       <= SUBBLOCK_SHIFT_W'(n_log - N_LOG_W'(N_LOG_MIN));
       offset_mask_q <= POS_W'((code_length >> N_LOG_MIN) - RATE_W'(1));
       mode_q        <= mode_next;
-      bound_q       <= (mode_next == RM_PUNCTURE) ? E_W'(code_length - e_wide) : e;
+      bound_q       <= (POS_W + 1)'((mode_next == RM_PUNCTURE) ? code_length - e_wide : e_wide);
       if (RATE_W'(4) * e_wide >= RATE_W'(3) * code_length) begin
         low_q <= low_three_quarter;
       end else begin
@@ -101,6 +110,8 @@ module ksc_code_build_frozen
   // Beat counter
   // ==========================================================================
 
+  // N = 1,024 streams the whole 1,024-entry sequence, a shorter code only the 512-entry one
+  logic              long_q;
   logic              issue;
   logic [BEAT_W-1:0] beat;
   logic              beat_last;
@@ -111,6 +122,7 @@ module ksc_code_build_frozen
       .clk  (clk),
       .rst_n(rst_n),
       .start(start),
+      .half (n_log != N_LOG_W'(N_LOG_MAX)),
       .issue(issue),
       .beat (beat),
       .last (beat_last)
@@ -135,8 +147,21 @@ module ksc_code_build_frozen
   end
 
   always_ff @(posedge clk) begin
+    if (start) begin
+      long_q <= n_log == N_LOG_W'(N_LOG_MAX);
+    end
+  end
+
+  // Eight entries a beat from the most reliable end
+  always_ff @(posedge clk) begin
     for (int lane = 0; lane < STREAM_LANES; lane++) begin
-      read_pos_q[lane] <= POS_W'(RELIABILITY_512[RELIABILITY_LEN-1-STREAM_LANES*int'(beat)-lane]);
+      logic [ENTRY_W-1:0] entry;
+      entry = ~{beat, LANE_W'(lane)};
+      if (long_q) begin
+        read_pos_q[lane] <= POS_W'(RELIABILITY_1024[entry]);
+      end else begin
+        read_pos_q[lane] <= POS_W'(RELIABILITY_512[entry[RELIABILITY_W-1:0]]);
+      end
     end
   end
 
@@ -156,7 +181,7 @@ module ksc_code_build_frozen
       pos           = read_pos_q[lane];
       block         = SUBBLOCK_W'(pos >> shift_q);
       y_index[lane] = (POS_W'(SUBBLOCK_INVERSE[block]) << shift_q) | (pos & offset_mask_q);
-      below_bound   = E_W'(y_index[lane]) < bound_q;
+      below_bound   = (POS_W + 1)'(y_index[lane]) < bound_q;
       unique case (mode_q)
         RM_PUNCTURE: forced = below_bound || (RATE_W'(pos) < low_q);
         RM_SHORTEN:  forced = !below_bound;
@@ -190,16 +215,18 @@ module ksc_code_build_frozen
   // Information marking
   // ==========================================================================
 
-  logic [          K_W-1:0] remaining_q;
-  logic [ STREAM_LANES-1:0] take;
-  logic [STREAM_LANE_W-1:0] ahead;
-  logic [        N_MAX-1:0] clear;
+  logic [          K_W-1:0]          remaining_q;
+  logic [ STREAM_LANES-1:0]          take;
+  logic [ STREAM_LANES-1:0][K_W-1:0] left;
+  logic [STREAM_LANE_W-1:0]          ahead;
+  logic [        N_MAX-1:0]          clear;
 
   // Candidates in lower lanes
   always_comb begin
     ahead = '0;
     for (int lane = 0; lane < STREAM_LANES; lane++) begin
       take[lane] = filter_candidate_q[lane] && (K_W'(ahead) < remaining_q);
+      left[lane] = remaining_q - K_W'(ahead);
       ahead      = ahead + STREAM_LANE_W'(filter_candidate_q[lane]);
     end
   end
@@ -216,7 +243,7 @@ module ksc_code_build_frozen
   // Positions at or above N are never cleared, so they stay frozen in the written words
   always_ff @(posedge clk) begin
     if (start) begin
-      remaining_q <= k;
+      remaining_q <= count;
       frozen      <= '1;
     end else if (filter_valid_q) begin
       remaining_q <= remaining_q - K_W'($countones(take));
@@ -233,5 +260,11 @@ module ksc_code_build_frozen
       done <= 1'b1;
     end
   end
+
+  assign pick_valid = filter_valid_q;
+  assign pick_last  = filter_last_q;
+  assign pick       = take;
+  assign pick_left  = left;
+  assign pick_pos   = filter_pos_q;
 
 endmodule

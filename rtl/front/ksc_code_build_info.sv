@@ -91,6 +91,7 @@ module ksc_code_build_info
       .clk  (clk),
       .rst_n(rst_n),
       .start(start),
+      .half (1'b0),
       .issue(issue),
       .beat (beat),
       .last (beat_last)

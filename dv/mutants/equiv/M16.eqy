@@ -10,11 +10,11 @@
 # so property-directed reachability proves them.
 
 [gold]
-read_slang rtl/pkg/ksc_pkg.sv rtl/pkg/ksc_tables_pkg.sv rtl/if/ksc_job_if.sv rtl/if/ksc_code_if.sv rtl/front/ksc_code_build_beat.sv rtl/front/ksc_code_build_frozen.sv rtl/front/ksc_code_build_info.sv rtl/front/ksc_code_build.sv dv/mutants/equiv/ksc_code_build_equiv.sv --top ksc_code_build_equiv
+read_slang rtl/pkg/ksc_pkg.sv rtl/pkg/ksc_tables_pkg.sv rtl/if/ksc_job_if.sv rtl/if/ksc_code_if.sv rtl/front/ksc_code_build_beat.sv rtl/front/ksc_code_build_frozen.sv rtl/front/ksc_code_build_pc.sv rtl/front/ksc_code_build_info.sv rtl/front/ksc_code_build.sv dv/mutants/equiv/ksc_code_build_equiv.sv --top ksc_code_build_equiv
 prep -flatten -top ksc_code_build_equiv
 
 [gate]
-read_slang rtl/pkg/ksc_pkg.sv rtl/pkg/ksc_tables_pkg.sv rtl/if/ksc_job_if.sv rtl/if/ksc_code_if.sv rtl/front/ksc_code_build_beat.sv rtl/front/ksc_code_build_frozen.sv mutant/rtl/front/ksc_code_build_info.sv rtl/front/ksc_code_build.sv dv/mutants/equiv/ksc_code_build_equiv.sv --top ksc_code_build_equiv
+read_slang rtl/pkg/ksc_pkg.sv rtl/pkg/ksc_tables_pkg.sv rtl/if/ksc_job_if.sv rtl/if/ksc_code_if.sv rtl/front/ksc_code_build_beat.sv rtl/front/ksc_code_build_frozen.sv rtl/front/ksc_code_build_pc.sv mutant/rtl/front/ksc_code_build_info.sv rtl/front/ksc_code_build.sv dv/mutants/equiv/ksc_code_build_equiv.sv --top ksc_code_build_equiv
 prep -flatten -top ksc_code_build_equiv
 
 # reset, done and sequencer state kept inside the partitions
