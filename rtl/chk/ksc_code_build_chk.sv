@@ -14,6 +14,9 @@ module ksc_code_build_chk
     input logic       [            1:0] job_dtype,
     input logic       [   AL_LOG_W-1:0] job_al_log,
     input logic       [        A_W-1:0] job_a,
+    input logic                         job_uci,
+    input logic       [    UCI_A_W-1:0] job_uci_a,
+    input logic       [   UCI_ER_W-1:0] job_uci_e,
     input logic                         code_valid,
     input logic       [     CORE_W-1:0] code_core,
     input code_kind_e                   code_kind,
@@ -26,11 +29,15 @@ module ksc_code_build_chk
   // Constants
   // ==========================================================================
 
+  // A UCI code of N = 1,024 streams 128 beats and writes 16 words after the parameter word
   localparam int LATENCY_MAX = 100;
+  localparam int LATENCY_UCI_MAX = 160;
   localparam int COUNT_W = 8;
   localparam int WORD_LOG = $clog2(CODE_DATA_W);
   localparam int INFO_ADDR_W = $clog2(INFO_WORDS);
   localparam int FROZEN_ADDR_W = $clog2(CODE_FROZEN_WORDS);
+  localparam int POSITION_W = POS_W + 1;
+  localparam int FROZEN_COUNT_W = FROZEN_ADDR_W + 1;
 
   // ==========================================================================
   // Job tracking
@@ -54,6 +61,14 @@ module ksc_code_build_chk
   logic        [            N_MAX-1:0] frozen_now;
   logic        [            K_MAX-1:0] index_seen_q;
   logic        [            K_MAX-1:0] index_seen_now;
+  logic        [CODE_FROZEN_WORDS-1:0] pc_seen_q;
+  logic        [CODE_FROZEN_WORDS-1:0] pc_seen_now;
+  logic        [            N_MAX-1:0] pc_q;
+  logic        [            N_MAX-1:0] pc_now;
+  logic                                uci_q;
+  logic        [              K_W-1:0] uci_k_q;
+  logic                                uci_crc11_q;
+  logic        [              K_W-1:0] uci_pc_q;
 
   assign accept = job_valid && job_rr_ready && job_cb_ready;
   assign ending = code_valid && code_last;
@@ -66,6 +81,7 @@ module ksc_code_build_chk
       frozen_seen_q <= '0;
       info_seen_q   <= '0;
       index_seen_q  <= '0;
+      pc_seen_q     <= '0;
     end else begin
       if (busy_q) begin
         age_q <= age_q + 1'b1;
@@ -74,6 +90,7 @@ module ksc_code_build_chk
       frozen_seen_q <= frozen_seen_now;
       info_seen_q   <= info_seen_now;
       index_seen_q  <= index_seen_now;
+      pc_seen_q     <= pc_seen_now;
       if (ending) begin
         busy_q <= 1'b0;
       end
@@ -84,28 +101,39 @@ module ksc_code_build_chk
         frozen_seen_q <= '0;
         info_seen_q   <= '0;
         index_seen_q  <= '0;
+        pc_seen_q     <= '0;
       end
     end
   end
 
+  // CRC6 and three parity-check bits up to 19 payload bits, else CRC11
   always_ff @(posedge clk) begin
     if (accept) begin
       core_q <= job_core;
+      uci_q <= job_uci;
+      uci_crc11_q <= job_uci_a > UCI_A_W'(UCI_A_PC_MAX);
+      uci_k_q     <= K_W'(job_uci_a) +
+          ((job_uci_a > UCI_A_W'(UCI_A_PC_MAX)) ? K_W'(CRC11_W) : K_W'(CRC6_W));
+      uci_pc_q <= (job_uci_a > UCI_A_W'(UCI_A_PC_MAX)) ? '0 : K_W'(UCI_PC_BITS);
     end
     param_q  <= param_now;
     frozen_q <= frozen_now;
+    pc_q     <= pc_now;
   end
 
   // ==========================================================================
   // Tallies including the current write
   // ==========================================================================
 
-  logic [   N_LOG_W-1:0] n_log;
-  logic [           9:0] code_length;
-  logic [           9:0] info_positions;
-  logic                  high_frozen;
-  logic [           2:0] frozen_words;
-  logic [INFO_WORDS-1:0] info_expected;
+  logic [       N_LOG_W-1:0] n_log;
+  logic [    POSITION_W-1:0] code_length;
+  logic [    POSITION_W-1:0] info_positions;
+  logic [    POSITION_W-1:0] pc_positions;
+  logic [    POSITION_W-1:0] pc_written;
+  logic                      pc_frozen;
+  logic                      high_frozen;
+  logic [FROZEN_COUNT_W-1:0] frozen_words;
+  logic [    INFO_WORDS-1:0] info_expected;
 
   always_comb begin
     param_seen_now  = param_seen_q;
@@ -113,6 +141,8 @@ module ksc_code_build_chk
     frozen_seen_now = frozen_seen_q;
     frozen_now      = frozen_q;
     info_seen_now   = info_seen_q;
+    pc_seen_now     = pc_seen_q;
+    pc_now          = pc_q;
     if (code_valid) begin
       unique case (code_kind)
         CODE_PARAM: begin
@@ -124,22 +154,35 @@ module ksc_code_build_chk
           frozen_now[CODE_DATA_W*int'(code_addr[FROZEN_ADDR_W-1:0])+:CODE_DATA_W] = code_data;
         end
         CODE_INFO: info_seen_now[code_addr[INFO_ADDR_W-1:0]] = 1'b1;
+        CODE_PC: begin
+          pc_seen_now[code_addr[FROZEN_ADDR_W-1:0]]                           = 1'b1;
+          pc_now[CODE_DATA_W*int'(code_addr[FROZEN_ADDR_W-1:0])+:CODE_DATA_W] = code_data;
+        end
         default:   ;
       endcase
     end
   end
 
   always_comb begin
-    n_log          = param_now.n_log;
-    code_length    = 10'(1) << n_log;
-    frozen_words   = (n_log > N_LOG_W'(WORD_LOG)) ? 3'(1 << (n_log - N_LOG_W'(WORD_LOG))) : 3'd1;
+    n_log = param_now.n_log;
+    code_length = POSITION_W'(1) << n_log;
+    frozen_words   = (n_log > N_LOG_W'(WORD_LOG)) ?
+        FROZEN_COUNT_W'(1 << (n_log - N_LOG_W'(WORD_LOG))) : FROZEN_COUNT_W'(1);
     info_positions = '0;
-    high_frozen    = 1'b1;
+    pc_positions = '0;
+    pc_written = '0;
+    pc_frozen = 1'b0;
+    high_frozen = 1'b1;
     for (int p = 0; p < N_MAX; p++) begin
-      if (10'(p) < code_length) begin
-        info_positions = info_positions + 10'(!frozen_now[p]);
+      if (POSITION_W'(p) < code_length) begin
+        info_positions = info_positions + POSITION_W'(!frozen_now[p]);
+        pc_positions   = pc_positions + POSITION_W'(pc_now[p]);
+        pc_frozen      = pc_frozen || (pc_now[p] && frozen_now[p]);
       end else if (p < CODE_DATA_W * int'(frozen_words)) begin
         high_frozen = high_frozen && frozen_now[p];
+      end
+      if (p < CODE_DATA_W * int'(frozen_words)) begin
+        pc_written = pc_written + POSITION_W'(pc_now[p]);
       end
     end
     info_expected = '0;
@@ -166,7 +209,8 @@ module ksc_code_build_chk
   assert property (@(posedge clk) disable iff (!rst_n) code_valid |-> code_core == core_q);
 
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) busy_q |-> age_q < COUNT_W'(LATENCY_MAX));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   busy_q |-> age_q < COUNT_W'(uci_q ? LATENCY_UCI_MAX : LATENCY_MAX));
 
   // ==========================================================================
   // Job legality
@@ -174,11 +218,21 @@ module ksc_code_build_chk
 
   a_job_dtype :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   accept |-> job_dtype inside {DESC_DCI, DESC_PBCH});
+                   accept |-> job_uci ? job_dtype == DESC_UCI : job_dtype inside {DESC_DCI, DESC_PBCH});
+
+  // K <= 1,023 and K + n_PC <= E_r <= 8,192
+  a_job_uci :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   accept && job_uci |->
+                   job_uci_a >= UCI_A_W'(UCI_A_MIN) &&
+                   job_uci_a <= UCI_A_W'(UCI_K_MAX - CRC11_W) &&
+                   job_uci_e <= UCI_ER_W'(UCI_ER_MAX) &&
+                   (UCI_ER_W'(job_uci_a) + ((job_uci_a > UCI_A_W'(UCI_A_PC_MAX)) ?
+                    UCI_ER_W'(CRC11_W) : UCI_ER_W'(CRC6_W + UCI_PC_BITS))) <= job_uci_e);
 
   a_job_dci :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   accept && job_dtype == DESC_DCI |->
+                   accept && !job_uci && job_dtype == DESC_DCI |->
                    job_a >= A_W'(A_MIN) && job_a <= A_W'(A_MAX) &&
                    job_al_log <= AL_LOG_W'(AL_LOG_MAX) &&
                    (E_W'(job_a) + E_W'(CRC_W)) <= (E_W'(CCE_LLRS) << job_al_log));
@@ -222,7 +276,8 @@ module ksc_code_build_chk
 
   a_end_info_indices :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ending |-> index_seen_now == K_MAX'((K_MAX + 1)'(1) << param_now.k) - K_MAX'(1));
+                   ending && !uci_q |->
+                   index_seen_now == K_MAX'((K_MAX + 1)'(1) << param_now.k) - K_MAX'(1));
 
   // ==========================================================================
   // Write count and addresses
@@ -246,7 +301,23 @@ module ksc_code_build_chk
 
   a_kind_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   code_valid |-> code_kind inside {CODE_PARAM, CODE_FROZEN, CODE_INFO});
+                   code_valid |-> uci_q ? code_kind inside {CODE_PARAM, CODE_FROZEN, CODE_PC} :
+                   code_kind inside {CODE_PARAM, CODE_FROZEN, CODE_INFO});
+
+  a_frozen_after_param :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   code_valid && code_kind == CODE_FROZEN |-> param_seen_q);
+
+  a_pc_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   code_valid && code_kind == CODE_PC |->
+                   code_addr < 8'(CODE_FROZEN_WORDS) &&
+                   !pc_seen_q[code_addr[FROZEN_ADDR_W-1:0]]);
+
+  a_pc_after_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   code_valid && code_kind == CODE_PC |->
+                   frozen_seen_q == CODE_FROZEN_WORDS'((1 << frozen_words) - 1));
 
   a_last_valid :
   assert property (@(posedge clk) disable iff (!rst_n) code_last |-> code_valid);
@@ -258,23 +329,53 @@ module ksc_code_build_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    ending |-> frozen_seen_now == CODE_FROZEN_WORDS'((1 << frozen_words) - 1));
 
+  a_end_pc_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ending |-> pc_seen_now == (uci_q ?
+                   CODE_FROZEN_WORDS'((1 << frozen_words) - 1) : '0));
+
   a_end_info_count :
-  assert property (@(posedge clk) disable iff (!rst_n) ending |-> info_seen_now == info_expected);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ending |-> info_seen_now == (uci_q ? '0 : info_expected));
 
   // ==========================================================================
   // Frozen set
   // ==========================================================================
 
+  // |Q_I| = K + n_PC, with n_PC = 0 outside UCI
   a_end_info_positions :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ending |-> info_positions == 10'(param_now.k));
+                   ending |-> info_positions == POSITION_W'(param_now.k) +
+                   (uci_q ? POSITION_W'(uci_pc_q) : '0));
 
   a_end_high_frozen :
   assert property (@(posedge clk) disable iff (!rst_n) ending |-> high_frozen);
 
   a_param_k :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ending |-> param_now.k == param_now.a + K_W'(CRC_W) &&
-                   param_now.n_log >= N_LOG_W'(N_LOG_MIN) && param_now.n_log <= N_LOG_W'(N_LOG_MAX));
+                   ending && !uci_q |-> param_now.k == param_now.a + K_W'(CRC_W) &&
+                   !param_now.uci && !param_now.crc11 &&
+                   param_now.n_log >= N_LOG_W'(N_LOG_MIN) &&
+                   param_now.n_log <= N_LOG_W'(N_LOG_DCI_MAX));
+
+  // ==========================================================================
+  // UCI code
+  // ==========================================================================
+
+  a_uci_param :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ending && uci_q |-> param_now.uci && param_now.dtype == DESC_UCI &&
+                   param_now.crc11 == uci_crc11_q && param_now.k == uci_k_q &&
+                   param_now.a == '0 && param_now.rnti_mask == '0 && param_now.crc_seed == '0 &&
+                   param_now.al_log == '0 && param_now.n_log >= N_LOG_W'(N_LOG_MIN) &&
+                   param_now.n_log <= N_LOG_W'(N_LOG_MAX));
+
+  a_uci_pc_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ending && uci_q |-> pc_positions == POSITION_W'(uci_pc_q) &&
+                   pc_written == POSITION_W'(uci_pc_q));
+
+  a_uci_pc_not_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n) ending && uci_q |-> !pc_frozen);
 
 endmodule
