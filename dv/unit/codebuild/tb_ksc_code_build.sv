@@ -11,11 +11,14 @@ module tb_ksc_code_build;
 
   localparam int CLOCK_HALF = 5;
   localparam int LATENCY_LIMIT = 100;
+  // 128 beats of the N = 1,024 sequence, the pipeline and 16 table words
+  localparam int LATENCY_UCI_LIMIT = 160;
   localparam int RESET_RUNS = 16;
   localparam int STALL_LIMIT = 1000;
   localparam int ERROR_PRINTS = 20;
   localparam int AL_LOGS = AL_LOG_MAX + 1;
   localparam int ENTRY_BITS = INFO_PER_WORD * INFO_ENTRY_W;
+  localparam int N_LOGS = N_LOG_MAX + 1;
 
   // ==========================================================================
   // Design under test
@@ -37,7 +40,7 @@ module tb_ksc_code_build;
 
   ksc_unit_clock #(
       .HALF_PERIOD(CLOCK_HALF),
-      .MAX_CYCLES (200_000)
+      .MAX_CYCLES (600_000)
   ) u_clock (
       .clk  (clk),
       .cycle(clock_cycle)
@@ -53,18 +56,26 @@ module tb_ksc_code_build;
   // Expected tables
   // ==========================================================================
 
+  // For UCI, a is the segment's payload bits and e its E_r
   class code_expect;
+    int                      index;
     int                      dtype;
+    bit                      uci;
     int                      a;
     int                      al_log;
     int                      k;
     int                      n_log;
     int                      e;
+    int                      crc11;
+    int                      n_pc;
+    int                      n_pc_wm;
     logic [       CRC_W-1:0] seed;
-    logic [ CODE_DATA_W-1:0] frozen [CODE_FROZEN_WORDS];
-    logic [INFO_ENTRY_W-1:0] info   [            K_MAX];
+    logic [ CODE_DATA_W-1:0] frozen  [CODE_FROZEN_WORDS];
+    logic [ CODE_DATA_W-1:0] pc      [CODE_FROZEN_WORDS];
+    logic [INFO_ENTRY_W-1:0] info    [            K_MAX];
 
     function string name();
+      if (uci) return $sformatf("UCI a=%0d E=%0d", a, e);
       return (dtype == int'(DESC_PBCH)) ? "PBCH" : $sformatf("DCI A=%0d AL=%0d", a, 1 << al_log);
     endfunction
   endclass
@@ -84,8 +95,10 @@ module tb_ksc_code_build;
   int         checked;
   int         resets_mid_job;
   int         latency_max;
+  int         latency_uci_max[ N_LOGS];
   bit         covered        [AL_LOGS] [A_MAX+1];
   bit         pbch_covered;
+  bit         job_covered    [      $];
 
   // Errors are counted and the run ends with $fatal, so one run reports them all
   function automatic void fail(string message);
@@ -109,6 +122,17 @@ module tb_ksc_code_build;
     end
   endfunction
 
+  // One line of table words after its tag
+  task automatic read_words(int fd, string path, int tag,
+                            output logic [CODE_DATA_W-1:0] words[CODE_FROZEN_WORDS]);
+    if (next_tag(fd) != tag)
+      $fatal(1, "%s: %c line missing after job %0d", path, tag, expected.size());
+    foreach (words[w]) begin
+      if ($fscanf(fd, "%h", words[w]) != 1)
+        $fatal(1, "%s: %c line of job %0d word %0d", path, tag, expected.size(), w);
+    end
+  endtask
+
   task automatic read_expected(string path);
     int         fd;
     int         tag;
@@ -121,31 +145,53 @@ module tb_ksc_code_build;
     forever begin
       tag = next_tag(fd);
       if (tag < 0) break;
-      if (tag != "J") $fatal(1, "%s: expected a J line, found '%c'", path, tag);
-      entry = new();
-      got = $fscanf(
-          fd,
-          "%d %d %d %d %d %d %h",
-          entry.dtype,
-          entry.a,
-          entry.al_log,
-          entry.k,
-          entry.n_log,
-          entry.e,
-          entry.seed
-      );
-      if (got != 7) $fatal(1, "%s: J line %0d has %0d fields", path, expected.size(), got);
-      if (next_tag(fd) != "F") $fatal(1, "%s: F line missing after job %0d", path, expected.size());
-      got = $fscanf(fd, "%h %h %h %h", entry.frozen[0], entry.frozen[1], entry.frozen[2],
-                    entry.frozen[3]);
-      if (got != N_DCI_MAX / CODE_DATA_W) $fatal(1, "%s: F line of job %0d", path, expected.size());
-      if (next_tag(fd) != "I") $fatal(1, "%s: I line missing after job %0d", path, expected.size());
-      if (entry.k < 1 || entry.k > K_MAX) $fatal(1, "%s: K = %0d", path, entry.k);
-      for (int i = 0; i < entry.k; i++) begin
-        got = $fscanf(fd, "%h", entry.info[i]);
-        if (got != 1) $fatal(1, "%s: I line of job %0d entry %0d", path, expected.size(), i);
+      entry       = new();
+      entry.index = expected.size();
+      if (tag == "U") begin
+        entry.uci = 1'b1;
+        entry.dtype = int'(DESC_UCI);
+        got = $fscanf(
+            fd,
+            "%d %d %d %d %d %d %d",
+            entry.a,
+            entry.e,
+            entry.k,
+            entry.n_log,
+            entry.crc11,
+            entry.n_pc,
+            entry.n_pc_wm
+        );
+        if (got != 7) $fatal(1, "%s: U line %0d has %0d fields", path, expected.size(), got);
+        if (entry.n_log < N_LOG_MIN || entry.n_log > N_LOG_MAX)
+          $fatal(1, "%s: n_log = %0d", path, entry.n_log);
+        read_words(fd, path, "F", entry.frozen);
+        read_words(fd, path, "P", entry.pc);
+      end else if (tag == "J") begin
+        got = $fscanf(
+            fd,
+            "%d %d %d %d %d %d %h",
+            entry.dtype,
+            entry.a,
+            entry.al_log,
+            entry.k,
+            entry.n_log,
+            entry.e,
+            entry.seed
+        );
+        if (got != 7) $fatal(1, "%s: J line %0d has %0d fields", path, expected.size(), got);
+        read_words(fd, path, "F", entry.frozen);
+        if (next_tag(fd) != "I")
+          $fatal(1, "%s: I line missing after job %0d", path, expected.size());
+        if (entry.k < 1 || entry.k > K_MAX) $fatal(1, "%s: K = %0d", path, entry.k);
+        for (int i = 0; i < entry.k; i++) begin
+          got = $fscanf(fd, "%h", entry.info[i]);
+          if (got != 1) $fatal(1, "%s: I line of job %0d entry %0d", path, expected.size(), i);
+        end
+      end else begin
+        $fatal(1, "%s: expected a J or U line, found '%c'", path, tag);
       end
       expected.push_back(entry);
+      job_covered.push_back(1'b0);
     end
     $fclose(fd);
     if (expected.size() == 0) $fatal(1, "%s holds no jobs", path);
@@ -161,15 +207,22 @@ module tb_ksc_code_build;
   logic [CODE_DATA_W-1:0] frozen_data  [CODE_FROZEN_WORDS];
   int                     info_writes  [       INFO_WORDS];
   logic [CODE_DATA_W-1:0] info_data    [       INFO_WORDS];
+  int                     pc_writes    [CODE_FROZEN_WORDS];
+  logic [CODE_DATA_W-1:0] pc_data      [CODE_FROZEN_WORDS];
   int                     other_writes;
   int                     wrong_core;
+  int                     out_of_order;
+  int                     frozen_total;
 
   function automatic void capture_clear();
     param_writes = 0;
     other_writes = 0;
     wrong_core   = 0;
+    out_of_order = 0;
+    frozen_total = 0;
     foreach (frozen_writes[w]) frozen_writes[w] = 0;
     foreach (info_writes[w]) info_writes[w] = 0;
+    foreach (pc_writes[w]) pc_writes[w] = 0;
   endfunction
 
   function automatic void compare(job_record record, longint last_cycle);
@@ -182,13 +235,22 @@ module tb_ksc_code_build;
     x            = record.expect_code;
     tag          = x.name();
     frozen_words = (x.n_log > 7) ? 1 << (x.n_log - 7) : 1;
-    info_words   = (x.k + INFO_PER_WORD - 1) / INFO_PER_WORD;
+    info_words   = x.uci ? 0 : (x.k + INFO_PER_WORD - 1) / INFO_PER_WORD;
     latency      = int'(last_cycle - record.accept_cycle);
-    if (latency > latency_max) latency_max = latency;
-    if (latency >= LATENCY_LIMIT)
-      fail($sformatf("%s: last write %0d cycles after accept", tag, latency));
+    if (x.uci) begin
+      if (latency > latency_uci_max[x.n_log]) latency_uci_max[x.n_log] = latency;
+      if (latency >= LATENCY_UCI_LIMIT)
+        fail($sformatf("%s: last write %0d cycles after accept", tag, latency));
+    end else begin
+      if (latency > latency_max) latency_max = latency;
+      if (latency >= LATENCY_LIMIT)
+        fail($sformatf("%s: last write %0d cycles after accept", tag, latency));
+    end
     if (wrong_core != 0) fail($sformatf("%s: %0d writes to the wrong core", tag, wrong_core));
     if (other_writes != 0) fail($sformatf("%s: %0d writes of an unknown kind", tag, other_writes));
+    if (out_of_order != 0)
+      fail($sformatf(
+           "%s: %0d writes out of order, parameter, frozen then parity-check", tag, out_of_order));
 
     // Parameter word
     if (param_writes != 1) begin
@@ -208,7 +270,8 @@ module tb_ksc_code_build;
              record.ctx,
              x.dtype
              ));
-      if (int'(param.n_log) != x.n_log || int'(param.k) != x.k || int'(param.a) != x.a)
+      if (int'(param.n_log) != x.n_log || int'(param.k) != x.k ||
+          int'(param.a) != (x.uci ? 0 : x.a))
         fail($sformatf(
              "%s: n_log/k/a %0d/%0d/%0d, expected %0d/%0d/%0d",
              tag,
@@ -217,12 +280,23 @@ module tb_ksc_code_build;
              param.a,
              x.n_log,
              x.k,
-             x.a
+             x.uci ? 0 : x.a
              ));
-      if (param.rnti_mask != ((x.dtype == int'(DESC_PBCH)) ? 16'h0001 : record.rnti_mask))
-        fail($sformatf("%s: rnti_mask %h", tag, param.rnti_mask));
+      if (x.uci) begin
+        if (param.rnti_mask != '0) fail($sformatf("%s: rnti_mask %h", tag, param.rnti_mask));
+        if (param.al_log != '0) fail($sformatf("%s: al_log %0d", tag, param.al_log));
+      end else begin
+        if (param.rnti_mask != ((x.dtype == int'(DESC_PBCH)) ? 16'h0001 : record.rnti_mask))
+          fail($sformatf("%s: rnti_mask %h", tag, param.rnti_mask));
+        if (x.dtype == int'(DESC_DCI) && int'(param.al_log) != x.al_log)
+          fail($sformatf("%s: al_log %0d", tag, param.al_log));
+      end
       if (param.crc_seed != x.seed)
         fail($sformatf("%s: crc_seed %h, expected %h", tag, param.crc_seed, x.seed));
+      if (param.uci != x.uci || int'(param.crc11) != x.crc11)
+        fail($sformatf(
+             "%s: uci/crc11 %0d/%0d, expected %0d/%0d", tag, param.uci, param.crc11, x.uci, x.crc11
+             ));
     end
 
     // Frozen words
@@ -234,6 +308,17 @@ module tb_ksc_code_build;
             $sformatf(
             "%s: frozen word %0d\n  seen     %h\n  expected %h", tag, w, frozen_data[w], x.frozen[w]
             ));
+      end
+    end
+
+    // Parity-check words
+    for (int w = 0; w < CODE_FROZEN_WORDS; w++) begin
+      if (pc_writes[w] != ((x.uci && w < frozen_words) ? 1 : 0)) begin
+        fail($sformatf("%s: parity-check word %0d written %0d times", tag, w, pc_writes[w]));
+      end else if (x.uci && w < frozen_words && pc_data[w] !== x.pc[w]) begin
+        fail($sformatf(
+             "%s: parity-check word %0d\n  seen     %h\n  expected %h", tag, w, pc_data[w], x.pc[w]
+             ));
       end
     end
 
@@ -258,6 +343,8 @@ module tb_ksc_code_build;
     end
 
     checked++;
+    job_covered[x.index] = 1'b1;
+    if (x.uci) return;
     if (x.dtype == int'(DESC_PBCH)) pbch_covered = 1'b1;
     else covered[x.al_log][x.a] = 1'b1;
   endfunction
@@ -281,9 +368,25 @@ module tb_ksc_code_build;
             param_data = code.data;
           end
           CODE_FROZEN: begin
+            if (param_writes == 0) out_of_order++;
             if (int'(code.addr) < CODE_FROZEN_WORDS) begin
               frozen_writes[int'(code.addr)]++;
               frozen_data[int'(code.addr)] = code.data;
+              frozen_total++;
+            end else begin
+              other_writes++;
+            end
+          end
+          CODE_PC: begin
+            // Every frozen word of the code goes first
+            if (inflight.size() != 0) begin
+              int n_log;
+              n_log = inflight[0].expect_code.n_log;
+              if (frozen_total != ((n_log > 7) ? 1 << (n_log - 7) : 1)) out_of_order++;
+            end
+            if (int'(code.addr) < CODE_FROZEN_WORDS) begin
+              pc_writes[int'(code.addr)]++;
+              pc_data[int'(code.addr)] = code.data;
             end else begin
               other_writes++;
             end
@@ -333,18 +436,32 @@ module tb_ksc_code_build;
       job.al_log    <= AL_LOG_W'($urandom);
       job.a         <= A_W'($urandom);
       job.rnti_mask <= NUM_RNTI'($urandom);
+      job.uci       <= 1'($urandom);
+      job.uci_a     <= UCI_A_W'($urandom);
+      job.uci_e     <= UCI_ER_W'($urandom);
     end else begin
       job.group     <= record.group;
       job.core      <= record.core;
       job.dtype     <= 2'(record.expect_code.dtype);
       job.ctx       <= record.ctx;
       job.rnti_mask <= record.rnti_mask;
-      if (record.expect_code.dtype == int'(DESC_PBCH)) begin
+      job.uci       <= record.expect_code.uci;
+      // Fields of the other kind of job are random and must be ignored
+      if (record.expect_code.uci) begin
         job.a      <= A_W'($urandom);
         job.al_log <= AL_LOG_W'($urandom);
+        job.uci_a  <= UCI_A_W'(record.expect_code.a);
+        job.uci_e  <= UCI_ER_W'(record.expect_code.e);
+      end else if (record.expect_code.dtype == int'(DESC_PBCH)) begin
+        job.a      <= A_W'($urandom);
+        job.al_log <= AL_LOG_W'($urandom);
+        job.uci_a  <= UCI_A_W'($urandom);
+        job.uci_e  <= UCI_ER_W'($urandom);
       end else begin
         job.a      <= A_W'(record.expect_code.a);
         job.al_log <= AL_LOG_W'(record.expect_code.al_log);
+        job.uci_a  <= UCI_A_W'($urandom);
+        job.uci_e  <= UCI_ER_W'($urandom);
       end
     end
   endtask
@@ -461,9 +578,16 @@ module tb_ksc_code_build;
       end
     end
     if (!pbch_covered) fail("PBCH was not checked");
+    foreach (job_covered[i]) begin
+      if (!job_covered[i]) fail($sformatf("%s was not checked", expected[i].name()));
+    end
 
     $display("codebuild: %0d jobs in file, %0d compared, %0d resets in mid-job, longest %0d cycles",
              expected.size(), checked, resets_mid_job, latency_max);
+    for (int n_log = N_LOG_MIN; n_log <= N_LOG_MAX; n_log++) begin
+      $display("codebuild: UCI N = %0d, longest %0d cycles from accept to the last word",
+               1 << n_log, latency_uci_max[n_log]);
+    end
     if (errors != 0) $fatal(1, "codebuild: FAIL, %0d errors", errors);
     $display("codebuild: every comparison matched");
     $display("TEST PASSED");
