@@ -107,14 +107,17 @@ module ksc_code_build_chk
   end
 
   // CRC6 and three parity-check bits up to 19 payload bits, else CRC11
+  logic job_crc11;
+
+  assign job_crc11 = job_uci_a > UCI_A_W'(UCI_A_PC_MAX);
+
   always_ff @(posedge clk) begin
     if (accept) begin
-      core_q <= job_core;
-      uci_q <= job_uci;
-      uci_crc11_q <= job_uci_a > UCI_A_W'(UCI_A_PC_MAX);
-      uci_k_q     <= K_W'(job_uci_a) +
-          ((job_uci_a > UCI_A_W'(UCI_A_PC_MAX)) ? K_W'(CRC11_W) : K_W'(CRC6_W));
-      uci_pc_q <= (job_uci_a > UCI_A_W'(UCI_A_PC_MAX)) ? '0 : K_W'(UCI_PC_BITS);
+      core_q      <= job_core;
+      uci_q       <= job_uci;
+      uci_crc11_q <= job_crc11;
+      uci_k_q     <= K_W'(job_uci_a) + (job_crc11 ? K_W'(CRC11_W) : K_W'(CRC6_W));
+      uci_pc_q    <= job_crc11 ? '0 : K_W'(UCI_PC_BITS);
     end
     param_q  <= param_now;
     frozen_q <= frozen_now;
@@ -164,15 +167,14 @@ module ksc_code_build_chk
   end
 
   always_comb begin
-    n_log = param_now.n_log;
-    code_length = POSITION_W'(1) << n_log;
-    frozen_words   = (n_log > N_LOG_W'(WORD_LOG)) ?
-        FROZEN_COUNT_W'(1 << (n_log - N_LOG_W'(WORD_LOG))) : FROZEN_COUNT_W'(1);
+    n_log          = param_now.n_log;
+    code_length    = POSITION_W'(1) << n_log;
+    frozen_words   = FROZEN_COUNT_W'((code_length + POSITION_W'(CODE_DATA_W - 1)) >> WORD_LOG);
     info_positions = '0;
-    pc_positions = '0;
-    pc_written = '0;
-    pc_frozen = 1'b0;
-    high_frozen = 1'b1;
+    pc_positions   = '0;
+    pc_written     = '0;
+    pc_frozen      = 1'b0;
+    high_frozen    = 1'b1;
     for (int p = 0; p < N_MAX; p++) begin
       if (POSITION_W'(p) < code_length) begin
         info_positions = info_positions + POSITION_W'(!frozen_now[p]);

@@ -88,6 +88,7 @@ module ksc_code_build_pc
         lower = 2 * pair;
         lighter = node_weight[level][lower+1] < node_weight[level][lower];
         take_upper = node_valid[level][lower+1] && (!node_valid[level][lower] || lighter);
+
         node_valid[level+1][pair] = node_valid[level][lower] || node_valid[level][lower+1];
         node_weight[level+1][pair] = node_weight[level][lower+int'(take_upper)];
         node_pos[level+1][pair] = node_pos[level][lower+int'(take_upper)];
