@@ -30,6 +30,7 @@ rtl/core/ksc_gate.sv
 rtl/core/ksc_core_node_stat.sv
 rtl/core/ksc_core_select.sv
 rtl/core/ksc_core_psum.sv
+rtl/core/ksc_core_uci_path.sv
 rtl/core/ksc_tree_ctrl.sv
 rtl/core/ksc_llr_array.sv
 rtl/core/ksc_path_mgr.sv
@@ -43,6 +44,7 @@ rtl/front/ksc_rate_recovery_drain.sv
 rtl/front/ksc_rate_recovery.sv
 rtl/front/ksc_code_build_beat.sv
 rtl/front/ksc_code_build_frozen.sv
+rtl/front/ksc_code_build_pc.sv
 rtl/front/ksc_code_build_info.sv
 rtl/front/ksc_code_build.sv
 rtl/pbch/ksc_pbch_pkg.sv
