@@ -24,6 +24,7 @@ module ksc_sched_fetch
   localparam int PAGE_W = $clog2(PAGE_BEATS);
   localparam int BYTE_SHIFT = $clog2(DESC_BYTES);
   localparam int SPAN_W = RING_LOG_MAX + 1;
+  localparam int OFFSET_W = RING_LOG_MAX + BYTE_SHIFT;
 
   function automatic logic [RING_LOG_W-1:0] clamp_log(input logic [RING_LOG_W-1:0] size_log);
     return (size_log > RING_LOG_W'(RING_LOG_MAX)) ? RING_LOG_W'(RING_LOG_MAX) : size_log;
@@ -63,10 +64,13 @@ module ksc_sched_fetch
       HELD_W'(ring.carrier_cap);
 
   // The ring registers are sampled first to keep the register block's outputs off the sizing
-  // path. A ring reset then locks the ring for the two cycles of sizes from old values.
+  // path, and the index mask and entry count of each ring are formed before they are sampled. A
+  // ring reset then locks the ring for the two cycles of sizes from old values.
   logic [NUM_CARRIERS-1:0][RING_IDX_W-1:0] prod_q;
   logic [NUM_CARRIERS-1:0][AXI_ADDR_W-1:0] base_q;
   logic [NUM_CARRIERS-1:0][RING_LOG_W-1:0] size_log_q;
+  logic [NUM_CARRIERS-1:0][RING_IDX_W-1:0] mask_q;
+  logic [NUM_CARRIERS-1:0][    SPAN_W-1:0] span_q;
   logic [      HELD_W-1:0]                 cap_q;
 
   always_ff @(posedge clk) begin
@@ -74,12 +78,18 @@ module ksc_sched_fetch
       prod_q     <= '0;
       base_q     <= '0;
       size_log_q <= '0;
+      mask_q     <= '0;
+      span_q     <= {NUM_CARRIERS{SPAN_W'(1)}};
       cap_q      <= '0;
     end else begin
       prod_q     <= ring.prod;
       base_q     <= ring.base;
       size_log_q <= ring.size_log;
       cap_q      <= cap;
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        mask_q[c] <= RING_IDX_W'((1 << clamp_log(ring.size_log[c])) - 1);
+        span_q[c] <= SPAN_W'(1 << clamp_log(ring.size_log[c]));
+      end
     end
   end
 
@@ -96,26 +106,23 @@ module ksc_sched_fetch
 
   always_comb begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
-      logic [RING_LOG_W-1:0] size_log;
-      logic [RING_IDX_W-1:0] mask;
-      logic [RING_IDX_W-1:0] slot;
-      logic [RING_IDX_W-1:0] avail;
-      logic [    SPAN_W-1:0] to_end;
-      logic [    PAGE_W-1:0] page_pos;
-      logic [      PAGE_W:0] to_page;
-      logic [    HELD_W-1:0] room;
-      logic [RING_IDX_W-1:0] ahead;
-      logic [   BEATS_W-1:0] avail_beats;
-      logic [   BEATS_W-1:0] end_beats;
-      logic [   BEATS_W-1:0] page_beats;
-      logic [   BEATS_W-1:0] room_beats;
-      logic [   BEATS_W-1:0] snap_beats;
+      logic [RING_LOG_MAX-1:0] slot;
+      logic [  RING_IDX_W-1:0] avail;
+      logic [      SPAN_W-1:0] to_end;
+      logic [      PAGE_W-1:0] page_pos;
+      logic [        PAGE_W:0] to_page;
+      logic [      HELD_W-1:0] room;
+      logic [  RING_IDX_W-1:0] ahead;
+      logic [     BEATS_W-1:0] avail_beats;
+      logic [     BEATS_W-1:0] end_beats;
+      logic [     BEATS_W-1:0] page_beats;
+      logic [     BEATS_W-1:0] room_beats;
+      logic [     BEATS_W-1:0] snap_beats;
+      logic [      OFFSET_W:0] low_sum;
 
-      size_log = clamp_log(size_log_q[c]);
-      mask = RING_IDX_W'((1 << size_log) - 1);
-      slot = fptr_q[c] & mask;
+      slot = RING_LOG_MAX'(fptr_q[c] & mask_q[c]);
       avail = prod_q[c] - fptr_q[c];
-      to_end = SPAN_W'(1 << size_log) - SPAN_W'(slot);
+      to_end = span_q[c] - SPAN_W'(slot);
       page_pos = base_q[c][BYTE_SHIFT+:PAGE_W] + slot[PAGE_W-1:0];
       to_page = (PAGE_W + 1)'(PAGE_BEATS) - (PAGE_W + 1)'(page_pos);
       room = (cap_q > held_q[c]) ? cap_q - held_q[c] : '0;
@@ -138,7 +145,12 @@ module ksc_sched_fetch
       if (size_log_q[c] == '0) beats_next[c] = '0;
       if ((size_log_q[c] == '0) || !pend_q[c]) abort_beats_next[c] = '0;
 
-      addr_next[c] = base_q[c] + (AXI_ADDR_W'(slot) << BYTE_SHIFT);
+      // The entry offset spans 16 bits, so the upper base only takes the carry, and its
+      // increment is formed beside the low add.
+      low_sum = (OFFSET_W + 1)'(base_q[c][OFFSET_W-1:0]) + ((OFFSET_W + 1)'(slot) << BYTE_SHIFT);
+      addr_next[c][OFFSET_W-1:0] = low_sum[OFFSET_W-1:0];
+      addr_next[c][AXI_ADDR_W-1:OFFSET_W] = low_sum[OFFSET_W] ?
+          base_q[c][AXI_ADDR_W-1:OFFSET_W] + 1'b1 : base_q[c][AXI_ADDR_W-1:OFFSET_W];
     end
   end
 
@@ -162,20 +174,32 @@ module ksc_sched_fetch
   // Round-robin pick and read address
   // ==========================================================================
 
-  logic [NUM_CARRIERS-1:0] eligible;
-  logic [NUM_CARRIERS-1:0] issue;
-  logic [   CARRIER_W-1:0] issue_ring;
-  logic                    issue_any;
-  logic [   CARRIER_W-1:0] last_q;
-  logic                    ar_valid_q;
-  logic [   CARRIER_W-1:0] ar_ring_q;
-  logic [  AXI_ADDR_W-1:0] ar_addr_q;
-  logic [     BEATS_W-1:0] ar_beats_q;
+  localparam int CAP_LEVELS = 1 << CAP_W;
 
-  // The cap is checked again here because a lowered CARRIER_CAP reaches beats_q two cycles late
+  logic [NUM_CARRIERS-1:0][  CAP_LEVELS-1:0] fits;
+  logic [NUM_CARRIERS-1:0]                   room;
+  logic [NUM_CARRIERS-1:0]                   eligible;
+  logic [NUM_CARRIERS-1:0][NUM_CARRIERS-1:0] ahead;
+  logic [NUM_CARRIERS-1:0]                   issue;
+  logic [   CARRIER_W-1:0]                   issue_ring;
+  logic                                      issue_any;
+  logic [   CARRIER_W-1:0]                   last_q;
+  logic                                      ar_valid_q;
+  logic [   CARRIER_W-1:0]                   ar_ring_q;
+  logic [  AXI_ADDR_W-1:0]                   ar_addr_q;
+  logic [     BEATS_W-1:0]                   ar_beats_q;
+
+  // The cap is checked again here because a lowered CARRIER_CAP reaches beats_q two cycles late.
+  // The sum of held and sized entries is compared with every cap value from registers alone, and
+  // the live cap only selects the answer, to keep the comparison off the issue path.
   always_comb begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
-      eligible[c] = (beats_q[c] != '0) && !lock_q[c] && ((held_q[c] + HELD_W'(beats_q[c])) <= cap);
+      for (int level = 0; level < CAP_LEVELS; level++) begin
+        fits[c][level] = (held_q[c] + HELD_W'(beats_q[c])) <=
+            ((level > CARRIER_CAP_MAX) ? HELD_W'(CARRIER_CAP_MAX) : HELD_W'(level));
+      end
+      room[c] = fits[c][ring.carrier_cap];
+      eligible[c] = (beats_q[c] != '0) && !lock_q[c] && room[c];
     end
 
     // Sizes taken with ENABLE high are not used in the cycle in which ENABLE falls
@@ -185,18 +209,25 @@ module ksc_sched_fetch
     end
   end
 
+  // Rotation order after the last ring served, from last_q alone
   always_comb begin
-    issue      = '0;
-    issue_ring = '0;
-    issue_any  = 1'b0;
-    for (int step = 1; step <= NUM_CARRIERS; step++) begin
-      logic [CARRIER_W-1:0] c;
-      c = last_q + CARRIER_W'(step);
-      if (eligible[c] && !issue_any) begin
-        issue[c]   = 1'b1;
-        issue_ring = c;
-        issue_any  = 1'b1;
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int other = 0; other < NUM_CARRIERS; other++) begin
+        logic [CARRIER_W-1:0] rank_c;
+        logic [CARRIER_W-1:0] rank_other;
+        rank_c = CARRIER_W'(c) - last_q - 1'b1;
+        rank_other = CARRIER_W'(other) - last_q - 1'b1;
+        ahead[c][other] = rank_other < rank_c;
       end
+    end
+  end
+
+  always_comb begin
+    issue_any  = eligible != '0;
+    issue_ring = '0;
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      issue[c] = eligible[c] && ((eligible & ahead[c]) == '0);
+      if (issue[c]) issue_ring = issue_ring | CARRIER_W'(c);
     end
   end
 
@@ -214,11 +245,34 @@ module ksc_sched_fetch
     end
   end
 
+  // One-hot select, since issue has at most one bit set
+  logic [AXI_ADDR_W-1:0] issue_addr;
+  logic [   BEATS_W-1:0] issue_beats;
+
+  always_comb begin
+    issue_addr  = '0;
+    issue_beats = '0;
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      if (issue[c]) begin
+        issue_addr  = issue_addr | addr_q[c];
+        issue_beats = issue_beats | beats_q[c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_ring_q  <= '0;
+      ar_beats_q <= '0;
+    end else if (issue_any) begin
+      ar_ring_q  <= issue_ring;
+      ar_beats_q <= issue_beats;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (issue_any) begin
-      ar_ring_q  <= issue_ring;
-      ar_addr_q  <= addr_q[issue_ring];
-      ar_beats_q <= beats_q[issue_ring];
+      ar_addr_q <= issue_addr;
     end
   end
 
@@ -260,10 +314,19 @@ module ksc_sched_fetch
   end
 
   always_ff @(posedge clk) begin
-    if (r_fire) begin
+    if (!rst_n) begin
+      b0_ring_q <= '0;
+      b0_idx_q  <= '0;
+      b0_err_q  <= 1'b0;
+    end else if (r_fire) begin
       b0_ring_q <= r_ring;
       b0_idx_q  <= cons_q[r_ring];
       b0_err_q  <= axi.rresp[1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_fire) begin
       b0_data_q <= axi.rdata;
     end
   end
@@ -293,6 +356,25 @@ module ksc_sched_fetch
     end
   end
 
+  // Both outcomes of an issue are formed ahead, so that issue only selects
+  logic [NUM_CARRIERS-1:0][     HELD_W-1:0] held_kept;
+  logic [NUM_CARRIERS-1:0][     HELD_W-1:0] held_taken;
+  logic [NUM_CARRIERS-1:0][BURST_CNT_W-1:0] out_kept;
+  logic [NUM_CARRIERS-1:0][BURST_CNT_W-1:0] out_taken;
+  logic [NUM_CARRIERS-1:0][ RING_IDX_W-1:0] fptr_taken;
+  logic [ BURST_CNT_W-1:0]                  total_kept;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      held_kept[c]  = held_q[c] - HELD_W'(freed[c]);
+      held_taken[c] = held_kept[c] + HELD_W'(beats_q[c]);
+      out_kept[c]   = out_ring_q[c] - BURST_CNT_W'(ended[c]);
+      out_taken[c]  = out_kept[c] + 1'b1;
+      fptr_taken[c] = fptr_q[c] + RING_IDX_W'(beats_q[c]);
+    end
+    total_kept = out_total_q - BURST_CNT_W'(r_end);
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fptr_q      <= '0;
@@ -305,15 +387,15 @@ module ksc_sched_fetch
     end else begin
       reset_q     <= ring.ring_reset;
       lock_q      <= issue | ring.ring_reset | reset_q;
-      out_total_q <= out_total_q + BURST_CNT_W'(issue_any) - BURST_CNT_W'(r_end);
+      out_total_q <= issue_any ? total_kept + 1'b1 : total_kept;
       for (int c = 0; c < NUM_CARRIERS; c++) begin
-        held_q[c]     <= held_q[c] + (issue[c] ? HELD_W'(beats_q[c]) : '0) - HELD_W'(freed[c]);
-        out_ring_q[c] <= out_ring_q[c] + BURST_CNT_W'(issue[c]) - BURST_CNT_W'(ended[c]);
+        held_q[c]     <= issue[c] ? held_taken[c] : held_kept[c];
+        out_ring_q[c] <= issue[c] ? out_taken[c] : out_kept[c];
         if (ring.ring_reset[c]) begin
           fptr_q[c] <= '0;
           cons_q[c] <= '0;
         end else begin
-          if (issue[c]) fptr_q[c] <= fptr_q[c] + RING_IDX_W'(beats_q[c]);
+          if (issue[c]) fptr_q[c] <= fptr_taken[c];
           if (arrived[c]) cons_q[c] <= cons_q[c] + 1'b1;
         end
       end
@@ -368,8 +450,12 @@ module ksc_sched_fetch
   end
 
   always_ff @(posedge clk) begin
-    for (int c = 0; c < NUM_CARRIERS; c++) begin
-      if (abort_start[c]) snap_q[c] <= ring.prod[c];
+    if (!rst_n) begin
+      snap_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        if (abort_start[c]) snap_q[c] <= ring.prod[c];
+      end
     end
   end
 
