@@ -21,3 +21,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ksc_dec_if.sv" -match "*'res_cycles'*
 
 // Rate recovery and code construction always finish an accepted job, so neither reads the cancel flags.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ksc_job_if.sv" -match "*'cancel'*"
+
+// Rate recovery is given each UCI segment's first LLR, so the segment index serves the scheduler's own units only.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ksc_job_if.sv" -match "*'uci_seg'*"

@@ -93,17 +93,22 @@ module ksc_sched_dispatch
   end
 
   // Job port
-  assign job.valid     = job_valid_q;
-  assign job.group     = job_group_q;
-  assign job.core      = job_core_q;
-  assign job.dtype     = job_key_q.pbch ? DESC_PBCH : DESC_DCI;
-  assign job.ctx       = job_key_q.ctx;
-  assign job.carrier   = job_key_q.carrier;
-  assign job.cce       = job_key_q.cce;
-  assign job.al_log    = job_key_q.al_log;
-  assign job.a         = job_key_q.a;
-  assign job.rnti_mask = job_mask_q;
-  assign job.cancel    = disp.cancel;
+  assign job.valid      = job_valid_q;
+  assign job.group      = job_group_q;
+  assign job.core       = job_core_q;
+  assign job.dtype      = job_key_q.pbch ? DESC_PBCH : DESC_DCI;
+  assign job.ctx        = job_key_q.ctx;
+  assign job.carrier    = job_key_q.carrier;
+  assign job.cce        = job_key_q.cce;
+  assign job.al_log     = job_key_q.al_log;
+  assign job.a          = job_key_q.a;
+  assign job.rnti_mask  = job_mask_q;
+  assign job.uci        = 1'b0;
+  assign job.uci_a      = '0;
+  assign job.uci_e      = '0;
+  assign job.uci_seg    = 1'b0;
+  assign job.uci_offset = '0;
+  assign job.cancel     = disp.cancel;
 
   // ==========================================================================
   // Next-buffer claims and dispatched groups per core
