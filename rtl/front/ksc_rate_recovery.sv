@@ -16,7 +16,6 @@ module ksc_rate_recovery
 
   localparam int DCI_E_LOG_MAX = AL_LOG_MAX;
   localparam int CCE_ABS_W = REGION_BASE_W + 3;
-  localparam int CCE_ROWS_W = CCE_ABS_W + 5;
 
   // ==========================================================================
   // Buffer ownership
@@ -27,8 +26,7 @@ module ksc_rate_recovery
   logic    [NUM_BUFS-1:0] buf_full;
   rr_job_t [NUM_BUFS-1:0] params;
   logic                   alloc_buf;
-  logic                   intake_done;
-  logic                   intake_done_buf;
+  logic    [NUM_BUFS-1:0] intake_done;
   logic                   drain_start;
   logic                   drain_start_buf;
   logic                   drain_done;
@@ -65,7 +63,9 @@ module ksc_rate_recovery
         buf_busy[alloc_buf] <= 1'b1;
       end
       if (drain_done) buf_busy[drain_done_buf] <= 1'b0;
-      if (intake_done) buf_full[intake_done_buf] <= 1'b1;
+      for (int b = 0; b < NUM_BUFS; b++) begin
+        if (intake_done[b]) buf_full[b] <= 1'b1;
+      end
       if (drain_start) buf_full[drain_start_buf] <= 1'b0;
     end
   end
@@ -130,12 +130,16 @@ module ksc_rate_recovery
   // ==========================================================================
 
   logic                     j0_pbch;
+  logic                     j0_uci;
   logic [        CTX_W-1:0] j0_bank;
   logic [       CORE_W-1:0] j0_core;
   logic                     j0_buf;
   logic [        CCE_W-1:0] j0_cce;
   logic [     AL_LOG_W-1:0] j0_al_log;
   logic [          A_W-1:0] j0_a;
+  logic [      UCI_A_W-1:0] j0_uci_a;
+  logic [      E_CNT_W-1:0] j0_uci_e;
+  logic [ UCI_OFFSET_W-1:0] j0_uci_offset;
   logic [REGION_BASE_W-1:0] j0_region_base;
 
   always_ff @(posedge clk) begin
@@ -153,116 +157,165 @@ module ksc_rate_recovery
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       j0_pbch        <= 1'b0;
+      j0_uci         <= 1'b0;
       j0_bank        <= '0;
       j0_core        <= '0;
       j0_buf         <= 1'b0;
       j0_cce         <= '0;
       j0_al_log      <= '0;
       j0_a           <= '0;
+      j0_uci_a       <= '0;
+      j0_uci_e       <= '0;
+      j0_uci_offset  <= '0;
       j0_region_base <= '0;
     end else if (accept) begin
-      j0_pbch        <= (job.dtype == DESC_PBCH);
+      j0_pbch        <= !job.uci && (job.dtype == DESC_PBCH);
+      j0_uci         <= job.uci;
       j0_bank        <= job.ctx;
       j0_core        <= job.core;
       j0_buf         <= alloc_buf;
       j0_cce         <= job.cce;
       j0_al_log      <= job.al_log;
       j0_a           <= job.a;
+      j0_uci_a       <= job.uci_a;
+      j0_uci_e       <= job.uci_e;
+      j0_uci_offset  <= job.uci_offset;
       j0_region_base <= ctx.cfg[job.ctx].region_base[job.carrier];
     end
   end
 
-  // K, E and CCE index
-  logic [      K_W-1:0] j1_k;
-  logic [      E_W-1:0] j1_e;
-  logic [CCE_ABS_W-1:0] j1_cce_abs;
-  logic [    CTX_W-1:0] j1_bank;
-  logic [   CORE_W-1:0] j1_core;
-  logic                 j1_buf;
+  // K, E, first LLR and triangle size
+  logic [        K_W-1:0] j1_k;
+  logic [    E_CNT_W-1:0] j1_e;
+  logic [LLR_START_W-1:0] j1_llr_start;
+  logic                   j1_uci;
+  logic [    BIL_T_W-1:0] j1_bil_t;
+  logic [      CTX_W-1:0] j1_bank;
+  logic [     CORE_W-1:0] j1_core;
+  logic                   j1_buf;
+  logic [    BIL_T_W-1:0] bil_t_calc;
+  logic [  CCE_ABS_W-1:0] cce_abs;
+
+  // T is the count of t below 128 with t(t + 1)/2 < E
+  always_comb begin
+    bil_t_calc = '0;
+    for (int t = 0; t < BIL_T_MAX; t++) begin
+      if (E_CNT_W'(t * (t + 1) / 2) < j0_uci_e) bil_t_calc = BIL_T_W'(t + 1);
+    end
+    cce_abs = (CCE_ABS_W'(j0_region_base) << $clog2(REGION_UNIT_CCES)) + CCE_ABS_W'(j0_cce);
+  end
 
   // An aggregation level above 16 is invalid and is read as 16, so E stays in range.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      j1_k       <= '0;
-      j1_e       <= '0;
-      j1_cce_abs <= '0;
-      j1_bank    <= '0;
-      j1_core    <= '0;
-      j1_buf     <= 1'b0;
+      j1_k         <= '0;
+      j1_e         <= '0;
+      j1_llr_start <= '0;
+      j1_uci       <= 1'b0;
+      j1_bil_t     <= '0;
+      j1_bank      <= '0;
+      j1_core      <= '0;
+      j1_buf       <= 1'b0;
     end else if (j0_valid) begin
-      j1_k <= j0_pbch ? K_W'(PBCH_K) : K_W'(j0_a) + K_W'(CRC_W);
-      if (j0_pbch) begin
-        j1_e <= E_W'(PBCH_E);
-      end else if (j0_al_log > AL_LOG_W'(DCI_E_LOG_MAX)) begin
-        j1_e <= E_W'(CCE_LLRS) << DCI_E_LOG_MAX;
+      if (j0_uci) begin
+        j1_k <= K_W'(j0_uci_a) + ((j0_uci_a <= UCI_A_W'(UCI_A_PC_MAX)) ? K_W'(CRC6_W) :
+                                                                         K_W'(CRC11_W));
+        j1_e <= j0_uci_e;
+        j1_llr_start <= LLR_START_W'(j0_region_base) * LLR_START_W'(REGION_UNIT_CCES * CCE_LLRS) +
+            LLR_START_W'(j0_uci_offset);
       end else begin
-        j1_e <= E_W'(CCE_LLRS) << j0_al_log;
+        j1_k <= j0_pbch ? K_W'(PBCH_K) : K_W'(j0_a) + K_W'(CRC_W);
+        if (j0_pbch) begin
+          j1_e <= E_CNT_W'(PBCH_E);
+        end else if (j0_al_log > AL_LOG_W'(DCI_E_LOG_MAX)) begin
+          j1_e <= E_CNT_W'(CCE_LLRS) << DCI_E_LOG_MAX;
+        end else begin
+          j1_e <= E_CNT_W'(CCE_LLRS) << j0_al_log;
+        end
+        j1_llr_start <= LLR_START_W'(cce_abs) * LLR_START_W'(CCE_LLRS);
       end
-      j1_cce_abs <= (CCE_ABS_W'(j0_region_base) << $clog2(REGION_UNIT_CCES)) + CCE_ABS_W'(j0_cce);
-      j1_bank    <= j0_bank;
-      j1_core    <= j0_core;
-      j1_buf     <= j0_buf;
+      j1_uci   <= j0_uci;
+      j1_bil_t <= bil_t_calc;
+      j1_bank  <= j0_bank;
+      j1_core  <= j0_core;
+      j1_buf   <= j0_buf;
     end
   end
 
-  // N, mode and first row
+  // N, mode, rows and empty cells
   logic [   N_LOG_W-1:0] j2_n_log;
   logic                  j2_puncture;
-  logic [CCE_ROWS_W-1:0] j2_cce_rows;
-  logic [  E_QUAD_W-1:0] j2_e_quads;
+  logic [ROW_ADDR_W-1:0] j2_first_row;
+  logic [    LANE_W-1:0] j2_start_lane;
+  logic [JOB_ROWS_W-1:0] j2_rows;
+  logic [   E_CNT_W-1:0] j2_e;
+  logic                  j2_uci;
+  logic [   BIL_T_W-1:0] j2_bil_t;
+  logic [BIL_NULL_W-1:0] j2_bil_nulls;
   logic [     CTX_W-1:0] j2_bank;
   logic [    CORE_W-1:0] j2_core;
   logic                  j2_buf;
-  logic [   N_LOG_W-1:0] n_log_code;
+  logic [ 2*BIL_T_W-1:0] triangle;
 
-  assign n_log_code = code_n_log(j1_k, j1_e);
+  assign triangle = (2 * BIL_T_W)'(((2 * BIL_T_W)'(j1_bil_t) * ((2 * BIL_T_W)'(j1_bil_t) + 1'b1)) >> 1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      j2_n_log    <= '0;
-      j2_puncture <= 1'b0;
-      j2_cce_rows <= '0;
-      j2_e_quads  <= '0;
-      j2_bank     <= '0;
-      j2_core     <= '0;
-      j2_buf      <= 1'b0;
+      j2_n_log      <= '0;
+      j2_puncture   <= 1'b0;
+      j2_first_row  <= '0;
+      j2_start_lane <= '0;
+      j2_rows       <= '0;
+      j2_e          <= '0;
+      j2_uci        <= 1'b0;
+      j2_bil_t      <= '0;
+      j2_bil_nulls  <= '0;
+      j2_bank       <= '0;
+      j2_core       <= '0;
+      j2_buf        <= 1'b0;
     end else if (j1_valid) begin
-      j2_n_log    <= (n_log_code < N_LOG_W'(RR_N_LOG_MIN)) ? N_LOG_W'(RR_N_LOG_MIN) : n_log_code;
-      j2_puncture <= code_puncture(j1_k, j1_e);
-      j2_cce_rows <= CCE_ROWS_W'(j1_cce_abs) * CCE_ROWS_W'(REGION_UNIT_ROWS);
-      j2_e_quads  <= E_QUAD_W'(j1_e >> QUAD_LOG);
-      j2_bank     <= j1_bank;
-      j2_core     <= j1_core;
-      j2_buf      <= j1_buf;
+      j2_n_log <= select_n_log(j1_k, j1_e, j1_uci);
+      j2_puncture <= (SELECT_W'(16) * SELECT_W'(j1_k)) <= (SELECT_W'(7) * SELECT_W'(j1_e));
+      j2_first_row <= ROW_ADDR_W'(j1_llr_start >> LANE_W);
+      j2_start_lane <= j1_llr_start[LANE_W-1:0];
+      j2_rows       <= JOB_ROWS_W'(((E_CNT_W + 1)'(j1_llr_start[LANE_W-1:0]) + (E_CNT_W + 1)'(j1_e) +
+                                    (E_CNT_W + 1)'(LANES - 1)) >> LANE_W);
+      j2_e <= j1_e;
+      j2_uci <= j1_uci;
+      j2_bil_t <= j1_bil_t;
+      j2_bil_nulls <= BIL_NULL_W'(triangle - (2 * BIL_T_W)'(j1_e));
+      j2_bank <= j1_bank;
+      j2_core <= j1_core;
+      j2_buf <= j1_buf;
     end
   end
 
   // Staging parameters
-  localparam int SHIFT_CMP_W = QUAD_IDX_W + 1 + DEREP_SHIFT_MAX;
+  localparam int SHIFT_CMP_W = E_CNT_W + 1 + DEREP_SHIFT_MAX;
 
-  rr_job_t                j3;
-  logic    [  E_QUAD_W:0] span_quads;
-  logic    [QUAD_IDX_W:0] n_quads;
-  logic                   repeat_mode;
+  rr_job_t           j3;
+  logic    [POS_W:0] code_n;
+  logic              repeat_mode;
 
   always_comb begin
-    span_quads    = (E_QUAD_W + 1)'(j2_cce_rows[ROW_QUAD_W-1:0]) + (E_QUAD_W + 1)'(j2_e_quads);
-    n_quads       = (QUAD_IDX_W + 1)'(1) << (j2_n_log - N_LOG_W'(QUAD_LOG));
-    repeat_mode   = (E_QUAD_W + 1)'(j2_e_quads) >= (E_QUAD_W + 1)'(n_quads);
+    code_n        = (POS_W + 1)'(1) << j2_n_log;
+    repeat_mode   = SHIFT_CMP_W'(j2_e) >= SHIFT_CMP_W'(code_n);
     j3            = '0;
     j3.core       = j2_core;
     j3.bank       = j2_bank;
-    j3.first_row  = ROW_ADDR_W'(j2_cce_rows >> ROW_QUAD_W);
-    j3.rows       = JOB_ROWS_W'((span_quads + (E_QUAD_W + 1)'(ROW_QUADS - 1)) >> ROW_QUAD_W);
-    j3.start_quad = j2_cce_rows[ROW_QUAD_W-1:0];
-    j3.tail_quads = span_quads[ROW_QUAD_W-1:0];
+    j3.first_row  = j2_first_row;
+    j3.rows       = j2_rows;
+    j3.start_lane = j2_start_lane;
+    j3.e          = j2_e;
     j3.n_log      = j2_n_log;
     j3.puncture   = !repeat_mode && j2_puncture;
     j3.shorten    = !repeat_mode && !j2_puncture;
-    j3.first_quad = j3.puncture ? n_quads - (QUAD_IDX_W + 1)'(j2_e_quads) : '0;
-    j3.e_quads    = j2_e_quads;
+    j3.first_pos  = j3.puncture ? POS_W'(code_n - (POS_W + 1)'(j2_e)) : '0;
+    j3.uci        = j2_uci;
+    j3.bil_t      = j2_bil_t;
+    j3.bil_nulls  = j2_bil_nulls;
     for (int shift = 1; shift <= DEREP_SHIFT_MAX; shift++) begin
-      if (SHIFT_CMP_W'(j2_e_quads) >= (SHIFT_CMP_W'(n_quads) << shift)) begin
+      if (SHIFT_CMP_W'(j2_e) >= (SHIFT_CMP_W'(code_n) << shift)) begin
         j3.derep_shift = DEREP_SHIFT_W'(shift);
       end
     end
@@ -290,12 +343,13 @@ module ksc_rate_recovery
   logic                      req_hold;
   logic                      req_fire;
   logic                      req_drop;
-  logic                      row_pop;
+  logic [               1:0] row_pops;
   logic                      flush;
+  logic                      flush_ack;
 
   // A cancelled job presents no new request, while a refused one is held until it is accepted.
-  // The intake then takes the rows still in flight and closes the buffer short, so the drain
-  // sees it full.
+  // The intake then discards the rows still in flight and closes the buffer short, so the
+  // drain sees it full. The flush is held until the intake has taken it.
   assign rd.req_valid = req_active && !req_gap && (req_hold || !drop[req_buf]) &&
                         (outstanding < ROW_FIFO_CNT_W'(ROW_FIFO_DEPTH));
   assign rd.req_bank = req_bank;
@@ -315,7 +369,7 @@ module ksc_rate_recovery
     end else begin
       req_gap     <= req_fire;
       req_hold    <= rd.req_valid && !rd.req_ready;
-      outstanding <= outstanding + ROW_FIFO_CNT_W'(req_fire) - ROW_FIFO_CNT_W'(row_pop);
+      outstanding <= outstanding + ROW_FIFO_CNT_W'(req_fire) - ROW_FIFO_CNT_W'(row_pops);
       if (j2_valid) begin
         req_active <= 1'b1;
       end else if (req_drop || (req_fire && (req_left == JOB_ROWS_W'(1)))) begin
@@ -323,7 +377,7 @@ module ksc_rate_recovery
       end
       if (req_drop) begin
         flush_pend <= 1'b1;
-      end else if (flush) begin
+      end else if (flush_ack) begin
         flush_pend <= 1'b0;
       end
     end
@@ -347,51 +401,104 @@ module ksc_rate_recovery
   end
 
   // ==========================================================================
-  // Intake, staging and drain
+  // Intake, deinterleaver, staging and drain
   // ==========================================================================
 
-  logic      [SLOTS-1:0] stage_wr_en;
-  logic                  stage_wr_buf;
-  quad_idx_t [SLOTS-1:0] stage_wr_quad;
-  quad_t     [SLOTS-1:0] stage_wr_data;
-  logic                  stage_acc_buf;
-  quad_idx_t [SLOTS-1:0] stage_acc_quad;
-  quad_t     [SLOTS-1:0] stage_acc_data;
-  logic                  stage_drain_buf;
-  quad_idx_t [SLOTS-1:0] stage_drain_quad;
-  quad_t     [SLOTS-1:0] stage_drain_data;
+  logic                                           bil_start;
+  logic                                           bil_abort;
+  logic       [GROUP_CNT_W-1:0]                   bil_want;
+  logic                                           bil_grant;
+  llr_ch_t    [ GROUP_LLRS-1:0]                   bil_data;
+  logic                                           bil_busy;
+  logic                                           bil_valid;
+  logic       [GROUP_CNT_W-1:0]                   bil_count;
+  llr_ch_t    [ GROUP_LLRS-1:0]                   bil_out;
+  logic                                           bil_first;
+  logic                                           bil_last;
+  logic                                           bil_job_buf;
+  // Deinterleaver fields only
+  /* verilator lint_off UNUSEDSIGNAL */
+  rr_job_t                                        bil_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [STAGE_BANKS-1:0]                   stage_wr_en;
+  logic                                           stage_wr_buf;
+  stage_row_t [STAGE_BANKS-1:0]                   stage_wr_row;
+  logic       [STAGE_BANKS-1:0]                   stage_wr_acc;
+  sum_t       [STAGE_BANKS-1:0]                   stage_wr_value;
+  logic                                           stage_rd_buf;
+  stage_row_t                                     stage_rd_row;
+  sum_t       [STAGE_BANKS-1:0]                   stage_rd_data;
+  logic       [ GROUP_LLRS-1:0][STAGE_BANK_W-1:0] stage_small_bank;
+  logic       [ GROUP_LLRS-1:0][ SMALL_ROW_W-1:0] stage_small_row;
+  sum_t       [ GROUP_LLRS-1:0]                   stage_small_data;
 
   ksc_rate_recovery_intake u_intake (
       .clk      (clk),
       .rst_n    (rst_n),
       .params   (params),
+      .job_ready(j2_valid),
+      .job_buf  (j2_buf),
+      .drop     (drop),
+      .flush    (flush),
+      .flush_buf(req_buf),
+      .flush_ack(flush_ack),
       .rsp_valid(rd.rsp_valid),
       .rsp_data (rd.rsp_data),
-      .flush    (flush),
-      .row_pop  (row_pop),
+      .row_pops (row_pops),
       .done     (intake_done),
-      .done_buf (intake_done_buf),
+      .bil_start(bil_start),
+      .bil_abort(bil_abort),
+      .bil_want (bil_want),
+      .bil_grant(bil_grant),
+      .bil_data (bil_data),
+      .bil_busy (bil_busy),
+      .bil_valid(bil_valid),
+      .bil_count(bil_count),
+      .bil_out  (bil_out),
+      .bil_first(bil_first),
+      .bil_last (bil_last),
+      .bil_buf  (bil_job_buf),
       .wr_en    (stage_wr_en),
       .wr_buf   (stage_wr_buf),
-      .wr_quad  (stage_wr_quad),
-      .wr_data  (stage_wr_data),
-      .acc_buf  (stage_acc_buf),
-      .acc_quad (stage_acc_quad),
-      .acc_data (stage_acc_data)
+      .wr_row   (stage_wr_row),
+      .wr_acc   (stage_wr_acc),
+      .wr_value (stage_wr_value)
+  );
+
+  assign bil_job = params[bil_job_buf];
+
+  ksc_rate_recovery_bil u_bil (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (bil_start),
+      .abort     (bil_abort),
+      .e         (bil_job.e),
+      .rows      (bil_job.bil_t),
+      .nulls     (bil_job.bil_nulls),
+      .fill_want (bil_want),
+      .fill_grant(bil_grant),
+      .fill_data (bil_data),
+      .busy      (bil_busy),
+      .out_valid (bil_valid),
+      .out_count (bil_count),
+      .out_data  (bil_out),
+      .out_first (bil_first),
+      .out_last  (bil_last)
   );
 
   ksc_rate_recovery_stage u_stage (
       .clk       (clk),
       .wr_en     (stage_wr_en),
       .wr_buf    (stage_wr_buf),
-      .wr_quad   (stage_wr_quad),
-      .wr_data   (stage_wr_data),
-      .acc_buf   (stage_acc_buf),
-      .acc_quad  (stage_acc_quad),
-      .acc_data  (stage_acc_data),
-      .drain_buf (stage_drain_buf),
-      .drain_quad(stage_drain_quad),
-      .drain_data(stage_drain_data)
+      .wr_row    (stage_wr_row),
+      .wr_acc    (stage_wr_acc),
+      .wr_value  (stage_wr_value),
+      .rd_buf    (stage_rd_buf),
+      .rd_row    (stage_rd_row),
+      .rd_data   (stage_rd_data),
+      .small_bank(stage_small_bank),
+      .small_row (stage_small_row),
+      .small_data(stage_small_data)
   );
 
   ksc_rate_recovery_drain u_drain (
@@ -407,9 +514,12 @@ module ksc_rate_recovery
       .start_buf (drain_start_buf),
       .done      (drain_done),
       .done_buf  (drain_done_buf),
-      .rd_buf    (stage_drain_buf),
-      .rd_quad   (stage_drain_quad),
-      .rd_data   (stage_drain_data),
+      .rd_buf    (stage_rd_buf),
+      .rd_row    (stage_rd_row),
+      .rd_data   (stage_rd_data),
+      .small_bank(stage_small_bank),
+      .small_row (stage_small_row),
+      .small_data(stage_small_data),
       .chan_valid(chan.valid),
       .chan_core (chan.core),
       .chan_row  (chan.row),

@@ -6,39 +6,48 @@ module ksc_rate_recovery_drain
   import ksc_pkg::*;
   import ksc_rate_recovery_pkg::*;
 (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  rr_job_t   [     NUM_BUFS-1:0]            params,
-    input  logic      [     NUM_BUFS-1:0]            full,
-    input  logic      [     NUM_BUFS-1:0]            drop,
-    input  logic                                     skip,
-    input  logic      [       CORE_W-1:0]            skip_core,
-    output logic                                     skip_sent,
-    output logic                                     start,
-    output logic                                     start_buf,
-    output logic                                     done,
-    output logic                                     done_buf,
-    output logic                                     rd_buf,
-    output quad_idx_t [        SLOTS-1:0]            rd_quad,
-    input  quad_t     [        SLOTS-1:0]            rd_data,
-    output logic                                     chan_valid,
-    output logic      [       CORE_W-1:0]            chan_core,
-    output logic      [   CHAN_ROW_W-1:0]            chan_row,
-    output logic      [CHAN_ROW_LLRS-1:0][LLR_W-1:0] chan_data,
-    output logic                                     chan_last
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  rr_job_t    [     NUM_BUFS-1:0]                   params,
+    input  logic       [     NUM_BUFS-1:0]                   full,
+    input  logic       [     NUM_BUFS-1:0]                   drop,
+    input  logic                                             skip,
+    input  logic       [       CORE_W-1:0]                   skip_core,
+    output logic                                             skip_sent,
+    output logic                                             start,
+    output logic                                             start_buf,
+    output logic                                             done,
+    output logic                                             done_buf,
+    output logic                                             rd_buf,
+    output stage_row_t                                       rd_row,
+    input  sum_t       [  STAGE_BANKS-1:0]                   rd_data,
+    output logic       [   GROUP_LLRS-1:0][STAGE_BANK_W-1:0] small_bank,
+    output logic       [   GROUP_LLRS-1:0][ SMALL_ROW_W-1:0] small_row,
+    input  sum_t       [   GROUP_LLRS-1:0]                   small_data,
+    output logic                                             chan_valid,
+    output logic       [       CORE_W-1:0]                   chan_core,
+    output logic       [   CHAN_ROW_W-1:0]                   chan_row,
+    output logic       [CHAN_ROW_LLRS-1:0][       LLR_W-1:0] chan_data,
+    output logic                                             chan_last
 );
 
-  localparam int SHIFT_W = 2;
+  localparam int SHIFT_W = 3;
+  localparam int SMALL_Q_W = SMALL_N_LOG;
 
-  // Divide by 2^shift, rounding half away from zero
-  function automatic logic [LLR_W-1:0] derep_scale(input logic [LLR_W-1:0] value,
+  // Divide by 2^shift, rounding half away from zero, then saturate
+  function automatic logic [LLR_W-1:0] derep_scale(input sum_t value,
                                                    input logic [DEREP_SHIFT_W-1:0] shift);
-    logic signed [LLR_W:0] bias;
-    logic signed [LLR_W:0] biased;
-    if (shift == '0) return value;
-    bias   = ((LLR_W + 1)'(1) << (shift - 1'b1)) - (LLR_W + 1)'(value[LLR_W-1]);
-    biased = (LLR_W + 1)'(signed'(value)) + bias;
-    return LLR_W'(biased >>> shift);
+    logic signed [SUM_W:0] bias;
+    logic signed [SUM_W:0] scaled;
+    if (shift == '0) begin
+      bias = '0;
+    end else begin
+      bias = ((SUM_W + 1)'(1) << (shift - 1'b1)) - (SUM_W + 1)'(value[SUM_W-1]);
+    end
+    scaled = ((SUM_W + 1)'(value) + bias) >>> shift;
+    if (scaled > (SUM_W + 1)'(LLR_MAX)) return LLR_W'(LLR_MAX);
+    if (scaled < -(SUM_W + 1)'(LLR_MAX)) return LLR_W'(-LLR_MAX);
+    return LLR_W'(scaled);
   endfunction
 
   // ==========================================================================
@@ -87,24 +96,36 @@ module ksc_rate_recovery_drain
   // Inverse sub-block interleaver
   // ==========================================================================
 
-  // Natural quad qn lies in sub-block qn / (N/128) and y quad P^-1(sub-block) * N/128 plus
-  // the same offset, because a sub-block holds N/128 quads.
-  logic      [SHIFT_W-1:0] shift;
-  quad_idx_t [  SLOTS-1:0] y_quad;
-  logic      [  SLOTS-1:0] y_zero;
-  logic      [  SLOTS-1:0] y_max;
-  quad_idx_t               natural;
-  quad_idx_t               offset_mask;
+  // Natural position q lies in sub-block q / B and comes from y position P^-1(q / B) B plus the
+  // same offset, with B = N/32. From N = 256 a channel row lies in one sub-block and reads one
+  // staging row. Smaller codes read each lane through the small-code port.
+  logic [   SHIFT_W-1:0]            shift;
+  logic [     POS_W-1:0]            natural_first;
+  logic [     POS_W-1:0]            offset_mask;
+  logic [     POS_W-1:0]            y_first;
+  logic                             small_code;
+  logic [GROUP_LLRS-1:0][POS_W-1:0] y_pos;
+  logic [GROUP_LLRS-1:0]            y_zero;
+  logic [GROUP_LLRS-1:0]            y_max;
+  logic [ SMALL_Q_W-1:0]            natural_small;
 
   always_comb begin
-    shift       = SHIFT_W'(job.n_log - N_LOG_W'(RR_N_LOG_MIN));
-    offset_mask = QUAD_IDX_W'((1 << shift) - 1);
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      natural = QUAD_IDX_W'({row, slot[0]});
-      y_quad[slot] = (QUAD_IDX_W'(SUBBLOCK_INVERSE[SUBBLOCK_IDX_W'(natural >> shift)]) << shift) |
-                     (natural & offset_mask);
-      y_zero[slot] = job.puncture && ((QUAD_IDX_W + 1)'(y_quad[slot]) < job.first_quad);
-      y_max[slot] = job.shorten && (E_QUAD_W'(y_quad[slot]) >= job.e_quads);
+    shift = SHIFT_W'(job.n_log - N_LOG_W'(SUBBLOCK_IDX_W));
+    offset_mask = POS_W'((1 << shift) - 1);
+    small_code = job.n_log <= N_LOG_W'(SMALL_N_LOG);
+    natural_first = POS_W'({row, CHAN_ROW_LOG'(0)});
+    y_first       = (POS_W'(SUBBLOCK_INVERSE[SUBBLOCK_IDX_W'(natural_first >> shift)]) << shift) |
+                    (natural_first & offset_mask);
+    for (int lane = 0; lane < GROUP_LLRS; lane++) begin
+      natural_small = SMALL_Q_W'(natural_first) + SMALL_Q_W'(lane);
+      if (small_code) begin
+        y_pos[lane] = (POS_W'(SUBBLOCK_INVERSE[SUBBLOCK_IDX_W'(natural_small >> shift)]) << shift)
+            | (POS_W'(natural_small) & offset_mask);
+      end else begin
+        y_pos[lane] = y_first | POS_W'(lane);
+      end
+      y_zero[lane] = job.puncture && (y_pos[lane] < job.first_pos);
+      y_max[lane]  = job.shorten && (E_CNT_W'(y_pos[lane]) >= job.e);
     end
   end
 
@@ -112,17 +133,20 @@ module ksc_rate_recovery_drain
   // Staging read
   // ==========================================================================
 
-  logic                          d1_valid;
-  logic                          d1_buf;
-  logic      [       CORE_W-1:0] d1_core;
-  logic      [   CHAN_ROW_W-1:0] d1_row;
-  logic                          d1_last;
-  logic                          d1_drop;
-  logic                          d1_skip;
-  quad_idx_t [        SLOTS-1:0] d1_quad;
-  logic      [        SLOTS-1:0] d1_zero;
-  logic      [        SLOTS-1:0] d1_max;
-  logic      [DEREP_SHIFT_W-1:0] d1_shift;
+  logic                                             d1_valid;
+  logic                                             d1_buf;
+  logic       [       CORE_W-1:0]                   d1_core;
+  logic       [   CHAN_ROW_W-1:0]                   d1_row;
+  logic                                             d1_last;
+  logic                                             d1_drop;
+  logic                                             d1_skip;
+  logic                                             d1_small;
+  stage_row_t                                       d1_stage_row;
+  logic       [   GROUP_LLRS-1:0][STAGE_BANK_W-1:0] d1_small_bank;
+  logic       [   GROUP_LLRS-1:0][ SMALL_ROW_W-1:0] d1_small_row;
+  logic       [   GROUP_LLRS-1:0]                   d1_zero;
+  logic       [   GROUP_LLRS-1:0]                   d1_max;
+  logic       [DEREP_SHIFT_W-1:0]                   d1_shift;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -158,17 +182,24 @@ module ksc_rate_recovery_drain
 
   always_ff @(posedge clk) begin
     if (active) begin
-      d1_quad  <= y_quad;
+      d1_small     <= small_code;
+      d1_stage_row <= STAGE_ROW_W'(y_first >> STAGE_BANK_W);
+      for (int lane = 0; lane < GROUP_LLRS; lane++) begin
+        d1_small_bank[lane] <= y_pos[lane][STAGE_BANK_W-1:0];
+        d1_small_row[lane]  <= SMALL_ROW_W'(y_pos[lane] >> STAGE_BANK_W);
+      end
       d1_zero  <= y_zero;
       d1_max   <= y_max;
       d1_shift <= job.derep_shift;
     end
   end
 
-  assign rd_buf   = d1_buf;
-  assign rd_quad  = d1_quad;
-  assign done     = d1_valid && d1_last && !d1_skip;
-  assign done_buf = d1_buf;
+  assign rd_buf     = d1_buf;
+  assign rd_row     = d1_stage_row;
+  assign small_bank = d1_small_bank;
+  assign small_row  = d1_small_row;
+  assign done       = d1_valid && d1_last && !d1_skip;
+  assign done_buf   = d1_buf;
 
   // ==========================================================================
   // Channel row
@@ -177,15 +208,13 @@ module ksc_rate_recovery_drain
   logic [CHAN_ROW_LLRS-1:0][LLR_W-1:0] row_data;
 
   always_comb begin
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      for (int lane = 0; lane < QUAD_LLRS; lane++) begin
-        if (d1_zero[slot] || d1_drop) begin
-          row_data[slot*QUAD_LLRS+lane] = '0;
-        end else if (d1_max[slot]) begin
-          row_data[slot*QUAD_LLRS+lane] = LLR_W'(LLR_MAX);
-        end else begin
-          row_data[slot*QUAD_LLRS+lane] = derep_scale(rd_data[slot][lane*LLR_W+:LLR_W], d1_shift);
-        end
+    for (int lane = 0; lane < GROUP_LLRS; lane++) begin
+      if (d1_zero[lane] || d1_drop) begin
+        row_data[lane] = '0;
+      end else if (d1_max[lane]) begin
+        row_data[lane] = LLR_W'(LLR_MAX);
+      end else begin
+        row_data[lane] = derep_scale(d1_small ? small_data[lane] : rd_data[lane], d1_shift);
       end
     end
   end

@@ -1,61 +1,49 @@
 // ----------------------------------------------------------------------------
-// ksc_rate_recovery_intake.sv : soft-bit rows into staged y quads
+// ksc_rate_recovery_intake.sv : soft-bit rows into staged y sums
 // ----------------------------------------------------------------------------
 
 module ksc_rate_recovery_intake
   import ksc_pkg::*;
   import ksc_rate_recovery_pkg::*;
 (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  rr_job_t   [NUM_BUFS-1:0] params,
-    input  logic                     flush,
-    input  logic                     rsp_valid,
-    input  logic      [   ROW_W-1:0] rsp_data,
-    output logic                     row_pop,
-    output logic                     done,
-    output logic                     done_buf,
-    output logic      [   SLOTS-1:0] wr_en,
-    output logic                     wr_buf,
-    output quad_idx_t [   SLOTS-1:0] wr_quad,
-    output quad_t     [   SLOTS-1:0] wr_data,
-    output logic                     acc_buf,
-    output quad_idx_t [   SLOTS-1:0] acc_quad,
-    input  quad_t     [   SLOTS-1:0] acc_data
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  rr_job_t    [   NUM_BUFS-1:0] params,
+    input  logic                         job_ready,
+    input  logic                         job_buf,
+    input  logic       [   NUM_BUFS-1:0] drop,
+    input  logic                         flush,
+    input  logic                         flush_buf,
+    output logic                         flush_ack,
+    input  logic                         rsp_valid,
+    input  logic       [      ROW_W-1:0] rsp_data,
+    output logic       [            1:0] row_pops,
+    output logic       [   NUM_BUFS-1:0] done,
+    output logic                         bil_start,
+    output logic                         bil_abort,
+    input  logic       [GROUP_CNT_W-1:0] bil_want,
+    output logic                         bil_grant,
+    output llr_ch_t    [ GROUP_LLRS-1:0] bil_data,
+    input  logic                         bil_busy,
+    input  logic                         bil_valid,
+    input  logic       [GROUP_CNT_W-1:0] bil_count,
+    input  llr_ch_t    [ GROUP_LLRS-1:0] bil_out,
+    input  logic                         bil_first,
+    input  logic                         bil_last,
+    output logic                         bil_buf,
+    output logic       [STAGE_BANKS-1:0] wr_en,
+    output logic                         wr_buf,
+    output stage_row_t [STAGE_BANKS-1:0] wr_row,
+    output logic       [STAGE_BANKS-1:0] wr_acc,
+    output sum_t       [STAGE_BANKS-1:0] wr_value
 );
 
   localparam int FIFO_PTR_W = $clog2(ROW_FIFO_DEPTH);
-  localparam int CH_QUAD_W = QUAD_LLRS * LLR_CH_W;
+  localparam int TOKEN_DELAY = 3;
 
-  // Clamp and widen
-  function automatic llr_t widen_llr(input llr_ch_t value);
-    if (value == llr_ch_t'(-LLR_CH_MAX - 1)) return LLR_W'(-LLR_CH_MAX);
-    return LLR_W'(value);
-  endfunction
-
-  function automatic quad_t widen_quad(input logic [CH_QUAD_W-1:0] value);
-    quad_t result;
-    for (int lane = 0; lane < QUAD_LLRS; lane++) begin
-      result[lane*LLR_W+:LLR_W] = widen_llr(value[lane*LLR_CH_W+:LLR_CH_W]);
-    end
-    return result;
-  endfunction
-
-  function automatic quad_t sat_add_quad(input quad_t lhs, input quad_t rhs);
-    quad_t                 result;
-    logic signed [LLR_W:0] sum;
-    for (int lane = 0; lane < QUAD_LLRS; lane++) begin
-      sum = (LLR_W + 1)'(signed'(lhs[lane*LLR_W+:LLR_W])) +
-            (LLR_W + 1)'(signed'(rhs[lane*LLR_W+:LLR_W]));
-      if (sum > (LLR_W + 1)'(LLR_MAX)) begin
-        result[lane*LLR_W+:LLR_W] = LLR_W'(LLR_MAX);
-      end else if (sum < -(LLR_W + 1)'(LLR_MAX)) begin
-        result[lane*LLR_W+:LLR_W] = LLR_W'(-LLR_MAX);
-      end else begin
-        result[lane*LLR_W+:LLR_W] = sum[LLR_W-1:0];
-      end
-    end
-    return result;
+  function automatic sum_t widen_llr(input llr_ch_t value);
+    if (value == llr_ch_t'(-LLR_CH_MAX - 1)) return SUM_W'(-LLR_CH_MAX);
+    return SUM_W'(value);
   endfunction
 
   // ==========================================================================
@@ -67,12 +55,14 @@ module ksc_rate_recovery_intake
   logic [    FIFO_PTR_W-1:0]            fifo_rd_ptr;
   logic [ROW_FIFO_CNT_W-1:0]            fifo_count;
   logic [         ROW_W-1:0]            head;
+  logic [         ROW_W-1:0]            head_next;
   logic                                 head_valid;
-  logic                                 phase;
+  logic                                 next_valid;
 
   assign head       = fifo_data[fifo_rd_ptr];
+  assign head_next  = fifo_data[fifo_rd_ptr+1'b1];
   assign head_valid = fifo_count != '0;
-  assign row_pop    = head_valid && phase;
+  assign next_valid = fifo_count >= ROW_FIFO_CNT_W'(2);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -83,10 +73,8 @@ module ksc_rate_recovery_intake
       if (rsp_valid) begin
         fifo_wr_ptr <= fifo_wr_ptr + 1'b1;
       end
-      if (row_pop) begin
-        fifo_rd_ptr <= fifo_rd_ptr + 1'b1;
-      end
-      fifo_count <= fifo_count + ROW_FIFO_CNT_W'(rsp_valid) - ROW_FIFO_CNT_W'(row_pop);
+      fifo_rd_ptr <= fifo_rd_ptr + FIFO_PTR_W'(row_pops);
+      fifo_count  <= fifo_count + ROW_FIFO_CNT_W'(rsp_valid) - ROW_FIFO_CNT_W'(row_pops);
     end
   end
 
@@ -97,144 +85,312 @@ module ksc_rate_recovery_intake
   end
 
   // ==========================================================================
-  // Quad placement, two quads per cycle
+  // Reader, one job at a time
   // ==========================================================================
 
-  // Two phases per row
-  logic                       proc_buf;
-  logic      [JOB_ROWS_W-1:0] row_index;
-  quad_idx_t                  quad_next;
-  logic                       first_pass;
-  // Placement fields only
+  // Jobs are taken in buffer order. A UCI job waits until the deinterleaver has emptied, and a
+  // cancelled job is taken at once so that its rows are discarded.
+  logic    [  NUM_BUFS-1:0] pend;
+  logic                     next_buf;
+  logic                     rd_active;
+  logic                     rd_buf;
+  logic                     rd_uci;
+  logic                     rd_first;
+  logic    [    LANE_W-1:0] lane_ptr;
+  logic    [JOB_ROWS_W-1:0] rows_left;
+  logic    [   E_CNT_W-1:0] e_left;
+  // Reader fields only
   /* verilator lint_off UNUSEDSIGNAL */
-  rr_job_t                    job;
+  rr_job_t                  next_job;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                       first_row;
-  logic                       last_row;
-  logic      [  QUAD_IDX_W:0] n_quads;
-  logic      [     SLOTS-1:0] slot_valid;
-  quad_idx_t [     SLOTS-1:0] slot_quad;
-  logic      [     SLOTS-1:0] slot_acc;
-  quad_idx_t                  quad_after;
-  logic                       pass_after;
-  quad_idx_t                  position;
-  logic                       pass_now;
-  logic      [ROW_QUAD_W-1:0] row_quad;
+  logic                     rd_start;
+  logic                     discard;
+  logic                     abort_done;
 
-  assign job       = params[proc_buf];
-  assign first_row = row_index == '0;
-  assign last_row  = row_index == job.rows - 1'b1;
-  assign n_quads   = (QUAD_IDX_W + 1)'(1) << (job.n_log - N_LOG_W'(QUAD_LOG));
+  assign next_job   = params[next_buf];
+  assign rd_start   = !rd_active && pend[next_buf] && (!bil_busy || drop[next_buf]);
+  assign discard    = rd_active && drop[rd_buf];
+  assign abort_done = discard && ((rows_left == '0) || (flush && (flush_buf == rd_buf)));
+  assign flush_ack  = abort_done && flush && (flush_buf == rd_buf);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pend <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BUFS; b++) begin
+        if (job_ready && (job_buf == 1'(b))) begin
+          pend[b] <= 1'b1;
+        end else if (rd_start && (next_buf == 1'(b))) begin
+          pend[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // A deinterleaver group is granted whole. A DCI or PBCH group takes what the rows hold, so
+  // that a job never waits for a second row while the first has LLRs left.
+  logic [GROUP_CNT_W-1:0] want;
+  logic [            5:0] avail;
+  logic                   grant;
+  logic [     LANE_W+1:0] lane_sum;
+  logic [    E_CNT_W-1:0] e_after;
+  logic                   job_end;
 
   always_comb begin
-    if (first_row && !phase) begin
-      position = QUAD_IDX_W'(job.first_quad);
-      pass_now = 1'b1;
-    end else begin
-      position = quad_next;
-      pass_now = first_pass;
-    end
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      row_quad = {phase, slot[0]};
-      slot_valid[slot] = head_valid && !(first_row && (row_quad < job.start_quad)) &&
-                         !(last_row && (job.tail_quads != '0) && (row_quad >= job.tail_quads));
-      slot_quad[slot] = position;
-      slot_acc[slot] = !pass_now;
-      if (slot_valid[slot]) begin
-        if ((QUAD_IDX_W + 1)'(position) + 1'b1 == n_quads) begin
-          position = '0;
-          pass_now = 1'b0;
-        end else begin
-          position = position + 1'b1;
-        end
-      end
-    end
-    quad_after = position;
-    pass_after = pass_now;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      phase     <= 1'b0;
-      proc_buf  <= 1'b0;
-      row_index <= '0;
-    end else if (flush) begin
-      row_index <= '0;
-      proc_buf  <= !proc_buf;
-    end else if (head_valid) begin
-      phase <= !phase;
-      if (phase) begin
-        if (last_row) begin
-          row_index <= '0;
-          proc_buf  <= !proc_buf;
-        end else begin
-          row_index <= row_index + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      quad_next  <= '0;
-      first_pass <= 1'b1;
-    end else if (head_valid) begin
-      quad_next  <= quad_after;
-      first_pass <= pass_after;
-    end
-  end
-
-  // ==========================================================================
-  // Accumulate and write
-  // ==========================================================================
-
-  logic      [SLOTS-1:0] p_valid;
-  quad_idx_t [SLOTS-1:0] p_quad;
-  logic      [SLOTS-1:0] p_acc;
-  quad_t     [SLOTS-1:0] p_data;
-  logic                  p_buf;
-  logic                  p_done;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      p_valid <= '0;
-      p_done  <= 1'b0;
-    end else begin
-      p_valid <= slot_valid;
-      p_done  <= (head_valid && phase && last_row) || flush;
-    end
-  end
-
-  // Buffer of a row or flush
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      p_buf <= 1'b0;
-    end else if (head_valid || flush) begin
-      p_buf <= proc_buf;
-    end
-  end
-
-  always_ff @(posedge clk) begin
+    avail = '0;
     if (head_valid) begin
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        p_quad[slot] <= slot_quad[slot];
-        p_acc[slot]  <= slot_acc[slot];
-        p_data[slot] <= widen_quad(head[{phase, slot[0]}*CH_QUAD_W+:CH_QUAD_W]);
+      avail = 6'(LANES) - 6'(lane_ptr);
+      if (next_valid && (rows_left >= JOB_ROWS_W'(2))) avail = avail + 6'(LANES);
+    end
+    if (rd_uci) begin
+      want = bil_want;
+    end else begin
+      want = (e_left < E_CNT_W'(GROUP_LLRS)) ? GROUP_CNT_W'(e_left) : GROUP_CNT_W'(GROUP_LLRS);
+      if (avail < 6'(want)) want = GROUP_CNT_W'(avail);
+    end
+    grant    = rd_active && !discard && (want != '0) && (avail >= 6'(want));
+    lane_sum = (LANE_W + 2)'(lane_ptr) + (LANE_W + 2)'(want);
+    e_after  = e_left - E_CNT_W'(want);
+    job_end  = grant && (e_after == '0);
+    if (discard) begin
+      row_pops = 2'(head_valid && (rows_left != '0));
+    end else if (job_end) begin
+      row_pops = 2'(rows_left);
+    end else if (grant && lane_sum[LANE_W]) begin
+      row_pops = 2'd1;
+    end else begin
+      row_pops = 2'd0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_buf  <= 1'b0;
+      rd_active <= 1'b0;
+      rd_buf    <= 1'b0;
+      rd_uci    <= 1'b0;
+      rd_first  <= 1'b0;
+      lane_ptr  <= '0;
+      rows_left <= '0;
+      e_left    <= '0;
+    end else if (rd_start) begin
+      next_buf  <= !next_buf;
+      rd_active <= 1'b1;
+      rd_buf    <= next_buf;
+      rd_uci    <= next_job.uci;
+      rd_first  <= 1'b1;
+      lane_ptr  <= next_job.start_lane;
+      rows_left <= next_job.rows;
+      e_left    <= next_job.e;
+    end else if (abort_done) begin
+      rd_active <= 1'b0;
+    end else if (discard) begin
+      rows_left <= rows_left - JOB_ROWS_W'(row_pops);
+    end else if (grant) begin
+      rd_first  <= 1'b0;
+      lane_ptr  <= LANE_W'(lane_sum);
+      rows_left <= rows_left - JOB_ROWS_W'(row_pops);
+      e_left    <= e_after;
+      if (job_end) rd_active <= 1'b0;
+    end
+  end
+
+  // Window of up to 8 LLRs from the head row and the one behind it
+  llr_ch_t [GROUP_LLRS-1:0] window;
+
+  always_comb begin
+    logic [2*ROW_W-1:0] rows_joined;
+    rows_joined = {head_next, head} >> (LLR_CH_W * lane_ptr);
+    for (int lane = 0; lane < GROUP_LLRS; lane++) begin
+      window[lane] = rows_joined[lane*LLR_CH_W+:LLR_CH_W];
+    end
+  end
+
+  // ==========================================================================
+  // Deinterleaver of UCI jobs
+  // ==========================================================================
+
+  logic rd_bil;
+
+  assign bil_start = rd_start && next_job.uci && !drop[next_buf];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bil_buf <= 1'b0;
+      rd_bil  <= 1'b0;
+    end else begin
+      if (bil_start) bil_buf <= next_buf;
+      if (rd_start) rd_bil <= bil_start;
+    end
+  end
+
+  // A job cancelled while it is read is stopped with its reads, and one cancelled after them
+  // is stopped in the deinterleaver.
+  logic bil_cancel;
+
+  assign bil_grant  = grant && rd_uci;
+  assign bil_cancel = bil_busy && drop[bil_buf] && !(rd_active && rd_bil);
+  assign bil_abort  = (abort_done && rd_bil) || bil_cancel;
+
+  // ==========================================================================
+  // Groups in e order
+  // ==========================================================================
+
+  logic                      s1_valid;
+  logic                      s1_first;
+  logic                      s1_last;
+  logic                      s1_buf;
+  logic    [GROUP_CNT_W-1:0] s1_count;
+  llr_ch_t [ GROUP_LLRS-1:0] s1_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s1_first <= 1'b0;
+      s1_last  <= 1'b0;
+      s1_buf   <= 1'b0;
+      s1_count <= '0;
+    end else if (bil_valid) begin
+      s1_valid <= 1'b1;
+      s1_first <= bil_first;
+      s1_last  <= bil_last;
+      s1_buf   <= bil_buf;
+      s1_count <= bil_count;
+    end else begin
+      s1_valid <= grant && !rd_uci;
+      s1_first <= rd_first;
+      s1_last  <= job_end;
+      s1_buf   <= rd_buf;
+      s1_count <= want;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_data <= bil_valid ? bil_out : window;
+  end
+
+  assign bil_data = s1_data;
+
+  // ==========================================================================
+  // Placement
+  // ==========================================================================
+
+  // Repetition places e_m at m mod N and adds every pass after the first. Puncturing places it
+  // at m + N - E and shortening at m.
+  // Placement fields only
+  /* verilator lint_off UNUSEDSIGNAL */
+  rr_job_t                             s1_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    [       POS_W:0]            code_n;
+  logic    [       POS_W:0]            pos_base;
+  logic                                pass_first;
+  logic    [       POS_W:0]            pos_after;
+  logic    [     POS_W-1:0]            pos;
+  logic                                first_pass;
+  logic    [GROUP_LLRS-1:0][POS_W-1:0] lane_pos;
+  logic    [GROUP_LLRS-1:0]            lane_acc;
+
+  assign s1_job = params[s1_buf];
+  assign code_n = (POS_W + 1)'(1) << s1_job.n_log;
+
+  always_comb begin
+    pos_base   = s1_first ? (POS_W + 1)'(s1_job.first_pos) : (POS_W + 1)'(pos);
+    pass_first = s1_first || first_pass;
+    for (int lane = 0; lane < GROUP_LLRS; lane++) begin
+      logic [POS_W:0] place;
+      place = pos_base + (POS_W + 1)'(lane);
+      if (place >= code_n) begin
+        lane_pos[lane] = POS_W'(place - code_n);
+        lane_acc[lane] = 1'b1;
+      end else begin
+        lane_pos[lane] = POS_W'(place);
+        lane_acc[lane] = !pass_first;
+      end
+    end
+    pos_after = pos_base + (POS_W + 1)'(s1_count);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pos        <= '0;
+      first_pass <= 1'b1;
+    end else if (s1_valid) begin
+      if (pos_after >= code_n) begin
+        pos        <= POS_W'(pos_after - code_n);
+        first_pass <= 1'b0;
+      end else begin
+        pos        <= POS_W'(pos_after);
+        first_pass <= pass_first;
       end
     end
   end
 
-  assign acc_buf  = p_buf;
-  assign acc_quad = p_quad;
-  assign wr_en    = p_valid;
-  assign wr_buf   = p_buf;
-  assign wr_quad  = p_quad;
+  // Lane of each bank
+  logic       [STAGE_BANKS-1:0] s2_en;
+  logic                         s2_buf;
+  logic                         s2_last;
+  stage_row_t [STAGE_BANKS-1:0] s2_row;
+  logic       [STAGE_BANKS-1:0] s2_acc;
+  sum_t       [STAGE_BANKS-1:0] s2_value;
 
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
-    assign wr_data[slot] = p_acc[slot] ? sat_add_quad(acc_data[slot], p_data[slot]) : p_data[slot];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_en   <= '0;
+      s2_last <= 1'b0;
+      s2_buf  <= 1'b0;
+    end else begin
+      for (int b = 0; b < STAGE_BANKS; b++) begin
+        logic [STAGE_BANK_W-1:0] lane;
+        lane = STAGE_BANK_W'(b) - STAGE_BANK_W'(pos_base);
+        s2_en[b] <= s1_valid && (GROUP_CNT_W'(lane) < s1_count);
+      end
+      s2_last <= s1_valid && s1_last;
+      s2_buf  <= s1_buf;
+    end
   end
 
-  assign done     = p_done;
-  assign done_buf = p_buf;
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < STAGE_BANKS; b++) begin
+      logic [STAGE_BANK_W-1:0] lane;
+      lane = STAGE_BANK_W'(b) - STAGE_BANK_W'(pos_base);
+      s2_row[b]   <= STAGE_ROW_W'(lane_pos[lane] >> STAGE_BANK_W);
+      s2_acc[b]   <= lane_acc[lane];
+      s2_value[b] <= widen_llr(s1_data[lane]);
+    end
+  end
+
+  assign wr_en    = s2_en;
+  assign wr_buf   = s2_buf;
+  assign wr_row   = s2_row;
+  assign wr_acc   = s2_acc;
+  assign wr_value = s2_value;
+
+  // ==========================================================================
+  // Completion
+  // ==========================================================================
+
+  // A cancelled job completes without a last group. Its token waits until the job's groups
+  // still in flight are written, so that the drain never reads a buffer under a write.
+  logic [TOKEN_DELAY-1:0][NUM_BUFS-1:0] token;
+  logic [   NUM_BUFS-1:0]               token_now;
+
+  always_comb begin
+    token_now = '0;
+    if (abort_done) token_now[rd_buf] = 1'b1;
+    if (bil_cancel) token_now[bil_buf] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      token <= '0;
+    end else begin
+      token <= {token[TOKEN_DELAY-2:0], token_now};
+    end
+  end
+
+  always_comb begin
+    done = token[TOKEN_DELAY-1];
+    if (s2_last) done[s2_buf] = 1'b1;
+  end
 
 endmodule

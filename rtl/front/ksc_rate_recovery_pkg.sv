@@ -6,40 +6,54 @@ package ksc_rate_recovery_pkg;
   import ksc_pkg::*;
 
   // ==========================================================================
-  // Staging geometry
+  // Group and staging geometry
   // ==========================================================================
 
-  // The staging buffers hold y in quads of 4 LLRs. Every candidate starts on a lane that is a
-  // multiple of 4 and every E and N - E is a multiple of 4, so no quad is ever split.
-  localparam int QUAD_LLRS = 4;
-  localparam int QUAD_LOG = $clog2(QUAD_LLRS);
-  localparam int QUAD_W = QUAD_LLRS * LLR_W;
-  localparam int STAGE_QUADS = N_DCI_MAX / QUAD_LLRS;
-  localparam int QUAD_IDX_W = $clog2(STAGE_QUADS);
-  localparam int ROW_QUADS = LANES / QUAD_LLRS;
-  localparam int ROW_QUAD_W = $clog2(ROW_QUADS);
-  localparam int SLOTS = 2;
-  localparam int CHAN_ROW_LOG = $clog2(CHAN_ROW_LLRS);
+  // Soft bits move in groups of up to 8 consecutive LLRs. The staging buffers hold y in 8 banks
+  // by position modulo 8, so any 8 consecutive positions fall in 8 different banks.
+  localparam int GROUP_LLRS = 8;
+  localparam int GROUP_CNT_W = 4;
+  localparam int STAGE_BANKS = GROUP_LLRS;
+  localparam int STAGE_BANK_W = 3;
+  localparam int STAGE_ROWS = N_MAX / STAGE_BANKS;
+  localparam int STAGE_ROW_W = $clog2(STAGE_ROWS);
   localparam int NUM_BUFS = 2;
-  localparam int E_QUAD_W = $clog2(E_MAX / QUAD_LLRS + 1);
-  localparam int JOB_ROWS_W = 8;
+  localparam int LANE_W = $clog2(LANES);
+  localparam int CHAN_ROW_LOG = $clog2(CHAN_ROW_LLRS);
+
+  // Codes up to N = 128 are read through a second port that reaches the first 16 rows
+  localparam int SMALL_N_LOG = 7;
+  localparam int SMALL_ROWS = (1 << SMALL_N_LOG) / STAGE_BANKS;
+  localparam int SMALL_ROW_W = $clog2(SMALL_ROWS);
+
+  // Exact de-repetition sums of up to 32 copies of +-31
+  localparam int SUM_W = 11;
+  localparam int DEREP_SHIFT_W = 3;
+  localparam int DEREP_SHIFT_MAX = 5;
+
+  localparam int LLR_START_W = 17;
+  localparam int JOB_ROWS_W = 10;
+  localparam int E_CNT_W = UCI_ER_W;
   localparam int ROW_FIFO_DEPTH = 4;
   localparam int ROW_FIFO_CNT_W = 3;
-
-  // Smallest mother code the staging handles. A valid DCI or PBCH job has E >= 108 and
-  // K >= 36, which gives N >= 128, and lanes of one quad then share a sub-block.
-  localparam int RR_N_LOG_MIN = 7;
-
-  // De-repetition shift, the largest s with N 2^s <= E. E_MAX is below 16 times the smallest
-  // staged N, so s never exceeds 3.
-  localparam int DEREP_SHIFT_W = 2;
-  localparam int DEREP_SHIFT_MAX = 3;
 
   localparam int SUBBLOCKS = 32;
   localparam int SUBBLOCK_IDX_W = 5;
 
-  typedef logic [QUAD_W-1:0] quad_t;
-  typedef logic [QUAD_IDX_W-1:0] quad_idx_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic [STAGE_ROW_W-1:0] stage_row_t;
+
+  // ==========================================================================
+  // Coded-bit deinterleaver
+  // ==========================================================================
+
+  // T(T + 1)/2 >= E_r gives T <= 128 for E_r <= 8,192. The skew fills bank 7 with 1,088 cells
+  // at T = 128, the largest count of any bank.
+  localparam int BIL_T_MAX = 128;
+  localparam int BIL_T_W = 8;
+  localparam int BIL_DEPTH = 1088;
+  localparam int BIL_ADDR_W = 11;
+  localparam int BIL_NULL_W = 7;
 
   // ==========================================================================
   // Job parameters, one set per staging buffer
@@ -50,15 +64,57 @@ package ksc_rate_recovery_pkg;
     logic [CTX_W-1:0]         bank;
     logic [ROW_ADDR_W-1:0]    first_row;
     logic [JOB_ROWS_W-1:0]    rows;
-    logic [ROW_QUAD_W-1:0]    start_quad;
-    logic [ROW_QUAD_W-1:0]    tail_quads;
+    logic [LANE_W-1:0]        start_lane;
+    logic [E_CNT_W-1:0]       e;
     logic [N_LOG_W-1:0]       n_log;
     logic                     puncture;
     logic                     shorten;
-    logic [QUAD_IDX_W:0]      first_quad;
-    logic [E_QUAD_W-1:0]      e_quads;
+    logic [POS_W-1:0]         first_pos;
     logic [DEREP_SHIFT_W-1:0] derep_shift;
+    logic                     uci;
+    logic [BIL_T_W-1:0]       bil_t;
+    logic [BIL_NULL_W-1:0]    bil_nulls;
   } rr_job_t;
+
+  // ==========================================================================
+  // Code length (TS 38.212 section 5.3.1)
+  // ==========================================================================
+
+  localparam int SELECT_W = UCI_ER_W + 4;
+
+  // ceil(log2(value)) for value >= 2
+  function automatic logic [N_LOG_W-1:0] ceil_log2_wide(input logic [SELECT_W-1:0] value);
+    logic [N_LOG_W-1:0] result;
+    result = '0;
+    for (int bit_index = 0; bit_index < SELECT_W - 1; bit_index++) begin
+      if ((SELECT_W'(1) << bit_index) < value) begin
+        result = N_LOG_W'(bit_index + 1);
+      end
+    end
+    return result;
+  endfunction
+
+  // n_max is 10 for a UCI segment and 9 for DCI and PBCH
+  function automatic logic [N_LOG_W-1:0] select_n_log(
+      input logic [K_W-1:0] k, input logic [E_CNT_W-1:0] e, input logic long_code);
+    logic [ N_LOG_W-1:0] n1;
+    logic [ N_LOG_W-1:0] n2;
+    logic [ N_LOG_W-1:0] n;
+    logic [ N_LOG_W-1:0] n_max;
+    logic [SELECT_W-1:0] half_pow;
+    n1       = ceil_log2_wide(SELECT_W'(e));
+    half_pow = SELECT_W'(1) << (n1 - 1'b1);
+    if ((SELECT_W'(8) * SELECT_W'(e) <= SELECT_W'(9) * half_pow) &&
+        (SELECT_W'(16) * SELECT_W'(k) < SELECT_W'(9) * SELECT_W'(e))) begin
+      n1 = n1 - 1'b1;
+    end
+    n2    = ceil_log2_wide(SELECT_W'(8) * SELECT_W'(k));
+    n_max = long_code ? N_LOG_W'(N_LOG_MAX) : N_LOG_W'(N_LOG_DCI_MAX);
+    n     = (n1 < n2) ? n1 : n2;
+    if (n > n_max) n = n_max;
+    if (n < N_LOG_W'(N_LOG_MIN)) n = N_LOG_W'(N_LOG_MIN);
+    return n;
+  endfunction
 
   // ==========================================================================
   // Inverse sub-block pattern

@@ -5,46 +5,50 @@
 module ksc_rate_recovery_stage
   import ksc_rate_recovery_pkg::*;
 (
-    input  logic                  clk,
-    input  logic      [SLOTS-1:0] wr_en,
-    input  logic                  wr_buf,
-    input  quad_idx_t [SLOTS-1:0] wr_quad,
-    input  quad_t     [SLOTS-1:0] wr_data,
-    input  logic                  acc_buf,
-    input  quad_idx_t [SLOTS-1:0] acc_quad,
-    output quad_t     [SLOTS-1:0] acc_data,
-    input  logic                  drain_buf,
-    input  quad_idx_t [SLOTS-1:0] drain_quad,
-    output quad_t     [SLOTS-1:0] drain_data
+    input  logic                                           clk,
+    input  logic       [STAGE_BANKS-1:0]                   wr_en,
+    input  logic                                           wr_buf,
+    input  stage_row_t [STAGE_BANKS-1:0]                   wr_row,
+    input  logic       [STAGE_BANKS-1:0]                   wr_acc,
+    input  sum_t       [STAGE_BANKS-1:0]                   wr_value,
+    input  logic                                           rd_buf,
+    input  stage_row_t                                     rd_row,
+    output sum_t       [STAGE_BANKS-1:0]                   rd_data,
+    input  logic       [ GROUP_LLRS-1:0][STAGE_BANK_W-1:0] small_bank,
+    input  logic       [ GROUP_LLRS-1:0][ SMALL_ROW_W-1:0] small_row,
+    output sum_t       [ GROUP_LLRS-1:0]                   small_data
 );
 
   // ==========================================================================
   // Storage
   // ==========================================================================
 
-  // Flops without reset. A quad is used only after the intake wrote it for the same job, and
-  // the drain replaces punctured and shortened quads without using their contents.
-  quad_t [NUM_BUFS-1:0][STAGE_QUADS-1:0] mem;
+  // Flops without reset. A position is read only after the intake wrote it for the same job,
+  // and the drain replaces punctured and shortened positions without using their contents.
+  sum_t [NUM_BUFS-1:0][STAGE_BANKS-1:0][STAGE_ROWS-1:0] mem;
 
-  always_ff @(posedge clk) begin
-    for (int b = 0; b < NUM_BUFS; b++) begin
-      for (int q = 0; q < STAGE_QUADS; q++) begin
-        if (wr_en[0] && (wr_buf == 1'(b)) && (wr_quad[0] == QUAD_IDX_W'(q))) begin
-          mem[b][q] <= wr_data[0];
-        end else if (wr_en[1] && (wr_buf == 1'(b)) && (wr_quad[1] == QUAD_IDX_W'(q))) begin
-          mem[b][q] <= wr_data[1];
-        end
+  // Repeats add to the sum of their position. Two writes of one position are at least N = 32
+  // positions apart, so the sum read here is never one cycle stale.
+  for (genvar b = 0; b < STAGE_BANKS; b++) begin : g_bank
+    sum_t old_value;
+
+    assign old_value = mem[wr_buf][b][wr_row[b]];
+
+    always_ff @(posedge clk) begin
+      if (wr_en[b]) begin
+        mem[wr_buf][b][wr_row[b]] <= wr_acc[b] ? old_value + wr_value[b] : wr_value[b];
       end
     end
+
+    assign rd_data[b] = mem[rd_buf][b][rd_row];
   end
 
   // ==========================================================================
-  // Read ports
+  // Small-code port
   // ==========================================================================
 
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_read
-    assign acc_data[slot]   = mem[acc_buf][acc_quad[slot]];
-    assign drain_data[slot] = mem[drain_buf][drain_quad[slot]];
+  for (genvar lane = 0; lane < GROUP_LLRS; lane++) begin : g_small
+    assign small_data[lane] = mem[rd_buf][small_bank[lane]][STAGE_ROW_W'(small_row[lane])];
   end
 
 endmodule
