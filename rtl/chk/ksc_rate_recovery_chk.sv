@@ -6,35 +6,47 @@ module ksc_rate_recovery_chk
   import ksc_pkg::*;
   import ksc_rate_recovery_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      job_valid,
-    input logic                      rr_ready,
-    input logic                      cb_ready,
-    input logic                      req_valid,
-    input logic                      req_ready,
-    input logic [         CTX_W-1:0] req_bank,
-    input logic [    ROW_ADDR_W-1:0] req_row,
-    input logic                      rsp_valid,
-    input logic                      chan_valid,
-    input logic [    CHAN_ROW_W-1:0] chan_row,
-    input logic                      chan_last,
-    input logic                      j1_valid,
-    input logic [           K_W-1:0] j1_k,
-    input logic [           E_W-1:0] j1_e,
-    input logic [ROW_FIFO_CNT_W-1:0] outstanding,
-    input logic [ROW_FIFO_CNT_W-1:0] fifo_count,
-    input logic [         SLOTS-1:0] stage_wr_en,
-    input logic                      stage_wr_buf,
-    input logic                      drain_active,
-    input logic                      drain_buf,
-    input logic                      drain_d1_valid,
-    input logic                      drain_d1_buf,
-    input logic [      NUM_BUFS-1:0] buf_busy,
-    input logic [      NUM_BUFS-1:0] drop,
-    input logic                      req_buf,
-    input logic                      req_hold,
-    input logic                      flush
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         job_valid,
+    input logic                                         rr_ready,
+    input logic                                         cb_ready,
+    input logic                                         req_valid,
+    input logic                                         req_ready,
+    input logic    [         CTX_W-1:0]                 req_bank,
+    input logic    [    ROW_ADDR_W-1:0]                 req_row,
+    input logic                                         rsp_valid,
+    input logic                                         chan_valid,
+    input logic    [    CHAN_ROW_W-1:0]                 chan_row,
+    input logic                                         chan_last,
+    input logic                                         j2_valid,
+    input logic                                         j2_buf,
+    input rr_job_t [      NUM_BUFS-1:0]                 params,
+    input logic    [ROW_FIFO_CNT_W-1:0]                 outstanding,
+    input logic    [ROW_FIFO_CNT_W-1:0]                 fifo_count,
+    input logic    [   STAGE_BANKS-1:0]                 stage_wr_en,
+    input logic                                         stage_wr_buf,
+    input logic                                         intake_last,
+    input logic    [      NUM_BUFS-1:0]                 intake_done,
+    input logic                                         bil_setup,
+    input logic    [       E_CNT_W-1:0]                 bil_e,
+    input logic    [   STAGE_BANKS-1:0]                 bil_write_en,
+    input logic    [   STAGE_BANKS-1:0][BIL_ADDR_W-1:0] bil_write_addr,
+    input logic    [   STAGE_BANKS-1:0]                 bil_read_en,
+    input logic    [   STAGE_BANKS-1:0][BIL_ADDR_W-1:0] bil_read_addr,
+    input logic                                         bil_out_last,
+    input logic                                         bil_abort,
+    input logic    [       N_LOG_W-1:0]                 drain_n_log,
+    input logic                                         drain_d1_drop,
+    input logic                                         drain_active,
+    input logic                                         drain_buf,
+    input logic                                         drain_d1_valid,
+    input logic                                         drain_d1_buf,
+    input logic    [      NUM_BUFS-1:0]                 buf_busy,
+    input logic    [      NUM_BUFS-1:0]                 drop,
+    input logic                                         req_buf,
+    input logic                                         req_hold,
+    input logic                                         flush
 );
 
   // Cycles from a cancel to the release of the cancelled buffer (interface specification,
@@ -49,13 +61,7 @@ module ksc_rate_recovery_chk
   logic [IN_FLIGHT_W-1:0] in_flight;
   logic [ CHAN_ROW_W-1:0] expect_row;
 
-  // Read by an assertion only, which lint without --assert does not see.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [    N_LOG_W-1:0] job_n_log;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign accept    = job_valid && rr_ready && cb_ready;
-  assign job_n_log = code_n_log(j1_k, j1_e);
+  assign accept   = job_valid && rr_ready && cb_ready;
   assign req_fire = req_valid && req_ready;
 
   always_ff @(posedge clk) begin
@@ -78,10 +84,6 @@ module ksc_rate_recovery_chk
   assert property (@(posedge clk) disable iff (!rst_n) in_flight <= IN_FLIGHT_W'(NUM_BUFS + 1));
   a_last_owned :
   assert property (@(posedge clk) disable iff (!rst_n) chan_valid && chan_last |-> in_flight != '0);
-  a_job_code_length :
-  assert property (@(posedge clk) disable iff (!rst_n) j1_valid |-> code_n_log(
-      j1_k, j1_e
-  ) >= N_LOG_W'(RR_N_LOG_MIN));
 
   // ==========================================================================
   // Soft-bit reads
@@ -145,5 +147,113 @@ module ksc_rate_recovery_chk
 
   a_chan_row_order :
   assert property (@(posedge clk) disable iff (!rst_n) chan_valid |-> chan_row == expect_row);
+
+  // Code length and cancel of the row now on the channel port
+  logic [N_LOG_W-1:0] row_n_log_d1;
+  logic [N_LOG_W-1:0] row_n_log_d2;
+  logic               row_drop_d2;
+
+  always_ff @(posedge clk) begin
+    if (drain_active) row_n_log_d1 <= drain_n_log;
+    if (drain_d1_valid) begin
+      row_n_log_d2 <= row_n_log_d1;
+      row_drop_d2  <= drain_d1_drop;
+    end
+  end
+
+  // Exactly N LLRs, unless the job was cancelled
+  a_chan_exact_n :
+  assert property (@(posedge clk) disable iff (!rst_n) chan_valid && !row_drop_d2 |->
+      chan_last == (chan_row == CHAN_ROW_W'((1 << (row_n_log_d2 - N_LOG_W'(CHAN_ROW_LOG))) - 1)));
+
+  // ==========================================================================
+  // Staging writes
+  // ==========================================================================
+
+  // A job that completes with a last group has placed exactly E values
+  logic [NUM_BUFS-1:0][E_CNT_W:0] placed;
+  logic [   E_CNT_W:0]            placed_now;
+
+  always_comb begin
+    placed_now = '0;
+    for (int b = 0; b < STAGE_BANKS; b++) placed_now = placed_now + (E_CNT_W + 1)'(stage_wr_en[b]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      placed <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BUFS; b++) begin
+        if (j2_valid && (j2_buf == 1'(b))) begin
+          placed[b] <= '0;
+        end else if (stage_wr_buf == 1'(b)) begin
+          placed[b] <= placed[b] + placed_now;
+        end
+      end
+    end
+  end
+
+  a_placed_e :
+  assert property (@(posedge clk) disable iff (!rst_n) intake_last |->
+      placed[stage_wr_buf] + placed_now == (E_CNT_W + 1)'(params[stage_wr_buf].e));
+  a_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) intake_done != '0 |=> (intake_done & $past(
+      intake_done
+  )) == '0);
+
+  // ==========================================================================
+  // Coded-bit deinterleaver
+  // ==========================================================================
+
+  // Every cell of E_r is written once and read once after its write, so a bank conflict can
+  // never lose an LLR.
+  localparam int BIL_CELLS = STAGE_BANKS * BIL_DEPTH;
+
+  bit [BIL_CELLS-1:0] cell_written;
+  bit [BIL_CELLS-1:0] cell_read;
+  int                 cell_writes;
+  int                 cell_reads;
+
+  always @(posedge clk) begin
+    if (!rst_n || bil_setup) begin
+      cell_written = '0;
+      cell_read    = '0;
+      cell_writes  = 0;
+      cell_reads   = 0;
+    end else begin
+      for (int b = 0; b < STAGE_BANKS; b++) begin
+        int cell_index;
+        cell_index = b * BIL_DEPTH + int'(bil_write_addr[b]);
+        if (bil_write_en[b]) begin
+          if (int'(bil_write_addr[b]) >= BIL_DEPTH || cell_written[cell_index])
+            $error(
+                "deinterleaver bank %0d address %0d written twice or out of range",
+                b,
+                bil_write_addr[b]
+            );
+          else cell_written[cell_index] = 1'b1;
+          cell_writes++;
+        end
+        cell_index = b * BIL_DEPTH + int'(bil_read_addr[b]);
+        if (bil_read_en[b]) begin
+          if (int'(bil_read_addr[b]) >= BIL_DEPTH || !cell_written[cell_index] || cell_read[cell_index])
+            $error(
+                "deinterleaver bank %0d address %0d read before its write or twice",
+                b,
+                bil_read_addr[b]
+            );
+          else cell_read[cell_index] = 1'b1;
+          cell_reads++;
+        end
+      end
+      if (bil_out_last && !bil_abort && (cell_writes != int'(bil_e) || cell_reads != int'(bil_e)))
+        $error(
+            "deinterleaver wrote %0d and read %0d cells of E_r = %0d",
+            cell_writes,
+            cell_reads,
+            bil_e
+        );
+    end
+  end
 
 endmodule
