@@ -97,16 +97,21 @@ package ksc_front_ref_pkg;
 
   // Job inputs at rest
   task automatic job_idle(virtual ksc_job_if job);
-    job.valid     = 1'b0;
-    job.dtype     = '0;
-    job.ctx       = '0;
-    job.carrier   = '0;
-    job.cce       = '0;
-    job.al_log    = '0;
-    job.a         = '0;
-    job.core      = '0;
-    job.group     = '0;
-    job.rnti_mask = '0;
+    job.valid      = 1'b0;
+    job.dtype      = '0;
+    job.ctx        = '0;
+    job.carrier    = '0;
+    job.cce        = '0;
+    job.al_log     = '0;
+    job.a          = '0;
+    job.core       = '0;
+    job.group      = '0;
+    job.rnti_mask  = '0;
+    job.uci        = 1'b0;
+    job.uci_seg    = 1'b0;
+    job.uci_a      = '0;
+    job.uci_e      = '0;
+    job.uci_offset = '0;
   endtask
 
 endpackage

@@ -12,8 +12,9 @@ module tb_ksc_rate_recovery;
   // ==========================================================================
 
   // The testbench drives one time unit after a rising edge and samples at the falling edge.
-  // A normal run takes about 51,000 cycles and the cancel test about 120,000 more.
-  localparam longint MAX_CYCLES = 250_000;
+  // A normal run takes about 51,000 cycles, the UCI vectors about 200,000 and the cancel test
+  // about 120,000 more.
+  localparam longint MAX_CYCLES = 700_000;
 
   logic   clk;
   longint cycle;
@@ -40,7 +41,7 @@ module tb_ksc_rate_recovery;
       .chan (chan)
   );
 
-  ksc_unit_report report = new("tb_ksc_rate_recovery");
+  ksc_unit_report report = new("tb_ksc_rate_recovery", 3000);
   int unsigned    seed;
 
   // Cancel flags per table entry. Jobs of the normal tests use groups 0 to 31, whose flags stay
@@ -183,6 +184,8 @@ module tb_ksc_rate_recovery;
 
   codeword_t expect_queue   [$];
   int        expect_group   [$];
+  codeword_t uci_expect     [$];
+  longint    expect_accept  [$];
   int        codewords_done;
   int        mode_count     [3];
   int        n_count        [int];
@@ -206,14 +209,17 @@ module tb_ksc_rate_recovery;
 
   // Rows of one job are contiguous. A cancelled job taken without a buffer may send its row
   // ahead of an earlier job of the other core.
-  int out_row;
-  int current;
-  int last_cycles[$];
+  int     out_row;
+  int     current;
+  int     last_cycles[$];
+  longint job_cycles;
+  int     uci_count  [3];
 
   always @(negedge clk) begin
     if (!rst_n) begin
       expect_queue.delete();
       expect_group.delete();
+      expect_accept.delete();
       out_row = 0;
     end else if (chan.valid) begin
       if (expect_queue.size() == 0) begin
@@ -279,13 +285,16 @@ module tb_ksc_rate_recovery;
             // the group retires after its last row, and its entry is free again
             cancel_flags[group] = 1'b0;
           end
+          job_cycles = cycle - expect_accept[current];
           expect_group.delete(current);
           expect_queue.delete(current);
+          expect_accept.delete(current);
           out_row = 0;
           codewords_done++;
           mode_count[word.mode]++;
           n_count[word.n]++;
-          phase_count[word.cce_phase]++;
+          if (word.cce_phase >= 0) phase_count[word.cce_phase]++;
+          else uci_count[word.mode]++;
           last_cycles.push_back(cycle);
         end else begin
           out_row++;
@@ -315,15 +324,27 @@ module tb_ksc_rate_recovery;
     if (!rst_n) begin
       if (job.rr_ready) fail("job ready in reset");
     end else if (job.valid && job.rr_ready && job.cb_ready) begin
-      expect_queue.push_back(expect_job(
-                             int'(job.core),
-                             int'(job.ctx),
-                             int'(job.carrier),
-                             int'(job.cce),
-                             job.dtype == DESC_PBCH,
-                             int'(job.al_log),
-                             int'(job.a)
-                             ));
+      if (job.uci) begin
+        codeword_t word;
+        if (uci_expect.size() == 0) begin
+          fail("UCI job without expected channel LLRs");
+        end else begin
+          word      = uci_expect.pop_front();
+          word.core = int'(job.core);
+          expect_queue.push_back(word);
+        end
+      end else begin
+        expect_queue.push_back(expect_job(
+                               int'(job.core),
+                               int'(job.ctx),
+                               int'(job.carrier),
+                               int'(job.cce),
+                               job.dtype == DESC_PBCH,
+                               int'(job.al_log),
+                               int'(job.a)
+                               ));
+      end
+      expect_accept.push_back(cycle);
       expect_group.push_back(int'(job.group));
       taken_cycle[int'(job.group)] = cycle;
       // A job cancelled before its offer is taken without waiting for the reads ahead
@@ -350,6 +371,7 @@ module tb_ksc_rate_recovery;
     job.valid   = 1'b1;
     offer_cycle = cycle;
     job.dtype   = pbch ? DESC_PBCH : DESC_DCI;
+    job.uci     = 1'b0;
     job.ctx     = CTX_W'(bank);
     job.carrier = CARRIER_W'(carrier);
     job.cce     = CCE_W'(cce);
@@ -368,6 +390,33 @@ module tb_ksc_rate_recovery;
     end
     tick();
     job.valid = 1'b0;
+  endtask
+
+  // Offers one UCI segment, whose expected channel LLRs wait in uci_expect
+  task automatic send_uci(input int bank, input int carrier, input int offset, input int a,
+                          input int e);
+    job.valid      = 1'b1;
+    offer_cycle    = cycle;
+    job.dtype      = DESC_UCI;
+    job.uci        = 1'b1;
+    job.uci_seg    = 1'b0;
+    job.uci_a      = UCI_A_W'(a);
+    job.uci_e      = UCI_ER_W'(e);
+    job.uci_offset = UCI_OFFSET_W'(offset);
+    job.ctx        = CTX_W'(bank);
+    job.carrier    = CARRIER_W'(carrier);
+    job.cce        = '0;
+    job.al_log     = '0;
+    job.a          = '0;
+    job.core       = CORE_W'($urandom_range(1));
+    job.group      = GROUP_W'($urandom_range(31));
+    forever begin
+      @(negedge clk);
+      if (rst_n && job.rr_ready && job.cb_ready) break;
+    end
+    tick();
+    job.valid = 1'b0;
+    job.uci   = 1'b0;
   endtask
 
   task automatic wait_idle(input int limit);
@@ -481,64 +530,115 @@ module tb_ksc_rate_recovery;
   endtask
 
   // Jobs whose soft bits and channel LLRs come from the stimulus library. The reference above
-  // must agree with them, and the design is compared with the reference as for every job.
-  task automatic test_vectors(input string path);
+  // must agree with them for DCI and PBCH, and the design is compared with the reference as for
+  // every job. UCI segments are compared with the library's values directly, each between a
+  // random DCI or PBCH job ahead of it and one behind it on the other bank. With timing_e set,
+  // only UCI segments of E_r = timing_e run, alone, and their cycles from acceptance to the
+  // last channel row are reported.
+  task automatic test_vectors(input string path, input int timing_e = 0);
     int    fd;
     string tag;
     int bank, carrier, base, cce, pbch, al_log, a, n, e, first, value;
     int expected[N_MAX];
     int vectors;
+    int uci_vectors;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       fail($sformatf("vector file %s not readable", path));
       return;
     end
-    vectors = 0;
+    vectors     = 0;
+    uci_vectors = 0;
     forever begin
+      bit uci;
       if ($fscanf(fd, "%s", tag) != 1) begin
         fail("vector file ends without end line");
         break;
       end
       if (tag == "end") break;
-      if (tag != "job" || $fscanf(
-              fd, "%d %d %d %d %d %d %d %d", bank, carrier, base, cce, pbch, al_log, a, n
-          ) != 8) begin
-        fail("vector file: bad job line");
-        break;
+      uci = tag == "uci";
+      if (uci) begin
+        if ($fscanf(fd, "%d %d %d %d %d %d %d", bank, carrier, base, cce, a, e, n) != 7) begin
+          fail("vector file: bad uci line");
+          break;
+        end
+        first = base * REGION_UNIT_CCES * CCE_LLRS + cce;
+      end else begin
+        if (tag != "job" || $fscanf(
+                fd, "%d %d %d %d %d %d %d %d", bank, carrier, base, cce, pbch, al_log, a, n
+            ) != 8) begin
+          fail("vector file: bad job line");
+          break;
+        end
+        e     = pbch ? PBCH_E : CCE_LLRS << al_log;
+        first = (base * 4 + cce) * CCE_LLRS;
       end
-      e = pbch ? PBCH_E : CCE_LLRS << al_log;
-      ctx.cfg[bank].region_base[carrier] = REGION_BASE_W'(base);
-      first = (base * 4 + cce) * CCE_LLRS;
       void'($fscanf(fd, "%s", tag));
       for (int m = 0; m < e; m++) begin
         void'($fscanf(fd, "%d", value));
-        bank_mem[bank][(first+m)/LANES][((first+m)%LANES)*LLR_CH_W+:LLR_CH_W] = LLR_CH_W'(value);
+        if (!uci || timing_e == 0 || e == timing_e) begin
+          bank_mem[bank][(first+m)/LANES][((first+m)%LANES)*LLR_CH_W+:LLR_CH_W] = LLR_CH_W'(value);
+        end
       end
       void'($fscanf(fd, "%s", tag));
       for (int j = 0; j < n; j++) void'($fscanf(fd, "%d", expected[j]));
-      send_job(bank, carrier, cce, pbch[0], al_log, a);
-      if (expect_queue.size() == 0 || expect_queue[$].n != n) begin
-        fail($sformatf("vector %0d: reference N differs from the stimulus library's %0d", vectors, n
-             ));
+      if (timing_e != 0 && !(uci && e == timing_e)) continue;
+      ctx.cfg[bank].region_base[carrier] = REGION_BASE_W'(base);
+      if (uci) begin
+        codeword_t word;
+        word.core      = 0;
+        word.n         = n;
+        word.cce_phase = -1;
+        if (e >= n) word.mode = MODE_REPEAT;
+        else if (16 * (a + ((a <= UCI_A_PC_MAX) ? CRC6_W : CRC11_W)) <= 7 * e)
+          word.mode = MODE_PUNCTURE;
+        else word.mode = MODE_SHORTEN;
+        for (int j = 0; j < n; j++) word.llr[j] = expected[j];
+        uci_expect.push_back(word);
+        if (timing_e == 0) begin
+          send_job(1 - bank, $urandom_range(7), $urandom_range(400), $urandom_range(3) == 0,
+                   $urandom_range(AL_LOG_MAX), $urandom_range(A_MIN, A_MAX));
+        end
+        send_uci(bank, carrier, cce, a, e);
+        if (timing_e == 0) begin
+          send_job(1 - bank, $urandom_range(7), $urandom_range(400), $urandom_range(3) == 0,
+                   $urandom_range(AL_LOG_MAX), $urandom_range(A_MIN, A_MAX));
+        end
+        wait_idle(20000);
+        if (timing_e != 0) begin
+          $display(
+              "rate recovery: UCI segment E_r = %0d, N = %0d, %0d cycles from acceptance to the last channel row",
+              e, n, job_cycles);
+          uci_timing = job_cycles;
+        end
+        uci_vectors++;
       end else begin
-        for (int j = 0; j < n; j++) begin
-          if (expect_queue[$].llr[j] != expected[j]) begin
-            fail($sformatf(
-                 "vector %0d position %0d: reference %0d, stimulus library %0d",
-                 vectors,
-                 j,
-                 expect_queue[$].llr[j],
-                 expected[j]
-                 ));
+        send_job(bank, carrier, cce, pbch[0], al_log, a);
+        if (expect_queue.size() == 0 || expect_queue[$].n != n) begin
+          fail($sformatf(
+               "vector %0d: reference N differs from the stimulus library's %0d", vectors, n));
+        end else begin
+          for (int j = 0; j < n; j++) begin
+            if (expect_queue[$].llr[j] != expected[j]) begin
+              fail($sformatf(
+                   "vector %0d position %0d: reference %0d, stimulus library %0d",
+                   vectors,
+                   j,
+                   expect_queue[$].llr[j],
+                   expected[j]
+                   ));
+            end
           end
         end
+        wait_idle(2000);
       end
-      wait_idle(2000);
       vectors++;
     end
     $fclose(fd);
-    $display("rate recovery: %0d vectors from the stimulus library", vectors);
-    if (vectors < 50) fail("too few vectors");
+    $display("rate recovery: %0d vectors from the stimulus library, %0d of them UCI segments",
+             vectors, uci_vectors);
+    if (timing_e == 0 && (vectors < 50 || uci_vectors < 40)) fail("too few vectors");
+    if (timing_e != 0 && uci_vectors == 0) fail($sformatf("no UCI vector of E_r = %0d", timing_e));
   endtask
 
   // Pairs of AL16 or PBCH jobs, E = 1,728 or 864, on a read port that refuses most requests.
@@ -612,6 +712,8 @@ module tb_ksc_rate_recovery;
   // Sequence
   // ==========================================================================
 
+  longint uci_timing;
+
   initial begin
     real   per_job;
     string vector_path;
@@ -622,6 +724,7 @@ module tb_ksc_rate_recovery;
     jobs_accepted     = 0;
     requests          = 0;
     mode_count        = '{0, 0, 0};
+    uci_count         = '{0, 0, 0};
     phase_count       = '{0, 0, 0, 0};
     ready_percent     = 70;
     latency_min       = 1;
@@ -664,6 +767,7 @@ module tb_ksc_rate_recovery;
     cb_percent    = 100;
     test_random(60);
     test_throughput(20, per_job);
+    if (vector_path != "") test_vectors(vector_path, UCI_ER_MAX);
     test_cancel(80);
 
     $display("rate recovery: %0d jobs, %0d codewords, %0d row requests", jobs_accepted,
@@ -687,7 +791,12 @@ module tb_ksc_rate_recovery;
     if (mode_count[m] < 10) fail($sformatf("mode %0d rarely covered", m));
     for (int p = 0; p < 4; p++)
     if (phase_count[p] < 10) fail($sformatf("CCE phase %0d rarely covered", p));
-    if (n_count.size() != 3) fail("not every reachable N covered");
+    for (int m = 0; m < 3; m++)
+    if (uci_count[m] < 5) fail($sformatf("UCI mode %0d rarely covered", m));
+    $display("rate recovery: UCI repetition %0d, puncturing %0d, shortening %0d",
+             uci_count[MODE_REPEAT], uci_count[MODE_PUNCTURE], uci_count[MODE_SHORTEN]);
+    for (int n_log = N_LOG_MIN; n_log <= N_LOG_MAX; n_log++)
+    if (!n_count.exists(1 << n_log)) fail($sformatf("N = %0d not covered", 1 << n_log));
     check(per_job <= 230.0, $sformatf("AL16 throughput %0.1f cycles per job exceeds 230", per_job));
     $display("rate recovery: %0d cycles", cycle);
     report.finish();
