@@ -408,8 +408,8 @@ module tb_ksc_rate_recovery;
     job.cce        = '0;
     job.al_log     = '0;
     job.a          = '0;
-    job.core       = CORE_W'($urandom_range(1));
-    job.group      = GROUP_W'($urandom_range(31));
+    job.core       = CORE_W'((forced_core >= 0) ? forced_core : $urandom_range(1));
+    job.group      = GROUP_W'((forced_group >= 0) ? forced_group : $urandom_range(31));
     forever begin
       @(negedge clk);
       if (rst_n && job.rr_ready && job.cb_ready) break;
@@ -529,19 +529,56 @@ module tb_ksc_rate_recovery;
     per_job = real'(last_cycles[jobs-1] - first_last) / real'(jobs - 2);
   endtask
 
+  // UCI vectors kept for the cancel test
+  typedef struct {
+    int bank;
+    int carrier;
+    int base;
+    int offset;
+    int a;
+    int e;
+    int n;
+    int mode;
+    int llr[$];
+    int expected[$];
+  } uci_vector_t;
+
+  localparam int KEEP_E_MAX = 2500;
+
+  uci_vector_t kept_uci[$];
+
+  // Writes a UCI vector's soft bits and queues its channel LLRs for the job that follows
+  task automatic place_uci(input uci_vector_t vector);
+    codeword_t word;
+    int        first;
+    ctx.cfg[vector.bank].region_base[vector.carrier] = REGION_BASE_W'(vector.base);
+    first = vector.base * REGION_UNIT_CCES * CCE_LLRS + vector.offset;
+    for (int m = 0; m < vector.e; m++) begin
+      bank_mem[vector.bank][(first+m)/LANES][((first+m)%LANES)*LLR_CH_W+:LLR_CH_W] =
+          LLR_CH_W'(vector.llr[m]);
+    end
+    word.core      = 0;
+    word.n         = vector.n;
+    word.cce_phase = -1;
+    word.mode      = vector.mode;
+    for (int j = 0; j < vector.n; j++) word.llr[j] = vector.expected[j];
+    uci_expect.push_back(word);
+  endtask
+
   // Jobs whose soft bits and channel LLRs come from the stimulus library. The reference above
   // must agree with them for DCI and PBCH, and the design is compared with the reference as for
   // every job. UCI segments are compared with the library's values directly, each between a
   // random DCI or PBCH job ahead of it and one behind it on the other bank. With timing_e set,
   // only UCI segments of E_r = timing_e run, alone, and their cycles from acceptance to the
-  // last channel row are reported.
+  // last channel row are reported. With timing_e below zero the UCI vectors are only kept.
   task automatic test_vectors(input string path, input int timing_e = 0);
     int    fd;
     string tag;
     int bank, carrier, base, cce, pbch, al_log, a, n, e, first, value;
-    int expected[N_MAX];
-    int vectors;
-    int uci_vectors;
+    int          expected    [N_MAX];
+    int          vectors;
+    int          uci_vectors;
+    uci_vector_t kept;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       fail($sformatf("vector file %s not readable", path));
@@ -573,28 +610,43 @@ module tb_ksc_rate_recovery;
         e     = pbch ? PBCH_E : CCE_LLRS << al_log;
         first = (base * 4 + cce) * CCE_LLRS;
       end
+      kept = '{
+          bank: bank,
+          carrier: carrier,
+          base: base,
+          offset: cce,
+          a: a,
+          e: e,
+          n: n,
+          mode: MODE_REPEAT,
+          llr: {},
+          expected: {}
+      };
       void'($fscanf(fd, "%s", tag));
       for (int m = 0; m < e; m++) begin
         void'($fscanf(fd, "%d", value));
-        if (!uci || timing_e == 0 || e == timing_e) begin
+        kept.llr.push_back(value);
+        if (timing_e >= 0 && (!uci || timing_e == 0 || e == timing_e)) begin
           bank_mem[bank][(first+m)/LANES][((first+m)%LANES)*LLR_CH_W+:LLR_CH_W] = LLR_CH_W'(value);
         end
       end
       void'($fscanf(fd, "%s", tag));
-      for (int j = 0; j < n; j++) void'($fscanf(fd, "%d", expected[j]));
+      for (int j = 0; j < n; j++) begin
+        void'($fscanf(fd, "%d", expected[j]));
+        kept.expected.push_back(expected[j]);
+      end
+      if (uci) begin
+        if (e < n) begin
+          kept.mode = (16 * (a + ((a <= UCI_A_PC_MAX) ? CRC6_W : CRC11_W)) <= 7 * e) ?
+              MODE_PUNCTURE : MODE_SHORTEN;
+        end
+        if (timing_e <= 0 && e <= KEEP_E_MAX) kept_uci.push_back(kept);
+      end
+      if (timing_e < 0) continue;
       if (timing_e != 0 && !(uci && e == timing_e)) continue;
       ctx.cfg[bank].region_base[carrier] = REGION_BASE_W'(base);
       if (uci) begin
-        codeword_t word;
-        word.core      = 0;
-        word.n         = n;
-        word.cce_phase = -1;
-        if (e >= n) word.mode = MODE_REPEAT;
-        else if (16 * (a + ((a <= UCI_A_PC_MAX) ? CRC6_W : CRC11_W)) <= 7 * e)
-          word.mode = MODE_PUNCTURE;
-        else word.mode = MODE_SHORTEN;
-        for (int j = 0; j < n; j++) word.llr[j] = expected[j];
-        uci_expect.push_back(word);
+        place_uci(kept);
         if (timing_e == 0) begin
           send_job(1 - bank, $urandom_range(7), $urandom_range(400), $urandom_range(3) == 0,
                    $urandom_range(AL_LOG_MAX), $urandom_range(A_MIN, A_MAX));
@@ -638,7 +690,8 @@ module tb_ksc_rate_recovery;
     $display("rate recovery: %0d vectors from the stimulus library, %0d of them UCI segments",
              vectors, uci_vectors);
     if (timing_e == 0 && (vectors < 50 || uci_vectors < 40)) fail("too few vectors");
-    if (timing_e != 0 && uci_vectors == 0) fail($sformatf("no UCI vector of E_r = %0d", timing_e));
+    if (timing_e > 0 && uci_vectors == 0) fail($sformatf("no UCI vector of E_r = %0d", timing_e));
+    if (timing_e < 0 && kept_uci.size() < 10) fail("too few UCI vectors kept");
   endtask
 
   // Pairs of AL16 or PBCH jobs, E = 1,728 or 864, on a read port that refuses most requests.
@@ -650,7 +703,20 @@ module tb_ksc_rate_recovery;
     return 1'b0;
   endfunction
 
-  task automatic test_cancel(input int pairs);
+  // Offers the job of one side of a cancel pair: a UCI vector of the given bank, or an AL16 or
+  // PBCH job of the given payload
+  task automatic send_pair_job(input bit uci, input int index, input int a);
+    if (uci)
+      send_uci(kept_uci[index].bank, kept_uci[index].carrier, kept_uci[index].offset,
+               kept_uci[index].a, kept_uci[index].e);
+    else
+      send_job($urandom_range(1), $urandom_range(7), $urandom_range(400), $urandom_range(5) == 0, 4,
+               a);
+  endtask
+
+  // With uci set, either job of a pair is a kept UCI vector at random. Both vectors of a pair
+  // lie in different banks, so that neither overwrites the other's soft bits.
+  task automatic test_cancel(input int pairs, input bit uci = 1'b0);
     int saved_ready;
     saved_ready   = ready_percent;
     cancel_flags  = '0;
@@ -665,21 +731,32 @@ module tb_ksc_rate_recovery;
       int pick;
       int offset;
       bit early;
+      bit first_uci;
+      bit second_uci;
+      int first_index;
+      int second_index;
       first_group  = 2 * (p % 32);
       second_group = first_group + 1;
       pick         = $urandom_range(5);
       early        = ($urandom_range(7) == 0);
       offset       = ($urandom_range(1) == 0) ? $urandom_range(120) : $urandom_range(700);
       first_core   = $urandom_range(1);
+      first_uci    = uci && ($urandom_range(2) != 0);
+      second_uci   = uci && ($urandom_range(2) != 0);
+      first_index  = $urandom_range(kept_uci.size() - 1);
+      do
+      second_index = $urandom_range(kept_uci.size() - 1);
+      while (first_uci && kept_uci[second_index].bank == kept_uci[first_index].bank);
+      if (first_uci) place_uci(kept_uci[first_index]);
+      if (second_uci) place_uci(kept_uci[second_index]);
+      if (first_uci || second_uci) uci_pairs++;
       forced_core  = first_core;
       forced_group = first_group;
-      send_job($urandom_range(1), $urandom_range(7), $urandom_range(400), $urandom_range(5) == 0, 4,
-               12);
+      send_pair_job(first_uci, first_index, 12);
       if (early && pick != 0) cancel_group(second_group, 1'b1);
       forced_core  = 1 - first_core;
       forced_group = second_group;
-      send_job($urandom_range(1), $urandom_range(7), $urandom_range(400), $urandom_range(5) == 0, 4,
-               140);
+      send_pair_job(second_uci, second_index, 140);
       forced_group = -1;
       forced_core  = -1;
       // Pick 3 cancels the second job as the first starts its drain, which the second must
@@ -698,7 +775,7 @@ module tb_ksc_rate_recovery;
           cancel_group(second_group, pending(second_group));
         end
       endcase
-      wait_idle(3000);
+      wait_idle(uci ? 8000 : 3000);
       if (cancel_flags[first_group] || cancel_flags[second_group])
         fail("cancelled job without a last row");
       cancel_flags[first_group]  = 1'b0;
@@ -713,10 +790,12 @@ module tb_ksc_rate_recovery;
   // ==========================================================================
 
   longint uci_timing;
+  int     uci_pairs;
 
   initial begin
     real   per_job;
     string vector_path;
+    bit    uci_cancel;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     rst_n             = 1'b0;
@@ -748,9 +827,24 @@ module tb_ksc_rate_recovery;
     job_idle(job);
     fill_banks();
     random_regions();
+    uci_pairs = 0;
     repeat (5) tick();
     rst_n = 1'b1;
     repeat (2) tick();
+
+    // Cancelled UCI segments alone, beside DCI and PBCH jobs
+    uci_cancel = $test$plusargs("uci_cancel");
+    if (uci_cancel) begin
+      if (!$value$plusargs("vectors=%s", vector_path)) fail("+vectors=FILE not given");
+      else test_vectors(vector_path, -1);
+      test_cancel(120, 1'b1);
+      $display(
+          "rate recovery: %0d cancel pairs with UCI segments, %0d cancelled jobs, %0d ended short, %0d of them in their drain, worst %0d cycles from cancel to last row (%0d rows sent, limit %0d)",
+          uci_pairs, cancel_done, cancel_cut, cancel_mid_drain, cancel_worst, cancel_worst_rows,
+          CANCEL_LIMIT);
+      if (uci_pairs < 60 || cancel_done < 80) fail("UCI cancel test covered too few jobs");
+      report.finish();
+    end
 
     test_directed();
     if ($value$plusargs("vectors=%s", vector_path)) begin
