@@ -306,7 +306,7 @@ module ksc_rate_recovery_bil
     end
   end
 
-  assign busy = (state != ST_IDLE) || d1_valid || d2_valid;
+  assign busy = (state != ST_IDLE) || d1_valid || d2_valid || out_valid;
 
   // ==========================================================================
   // Scratch banks

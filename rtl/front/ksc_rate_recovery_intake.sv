@@ -108,7 +108,6 @@ module ksc_rate_recovery_intake
   logic                     abort_done;
 
   assign next_job   = params[next_buf];
-  assign rd_start   = !rd_active && pend[next_buf] && (!bil_busy || drop[next_buf]);
   assign discard    = rd_active && drop[rd_buf];
   assign abort_done = discard && ((rows_left == '0) || (flush && (flush_buf == rd_buf)));
   assign flush_ack  = abort_done && flush && (flush_buf == rd_buf);
@@ -162,6 +161,10 @@ module ksc_rate_recovery_intake
       row_pops = 2'd0;
     end
   end
+
+  // The next job starts in the cycle that the current one ends
+  assign rd_start = (!rd_active || job_end || abort_done) && pend[next_buf] &&
+                    (!bil_busy || drop[next_buf]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -236,6 +239,8 @@ module ksc_rate_recovery_intake
   // Groups in e order
   // ==========================================================================
 
+  // Deinterleaver output or a group of a DCI or PBCH job, placed in the cycle it arrives. The
+  // deinterleaver holds its busy flag until its last group has left, so the two never meet.
   logic                      s1_valid;
   logic                      s1_first;
   logic                      s1_last;
@@ -243,33 +248,28 @@ module ksc_rate_recovery_intake
   logic    [GROUP_CNT_W-1:0] s1_count;
   llr_ch_t [ GROUP_LLRS-1:0] s1_data;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s1_valid <= 1'b0;
-      s1_first <= 1'b0;
-      s1_last  <= 1'b0;
-      s1_buf   <= 1'b0;
-      s1_count <= '0;
-    end else if (bil_valid) begin
-      s1_valid <= 1'b1;
-      s1_first <= bil_first;
-      s1_last  <= bil_last;
-      s1_buf   <= bil_buf;
-      s1_count <= bil_count;
+  always_comb begin
+    if (bil_valid) begin
+      s1_valid = 1'b1;
+      s1_first = bil_first;
+      s1_last  = bil_last;
+      s1_buf   = bil_buf;
+      s1_count = bil_count;
+      s1_data  = bil_out;
     end else begin
-      s1_valid <= grant && !rd_uci;
-      s1_first <= rd_first;
-      s1_last  <= job_end;
-      s1_buf   <= rd_buf;
-      s1_count <= want;
+      s1_valid = grant && !rd_uci;
+      s1_first = rd_first;
+      s1_last  = job_end;
+      s1_buf   = rd_buf;
+      s1_count = want;
+      s1_data  = window;
     end
   end
 
+  // Fill data follows its grant by one cycle
   always_ff @(posedge clk) begin
-    s1_data <= bil_valid ? bil_out : window;
+    bil_data <= window;
   end
-
-  assign bil_data = s1_data;
 
   // ==========================================================================
   // Placement

@@ -29,18 +29,19 @@ module ksc_rate_recovery_stage
 
   // Repeats add to the sum of their position. Two writes of one position are at least N = 32
   // positions apart, so the sum read here is never one cycle stale.
+  sum_t [STAGE_BANKS-1:0] old_value;
+
   for (genvar b = 0; b < STAGE_BANKS; b++) begin : g_bank
-    sum_t old_value;
+    assign old_value[b] = mem[wr_buf][b][wr_row[b]];
+    assign rd_data[b]   = mem[rd_buf][b][rd_row];
+  end
 
-    assign old_value = mem[wr_buf][b][wr_row[b]];
-
-    always_ff @(posedge clk) begin
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < STAGE_BANKS; b++) begin
       if (wr_en[b]) begin
-        mem[wr_buf][b][wr_row[b]] <= wr_acc[b] ? old_value + wr_value[b] : wr_value[b];
+        mem[wr_buf][b][wr_row[b]] <= wr_acc[b] ? old_value[b] + wr_value[b] : wr_value[b];
       end
     end
-
-    assign rd_data[b] = mem[rd_buf][b][rd_row];
   end
 
   // ==========================================================================
