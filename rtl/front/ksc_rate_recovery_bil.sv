@@ -164,29 +164,56 @@ module ksc_rate_recovery_bil
   // ==========================================================================
 
   // A read group is up to 8 cells of one row. Cell (i, j) of bank (i + j) mod 8 lies at the
-  // bank's cells ahead of column j plus floor(i / 8).
-  tri_t                   drain_row;
-  tri_t                   drain_col;
-  logic  [   E_CNT_W-1:0] drain_left;
-  tri_t                   drain_group;
-  tri_t                   drain_valid;
-  logic                   drain_step;
-  logic                   drain_end;
-  addr_t [GROUP_LLRS-1:0] lane_addr;
+  // bank's cells ahead of column j plus floor(i / 8). The address takes two stages, the
+  // prefix-sum argument and bank distance of each lane, then the sum.
+  tri_t               drain_row;
+  tri_t               drain_col;
+  tri_t               drain_row_len;
+  tri_t               drain_row_left;
+  logic [E_CNT_W-1:0] drain_left;
+  tri_t               drain_group;
+  tri_t               drain_valid;
+  logic               drain_step;
+  logic               drain_end;
 
   always_comb begin
-    drain_group = min_group(rows - drain_row - drain_col);
+    drain_group = min_group(drain_row_left);
     drain_valid = (drain_left < E_CNT_W'(drain_group)) ? tri_t'(drain_left) : drain_group;
     drain_step  = (state == ST_DRAIN);
     drain_end   = drain_left == E_CNT_W'(drain_valid);
+  end
+
+  logic                                d0_valid;
+  logic                                d0_first;
+  logic                                d0_last;
+  logic  [GROUP_CNT_W-1:0]             d0_count;
+  logic  [     BANK_W-1:0]             d0_rot;
+  logic  [ GROUP_LLRS-1:0][BANK_W-1:0] d0_distance;
+  logic  [ GROUP_LLRS-1:0][ BIL_T_W:0] d0_sum_arg;
+  addr_t                               d0_row_part;
+  addr_t [ GROUP_LLRS-1:0]             lane_addr;
+
+  always_ff @(posedge clk) begin
+    if (drain_step) begin
+      d0_first    <= drain_left == e;
+      d0_last     <= drain_end;
+      d0_count    <= GROUP_CNT_W'(drain_valid);
+      d0_rot      <= BANK_W'(drain_row + drain_col);
+      d0_row_part <= addr_t'(drain_row) >> 3;
+      for (int lane = 0; lane < GROUP_LLRS; lane++) begin
+        logic [BANK_W-1:0] distance;
+        tri_t              cell_col;
+        cell_col = drain_col + tri_t'(lane);
+        distance = BANK_W'(rows - 1'b1 - drain_row - cell_col);
+        d0_distance[lane] <= distance;
+        d0_sum_arg[lane]  <= (BIL_T_W + 1)'(rows - cell_col) + (BIL_T_W + 1)'(3'd7 - distance);
+      end
+    end
+  end
+
+  always_comb begin
     for (int lane = 0; lane < GROUP_LLRS; lane++) begin
-      logic [BANK_W-1:0] distance;
-      tri_t              cell_col;
-      cell_col = drain_col + tri_t'(lane);
-      distance = BANK_W'(rows - 1'b1 - drain_row - cell_col);
-      lane_addr[lane] = bank_total[distance] -
-          prefix_sum((BIL_T_W + 1)'(rows - cell_col) + (BIL_T_W + 1)'(3'd7 - distance)) +
-          (addr_t'(drain_row) >> 3);
+      lane_addr[lane] = bank_total[d0_distance[lane]] - prefix_sum(d0_sum_arg[lane]) + d0_row_part;
     end
   end
 
@@ -206,20 +233,22 @@ module ksc_rate_recovery_bil
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      d0_valid <= 1'b0;
       d1_valid <= 1'b0;
       d2_valid <= 1'b0;
     end else begin
-      d1_valid <= drain_step && !abort;
+      d0_valid <= drain_step && !abort;
+      d1_valid <= d0_valid && !abort;
       d2_valid <= d1_valid && !abort;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (drain_step) begin
-      d1_first <= drain_left == e;
-      d1_last  <= drain_end;
-      d1_count <= GROUP_CNT_W'(drain_valid);
-      d1_rot   <= BANK_W'(drain_row + drain_col);
+    if (d0_valid) begin
+      d1_first <= d0_first;
+      d1_last  <= d0_last;
+      d1_count <= d0_count;
+      d1_rot   <= d0_rot;
       d1_addr  <= lane_addr;
     end
     if (d1_valid) begin
@@ -262,23 +291,27 @@ module ksc_rate_recovery_bil
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      column        <= '0;
-      cell_row      <= '0;
-      column_left   <= '0;
-      column_filled <= '0;
-      fill_count    <= '0;
-      drain_row     <= '0;
-      drain_col     <= '0;
-      drain_left    <= '0;
+      column         <= '0;
+      cell_row       <= '0;
+      column_left    <= '0;
+      column_filled  <= '0;
+      fill_count     <= '0;
+      drain_row      <= '0;
+      drain_col      <= '0;
+      drain_row_len  <= '0;
+      drain_row_left <= '0;
+      drain_left     <= '0;
     end else if (state == ST_SETUP) begin
-      column        <= '0;
-      cell_row      <= '0;
-      column_left   <= rows;
-      column_filled <= '0;
-      fill_count    <= '0;
-      drain_row     <= '0;
-      drain_col     <= '0;
-      drain_left    <= e;
+      column         <= '0;
+      cell_row       <= '0;
+      column_left    <= rows;
+      column_filled  <= '0;
+      fill_count     <= '0;
+      drain_row      <= '0;
+      drain_col      <= '0;
+      drain_row_len  <= rows;
+      drain_row_left <= rows;
+      drain_left     <= e;
     end else if (state == ST_COLUMN) begin
       column_filled <= column_cells('0);
     end else if (fill_step) begin
@@ -297,16 +330,19 @@ module ksc_rate_recovery_bil
       end
     end else if (drain_step) begin
       drain_left <= drain_left - E_CNT_W'(drain_valid);
-      if (drain_row + drain_col + drain_group == rows) begin
-        drain_row <= drain_row + 1'b1;
-        drain_col <= '0;
+      if (drain_group == drain_row_left) begin
+        drain_row      <= drain_row + 1'b1;
+        drain_col      <= '0;
+        drain_row_len  <= drain_row_len - 1'b1;
+        drain_row_left <= drain_row_len - 1'b1;
       end else begin
-        drain_col <= drain_col + drain_group;
+        drain_col      <= drain_col + drain_group;
+        drain_row_left <= drain_row_left - drain_group;
       end
     end
   end
 
-  assign busy = (state != ST_IDLE) || d1_valid || d2_valid || out_valid;
+  assign busy = (state != ST_IDLE) || d0_valid || d1_valid || d2_valid || out_valid;
 
   // ==========================================================================
   // Scratch banks

@@ -105,8 +105,6 @@ module ksc_rate_recovery_drain
   logic [     POS_W-1:0]            y_first;
   logic                             small_code;
   logic [GROUP_LLRS-1:0][POS_W-1:0] y_pos;
-  logic [GROUP_LLRS-1:0]            y_zero;
-  logic [GROUP_LLRS-1:0]            y_max;
   logic [ SMALL_Q_W-1:0]            natural_small;
 
   always_comb begin
@@ -124,8 +122,6 @@ module ksc_rate_recovery_drain
       end else begin
         y_pos[lane] = y_first | POS_W'(lane);
       end
-      y_zero[lane] = job.puncture && (y_pos[lane] < job.first_pos);
-      y_max[lane]  = job.shorten && (E_CNT_W'(y_pos[lane]) >= job.e);
     end
   end
 
@@ -147,6 +143,12 @@ module ksc_rate_recovery_drain
   logic       [   GROUP_LLRS-1:0]                   d1_zero;
   logic       [   GROUP_LLRS-1:0]                   d1_max;
   logic       [DEREP_SHIFT_W-1:0]                   d1_shift;
+  logic       [   GROUP_LLRS-1:0][       POS_W-1:0] d1_y_pos;
+  logic                                             d1_puncture;
+  logic                                             d1_shorten;
+  logic       [        POS_W-1:0]                   d1_first_pos;
+  logic       [      E_CNT_W-1:0]                   d1_e;
+
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -188,9 +190,20 @@ module ksc_rate_recovery_drain
         d1_small_bank[lane] <= y_pos[lane][STAGE_BANK_W-1:0];
         d1_small_row[lane]  <= SMALL_ROW_W'(y_pos[lane] >> STAGE_BANK_W);
       end
-      d1_zero  <= y_zero;
-      d1_max   <= y_max;
-      d1_shift <= job.derep_shift;
+      d1_y_pos     <= y_pos;
+      d1_puncture  <= job.puncture;
+      d1_shorten   <= job.shorten;
+      d1_first_pos <= job.first_pos;
+      d1_e         <= job.e;
+      d1_shift     <= job.derep_shift;
+    end
+  end
+
+  // Punctured and shortened positions
+  always_comb begin
+    for (int lane = 0; lane < GROUP_LLRS; lane++) begin
+      d1_zero[lane] = d1_puncture && (d1_y_pos[lane] < d1_first_pos);
+      d1_max[lane]  = d1_shorten && (E_CNT_W'(d1_y_pos[lane]) >= d1_e);
     end
   end
 

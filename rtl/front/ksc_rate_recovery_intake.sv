@@ -279,16 +279,13 @@ module ksc_rate_recovery_intake
   // at m + N - E and shortening at m.
   // Placement fields only
   /* verilator lint_off UNUSEDSIGNAL */
-  rr_job_t                             s1_job;
+  rr_job_t             s1_job;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic    [       POS_W:0]            code_n;
-  logic    [       POS_W:0]            pos_base;
-  logic                                pass_first;
-  logic    [       POS_W:0]            pos_after;
-  logic    [     POS_W-1:0]            pos;
-  logic                                first_pass;
-  logic    [GROUP_LLRS-1:0][POS_W-1:0] lane_pos;
-  logic    [GROUP_LLRS-1:0]            lane_acc;
+  logic    [  POS_W:0] code_n;
+  logic    [  POS_W:0] pos_base;
+  logic                pass_first;
+  logic    [POS_W-1:0] pos;
+  logic                first_pass;
 
   assign s1_job = params[s1_buf];
   assign code_n = (POS_W + 1)'(1) << s1_job.n_log;
@@ -296,42 +293,65 @@ module ksc_rate_recovery_intake
   always_comb begin
     pos_base   = s1_first ? (POS_W + 1)'(s1_job.first_pos) : (POS_W + 1)'(pos);
     pass_first = s1_first || first_pass;
-    for (int lane = 0; lane < GROUP_LLRS; lane++) begin
-      logic [POS_W:0] place;
-      place = pos_base + (POS_W + 1)'(lane);
-      if (place >= code_n) begin
-        lane_pos[lane] = POS_W'(place - code_n);
-        lane_acc[lane] = 1'b1;
-      end else begin
-        lane_pos[lane] = POS_W'(place);
-        lane_acc[lane] = !pass_first;
-      end
-    end
-    pos_after = pos_base + (POS_W + 1)'(s1_count);
   end
+
+  // The next position is formed for both sources apart and chosen last, to keep the source
+  // select off the adder and the wrap compare.
+  logic [POS_W-1:0] pos_next_reader;
+  logic             wrap_reader;
+  logic [POS_W-1:0] pos_next_bil;
+  logic             wrap_bil;
+
+  function automatic logic [POS_W:0] pos_step(
+      input logic first, input logic [POS_W-1:0] first_pos, input logic [N_LOG_W-1:0] n_log,
+      input logic [POS_W-1:0] current, input logic [GROUP_CNT_W-1:0] count);
+    logic [POS_W:0] after;
+    logic [POS_W:0] length;
+    after  = (first ? (POS_W + 1)'(first_pos) : (POS_W + 1)'(current)) + (POS_W + 1)'(count);
+    length = (POS_W + 1)'(1) << n_log;
+    if (after >= length) return {1'b1, POS_W'(after - length)};
+    return {1'b0, POS_W'(after)};
+  endfunction
+
+  assign {wrap_reader, pos_next_reader} = pos_step(
+      rd_first, params[rd_buf].first_pos, params[rd_buf].n_log, pos, want
+  );
+  assign {wrap_bil, pos_next_bil} = pos_step(
+      bil_first, params[bil_buf].first_pos, params[bil_buf].n_log, pos, bil_count
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pos        <= '0;
       first_pass <= 1'b1;
     end else if (s1_valid) begin
-      if (pos_after >= code_n) begin
-        pos        <= POS_W'(pos_after - code_n);
-        first_pass <= 1'b0;
-      end else begin
-        pos        <= POS_W'(pos_after);
-        first_pass <= pass_first;
-      end
+      pos        <= bil_valid ? pos_next_bil : pos_next_reader;
+      first_pass <= pass_first && !(bil_valid ? wrap_bil : wrap_reader);
     end
   end
 
-  // Lane of each bank
-  logic       [STAGE_BANKS-1:0] s2_en;
-  logic                         s2_buf;
-  logic                         s2_last;
-  stage_row_t [STAGE_BANKS-1:0] s2_row;
-  logic       [STAGE_BANKS-1:0] s2_acc;
-  sum_t       [STAGE_BANKS-1:0] s2_value;
+  // Bank b takes the first position at or after the base that lies in bank b, which is in the
+  // base's staging row or the next one, and row N/8 wraps to row 0 on the next pass.
+  logic       [STAGE_BANKS-1:0]                   s2_en;
+  logic                                           s2_buf;
+  logic                                           s2_last;
+  stage_row_t [STAGE_BANKS-1:0]                   s2_row;
+  logic       [STAGE_BANKS-1:0]                   s2_acc;
+  sum_t       [STAGE_BANKS-1:0]                   s2_value;
+  logic       [STAGE_BANKS-1:0][STAGE_BANK_W-1:0] bank_lane;
+  logic       [STAGE_BANKS-1:0][   STAGE_ROW_W:0] bank_row;
+  logic       [STAGE_BANKS-1:0]                   bank_wrap;
+  logic       [  STAGE_ROW_W:0]                   code_rows;
+
+  always_comb begin
+    code_rows = (STAGE_ROW_W + 1)'(code_n >> STAGE_BANK_W);
+    for (int b = 0; b < STAGE_BANKS; b++) begin
+      bank_lane[b] = STAGE_BANK_W'(b) - pos_base[STAGE_BANK_W-1:0];
+      bank_row[b]  = (STAGE_ROW_W + 1)'(pos_base >> STAGE_BANK_W) +
+                     (STAGE_ROW_W + 1)'(STAGE_BANK_W'(b) < pos_base[STAGE_BANK_W-1:0]);
+      bank_wrap[b] = bank_row[b] == code_rows;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -340,9 +360,7 @@ module ksc_rate_recovery_intake
       s2_buf  <= 1'b0;
     end else begin
       for (int b = 0; b < STAGE_BANKS; b++) begin
-        logic [STAGE_BANK_W-1:0] lane;
-        lane = STAGE_BANK_W'(b) - STAGE_BANK_W'(pos_base);
-        s2_en[b] <= s1_valid && (GROUP_CNT_W'(lane) < s1_count);
+        s2_en[b] <= s1_valid && (GROUP_CNT_W'(bank_lane[b]) < s1_count);
       end
       s2_last <= s1_valid && s1_last;
       s2_buf  <= s1_buf;
@@ -351,11 +369,9 @@ module ksc_rate_recovery_intake
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < STAGE_BANKS; b++) begin
-      logic [STAGE_BANK_W-1:0] lane;
-      lane = STAGE_BANK_W'(b) - STAGE_BANK_W'(pos_base);
-      s2_row[b]   <= STAGE_ROW_W'(lane_pos[lane] >> STAGE_BANK_W);
-      s2_acc[b]   <= lane_acc[lane];
-      s2_value[b] <= widen_llr(s1_data[lane]);
+      s2_row[b]   <= bank_wrap[b] ? '0 : STAGE_ROW_W'(bank_row[b]);
+      s2_acc[b]   <= bank_wrap[b] || !pass_first;
+      s2_value[b] <= widen_llr(s1_data[bank_lane[b]]);
     end
   end
 

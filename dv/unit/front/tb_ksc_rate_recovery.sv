@@ -479,13 +479,19 @@ module tb_ksc_rate_recovery;
     wait_idle(20000);
   endtask
 
-  // Reset with jobs in flight, then a job in the first cycle after it
+  // Reset with jobs in flight, one of them a UCI segment, then a job in the first cycle after it
   task automatic test_reset();
     int reset_end;
+    int index;
+    index = $urandom_range(kept_uci.size() - 1);
+    place_uci(kept_uci[index]);
     fork
       begin
         for (int j = 0; j < 6; j++) begin
-          send_job($urandom_range(1), $urandom_range(7), $urandom_range(400), 0, 4, 40);
+          if (j == 1)
+            send_uci(kept_uci[index].bank, kept_uci[index].carrier, kept_uci[index].offset,
+                     kept_uci[index].a, kept_uci[index].e);
+          else send_job($urandom_range(1), $urandom_range(7), $urandom_range(400), 0, 4, 40);
         end
       end
       begin
