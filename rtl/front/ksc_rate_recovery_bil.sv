@@ -26,9 +26,13 @@ module ksc_rate_recovery_bil
 
   localparam int BANKS = STAGE_BANKS;
   localparam int BANK_W = STAGE_BANK_W;
-  localparam int LO_DEPTH = 1024;
+  localparam int WORD_CELLS = 4;
+  localparam int WORD_SLOT_W = $clog2(WORD_CELLS);
+  localparam int WORD_W = WORD_CELLS * LLR_CH_W;
+  localparam int WORD_ADDR_W = BIL_ADDR_W - WORD_SLOT_W;
+  localparam int LO_DEPTH = 256;
   localparam int LO_ADDR_W = $clog2(LO_DEPTH);
-  localparam int HI_DEPTH = BIL_DEPTH - LO_DEPTH;
+  localparam int HI_DEPTH = BIL_DEPTH / WORD_CELLS - LO_DEPTH;
   localparam int HI_ADDR_W = $clog2(HI_DEPTH);
   localparam int NULL_ROWS_MAX = 15;
   localparam int NULL_ROWS_W = 4;
@@ -57,7 +61,9 @@ module ksc_rate_recovery_bil
     ST_SETUP  = 3'd1,
     ST_COLUMN = 3'd2,
     ST_FILL   = 3'd3,
-    ST_DRAIN  = 3'd4
+    ST_WAIT   = 3'd4,
+    ST_FLUSH  = 3'd5,
+    ST_DRAIN  = 3'd6
   } state_e;
 
   state_e                   state;
@@ -123,8 +129,11 @@ module ksc_rate_recovery_bil
   logic                           fill_end;
   logic  [BANK_W-1:0]             fill_rot;
   addr_t [ BANKS-1:0]             fill_count;
+  // One above fill_count, kept in step so that the grant only selects
+  addr_t [ BANKS-1:0]             fill_count_next;
 
   logic  [ BANKS-1:0]             write_en;
+  logic  [ BANKS-1:0]             write_step;
   addr_t [ BANKS-1:0]             write_addr;
   logic  [ BANKS-1:0][BANK_W-1:0] write_lane;
 
@@ -144,10 +153,13 @@ module ksc_rate_recovery_bil
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      write_en <= '0;
+      write_en   <= '0;
+      write_step <= '0;
     end else begin
       for (int b = 0; b < BANKS; b++) begin
         write_en[b] <= fill_step && !abort && (tri_t'(BANK_W'(BANK_W'(b) - fill_rot)) < fill_valid);
+        write_step[b] <= fill_step && !abort &&
+                         (tri_t'(BANK_W'(BANK_W'(b) - fill_rot)) < fill_group);
       end
     end
   end
@@ -282,7 +294,9 @@ module ksc_rate_recovery_bil
         ST_IDLE:   if (start) state <= ST_SETUP;
         ST_SETUP:  state <= ST_COLUMN;
         ST_COLUMN: state <= ST_FILL;
-        ST_FILL:   if (fill_step && fill_end) state <= ST_DRAIN;
+        ST_FILL:   if (fill_step && fill_end) state <= ST_WAIT;
+        ST_WAIT:   state <= ST_FLUSH;
+        ST_FLUSH:  state <= ST_DRAIN;
         ST_DRAIN:  if (drain_end) state <= ST_IDLE;
         default:   state <= ST_IDLE;
       endcase
@@ -291,33 +305,36 @@ module ksc_rate_recovery_bil
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      column         <= '0;
-      cell_row       <= '0;
-      column_left    <= '0;
-      column_filled  <= '0;
-      fill_count     <= '0;
-      drain_row      <= '0;
-      drain_col      <= '0;
-      drain_row_len  <= '0;
-      drain_row_left <= '0;
-      drain_left     <= '0;
+      column          <= '0;
+      cell_row        <= '0;
+      column_left     <= '0;
+      column_filled   <= '0;
+      fill_count      <= '0;
+      fill_count_next <= '0;
+      drain_row       <= '0;
+      drain_col       <= '0;
+      drain_row_len   <= '0;
+      drain_row_left  <= '0;
+      drain_left      <= '0;
     end else if (state == ST_SETUP) begin
-      column         <= '0;
-      cell_row       <= '0;
-      column_left    <= rows;
-      column_filled  <= '0;
-      fill_count     <= '0;
-      drain_row      <= '0;
-      drain_col      <= '0;
-      drain_row_len  <= rows;
-      drain_row_left <= rows;
-      drain_left     <= e;
+      column          <= '0;
+      cell_row        <= '0;
+      column_left     <= rows;
+      column_filled   <= '0;
+      fill_count      <= '0;
+      fill_count_next <= {BANKS{addr_t'(1)}};
+      drain_row       <= '0;
+      drain_col       <= '0;
+      drain_row_len   <= rows;
+      drain_row_left  <= rows;
+      drain_left      <= e;
     end else if (state == ST_COLUMN) begin
       column_filled <= column_cells('0);
     end else if (fill_step) begin
       for (int b = 0; b < BANKS; b++) begin
         if (tri_t'(BANK_W'(BANK_W'(b) - fill_rot)) < fill_group) begin
-          fill_count[b] <= fill_count[b] + 1'b1;
+          fill_count[b]      <= fill_count_next[b];
+          fill_count_next[b] <= fill_count_next[b] + 1'b1;
         end
       end
       if (cell_row + fill_group == column_left) begin
@@ -348,52 +365,81 @@ module ksc_rate_recovery_bil
   // Scratch banks
   // ==========================================================================
 
+  // Every bank receives its cells at consecutive addresses, so four cells are gathered into
+  // one word and written when the fourth arrives, or in the flush cycle after the fill. The
+  // macros have no write mask, and a word with fewer cells carries unread values.
   logic [BANKS-1:0][LLR_CH_W-1:0] bank_rdata;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    logic                 ram_en;
-    logic                 ram_we;
-    addr_t                ram_addr;
-    logic                 hi_sel;
-    logic                 hi_read;
-    logic  [LLR_CH_W-1:0] lo_rdata;
-    logic  [LLR_CH_W-1:0] hi_rdata;
+    logic [   LLR_CH_W-1:0]               word_cell;
+    logic [ WORD_CELLS-2:0][LLR_CH_W-1:0] word_cells;
+    logic [WORD_SLOT_W-1:0]               write_slot;
+    logic                                 word_full;
+    logic                                 word_flush;
+    logic                                 ram_en;
+    logic                                 ram_we;
+    logic [WORD_ADDR_W-1:0]               ram_addr;
+    logic [     WORD_W-1:0]               ram_wdata;
+    logic                                 hi_sel;
+    logic                                 hi_read;
+    logic [WORD_SLOT_W-1:0]               read_slot;
+    logic [     WORD_W-1:0]               lo_rdata;
+    logic [     WORD_W-1:0]               hi_rdata;
+    logic [     WORD_W-1:0]               word_rdata;
 
-    assign ram_we   = write_en[b];
-    assign ram_en   = write_en[b] || read_en[b];
-    assign ram_addr = write_en[b] ? write_addr[b] : read_addr[b];
-    assign hi_sel   = ram_addr >= addr_t'(LO_DEPTH);
+    assign word_cell  = fill_data[write_lane[b]];
+    assign write_slot = write_addr[b][WORD_SLOT_W-1:0];
+    assign word_full  = write_step[b] && (write_slot == WORD_SLOT_W'(WORD_CELLS - 1));
+    assign word_flush = (state == ST_FLUSH) && (fill_count[b][WORD_SLOT_W-1:0] != '0);
 
     always_ff @(posedge clk) begin
-      if (ram_en && !ram_we) hi_read <= hi_sel;
+      if (write_en[b] && !word_full) word_cells[write_slot] <= word_cell;
     end
 
-    // The first 1,024 cells of a bank go to a macro and the last 64 to flops
+    assign ram_we    = word_full || word_flush;
+    assign ram_en    = ram_we || read_en[b];
+    assign ram_wdata = {word_full ? word_cell : LLR_CH_W'(0), word_cells};
+    always_comb begin
+      if (word_full) ram_addr = WORD_ADDR_W'(write_addr[b] >> WORD_SLOT_W);
+      else if (word_flush) ram_addr = WORD_ADDR_W'(fill_count[b] >> WORD_SLOT_W);
+      else ram_addr = WORD_ADDR_W'(read_addr[b] >> WORD_SLOT_W);
+    end
+    assign hi_sel = ram_addr >= WORD_ADDR_W'(LO_DEPTH);
+
+    always_ff @(posedge clk) begin
+      if (ram_en && !ram_we) begin
+        hi_read   <= hi_sel;
+        read_slot <= read_addr[b][WORD_SLOT_W-1:0];
+      end
+    end
+
+    // Words 0 to 255 of a bank go to a macro and the last 16 to flops
     ksc_ram_sp #(
         .DEPTH(LO_DEPTH),
-        .WIDTH(LLR_CH_W)
+        .WIDTH(WORD_W)
     ) u_lo (
         .clk  (clk),
         .en   (ram_en && !hi_sel),
         .we   (ram_we),
         .addr (LO_ADDR_W'(ram_addr)),
-        .wdata(fill_data[write_lane[b]]),
+        .wdata(ram_wdata),
         .rdata(lo_rdata)
     );
 
     ksc_ram_sp #(
         .DEPTH(HI_DEPTH),
-        .WIDTH(LLR_CH_W)
+        .WIDTH(WORD_W)
     ) u_hi (
         .clk  (clk),
         .en   (ram_en && hi_sel),
         .we   (ram_we),
         .addr (HI_ADDR_W'(ram_addr)),
-        .wdata(fill_data[write_lane[b]]),
+        .wdata(ram_wdata),
         .rdata(hi_rdata)
     );
 
-    assign bank_rdata[b] = hi_read ? hi_rdata : lo_rdata;
+    assign word_rdata    = hi_read ? hi_rdata : lo_rdata;
+    assign bank_rdata[b] = word_rdata[read_slot*LLR_CH_W+:LLR_CH_W];
   end
 
   // ==========================================================================

@@ -285,22 +285,26 @@ module ksc_rate_recovery_intake
   logic    [  POS_W:0] pos_base;
   logic                pass_first;
   logic    [POS_W-1:0] pos;
-  logic                first_pass;
 
   assign s1_job = params[s1_buf];
   assign code_n = (POS_W + 1)'(1) << s1_job.n_log;
 
-  always_comb begin
-    pos_base   = s1_first ? (POS_W + 1)'(s1_job.first_pos) : (POS_W + 1)'(pos);
-    pass_first = s1_first || first_pass;
-  end
-
-  // The next position is formed for both sources apart and chosen last, to keep the source
-  // select off the adder and the wrap compare.
+  // Each source keeps its own position, because a job takes all its groups from one source.
+  // The select then stays off the adders and the wrap compares.
+  logic [POS_W-1:0] pos_reader;
+  logic             first_pass_reader;
+  logic [POS_W-1:0] pos_bil;
+  logic             first_pass_bil;
   logic [POS_W-1:0] pos_next_reader;
   logic             wrap_reader;
   logic [POS_W-1:0] pos_next_bil;
   logic             wrap_bil;
+
+  always_comb begin
+    pos        = bil_valid ? pos_bil : pos_reader;
+    pos_base   = s1_first ? (POS_W + 1)'(s1_job.first_pos) : (POS_W + 1)'(pos);
+    pass_first = s1_first || (bil_valid ? first_pass_bil : first_pass_reader);
+  end
 
   function automatic logic [POS_W:0] pos_step(
       input logic first, input logic [POS_W-1:0] first_pos, input logic [N_LOG_W-1:0] n_log,
@@ -314,19 +318,27 @@ module ksc_rate_recovery_intake
   endfunction
 
   assign {wrap_reader, pos_next_reader} = pos_step(
-      rd_first, params[rd_buf].first_pos, params[rd_buf].n_log, pos, want
+      rd_first, params[rd_buf].first_pos, params[rd_buf].n_log, pos_reader, want
   );
   assign {wrap_bil, pos_next_bil} = pos_step(
-      bil_first, params[bil_buf].first_pos, params[bil_buf].n_log, pos, bil_count
+      bil_first, params[bil_buf].first_pos, params[bil_buf].n_log, pos_bil, bil_count
   );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pos        <= '0;
-      first_pass <= 1'b1;
-    end else if (s1_valid) begin
-      pos        <= bil_valid ? pos_next_bil : pos_next_reader;
-      first_pass <= pass_first && !(bil_valid ? wrap_bil : wrap_reader);
+      pos_reader        <= '0;
+      first_pass_reader <= 1'b1;
+      pos_bil           <= '0;
+      first_pass_bil    <= 1'b1;
+    end else begin
+      if (grant && !rd_uci) begin
+        pos_reader        <= pos_next_reader;
+        first_pass_reader <= (rd_first || first_pass_reader) && !wrap_reader;
+      end
+      if (bil_valid) begin
+        pos_bil        <= pos_next_bil;
+        first_pass_bil <= (bil_first || first_pass_bil) && !wrap_bil;
+      end
     end
   end
 
