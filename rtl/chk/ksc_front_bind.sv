@@ -37,6 +37,8 @@ bind ksc_rate_recovery ksc_rate_recovery_chk u_rate_recovery_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .job_valid     (job.valid),
+    .job_uci       (job.uci),
+    .job_uci_e     (job.uci_e),
     .rr_ready      (job.rr_ready),
     .cb_ready      (job.cb_ready),
     .req_valid     (rd.req_valid),

@@ -9,6 +9,8 @@ module ksc_rate_recovery_chk
     input logic                                         clk,
     input logic                                         rst_n,
     input logic                                         job_valid,
+    input logic                                         job_uci,
+    input logic    [      UCI_ER_W-1:0]                 job_uci_e,
     input logic                                         rr_ready,
     input logic                                         cb_ready,
     input logic                                         req_valid,
@@ -77,6 +79,12 @@ module ksc_rate_recovery_chk
   // ==========================================================================
   // Job handshake
   // ==========================================================================
+
+  // The descriptor checks keep E_r of a taken UCI segment within 1 .. 8,192, the range of the
+  // coded-bit deinterleaver
+  a_uci_e_range :
+  assert property (@(posedge clk) disable iff (!rst_n) accept && job_uci |->
+      job_uci_e != '0 && job_uci_e <= UCI_ER_W'(UCI_ER_MAX));
 
   a_ready_reset :
   assert property (@(posedge clk) !rst_n |-> !rr_ready);
