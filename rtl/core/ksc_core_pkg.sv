@@ -25,7 +25,7 @@ package ksc_core_pkg;
   // UCI decided bits, payload beats and the parity-check register
   localparam int UCI_BITS = UCI_K_MAX;
   localparam int UCI_ROWS = (UCI_BITS + NODE_BITS - 1) / NODE_BITS;
-  localparam int UCI_ROW_W = $clog2(UCI_ROWS);
+  localparam int DECIDED_ROW_W = $clog2(UCI_ROWS);
   localparam int PAY_BEATS = (UCI_BITS + AXI_DATA_W - 1) / AXI_DATA_W;
   localparam int PAY_BEAT_W = $clog2(PAY_BEATS);
   localparam int PAY_LANE_W = $clog2(AXI_DATA_W);

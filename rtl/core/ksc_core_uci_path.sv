@@ -80,7 +80,7 @@ module ksc_core_uci_path
 
   // Bit k lies in bank k mod 8 and row k / 8, so a node writes at most one bit per bank
   logic [NODE_BITS-1:0]                bank_on;
-  logic [NODE_BITS-1:0][UCI_ROW_W-1:0] bank_row;
+  logic [NODE_BITS-1:0][DECIDED_ROW_W-1:0] bank_row;
   logic [LIST_SIZE-1:0][NODE_BITS-1:0] bank_bit;
   logic [LIST_SIZE-1:0][ UCI_BITS-1:0] decided_q;
 
@@ -91,7 +91,7 @@ module ksc_core_uci_path
     for (int b = 0; b < NODE_BITS; b++) begin
       e           = NODE_POS_W'(b) - shift;
       bank_on[b]  = NODE_COUNT_W'(e) < bits_count;
-      bank_row[b] = bits_k0[K_W-1:NODE_POS_W] + UCI_ROW_W'(NODE_POS_W'(b) < shift);
+      bank_row[b] = bits_k0[K_W-1:NODE_POS_W] + DECIDED_ROW_W'(NODE_POS_W'(b) < shift);
       for (int t = 0; t < LIST_SIZE; t++) bank_bit[t][b] = bits[t][e];
     end
   end
@@ -101,7 +101,7 @@ module ksc_core_uci_path
 
   always_comb begin
     for (int i = 0; i < UCI_BITS; i++) begin
-      hit[i] = bank_on[i%NODE_BITS] && (bank_row[i%NODE_BITS] == UCI_ROW_W'(i / NODE_BITS));
+      hit[i] = bank_on[i%NODE_BITS] && (bank_row[i%NODE_BITS] == DECIDED_ROW_W'(i / NODE_BITS));
     end
     for (int t = 0; t < LIST_SIZE; t++) begin
       decided_next[t] = decided_q[bits_parent[t]];

@@ -12,8 +12,9 @@ module tb_ksc_rate_recovery;
   // ==========================================================================
 
   // The testbench drives one time unit after a rising edge and samples at the falling edge.
-  // A normal run takes about 51,000 cycles and the cancel test about 120,000 more.
-  localparam longint MAX_CYCLES = 250_000;
+  // A normal run takes about 51,000 cycles, the UCI vectors about 200,000 and the cancel test
+  // about 120,000 more.
+  localparam longint MAX_CYCLES = 700_000;
 
   logic   clk;
   longint cycle;
@@ -40,7 +41,7 @@ module tb_ksc_rate_recovery;
       .chan (chan)
   );
 
-  ksc_unit_report report = new("tb_ksc_rate_recovery");
+  ksc_unit_report report = new("tb_ksc_rate_recovery", 3000);
   int unsigned    seed;
 
   // Cancel flags per table entry. Jobs of the normal tests use groups 0 to 31, whose flags stay
@@ -183,6 +184,8 @@ module tb_ksc_rate_recovery;
 
   codeword_t expect_queue   [$];
   int        expect_group   [$];
+  codeword_t uci_expect     [$];
+  longint    expect_accept  [$];
   int        codewords_done;
   int        mode_count     [3];
   int        n_count        [int];
@@ -206,14 +209,17 @@ module tb_ksc_rate_recovery;
 
   // Rows of one job are contiguous. A cancelled job taken without a buffer may send its row
   // ahead of an earlier job of the other core.
-  int out_row;
-  int current;
-  int last_cycles[$];
+  int     out_row;
+  int     current;
+  int     last_cycles[$];
+  longint job_cycles;
+  int     uci_count  [3];
 
   always @(negedge clk) begin
     if (!rst_n) begin
       expect_queue.delete();
       expect_group.delete();
+      expect_accept.delete();
       out_row = 0;
     end else if (chan.valid) begin
       if (expect_queue.size() == 0) begin
@@ -279,13 +285,16 @@ module tb_ksc_rate_recovery;
             // the group retires after its last row, and its entry is free again
             cancel_flags[group] = 1'b0;
           end
+          job_cycles = cycle - expect_accept[current];
           expect_group.delete(current);
           expect_queue.delete(current);
+          expect_accept.delete(current);
           out_row = 0;
           codewords_done++;
           mode_count[word.mode]++;
           n_count[word.n]++;
-          phase_count[word.cce_phase]++;
+          if (word.cce_phase >= 0) phase_count[word.cce_phase]++;
+          else uci_count[word.mode]++;
           last_cycles.push_back(cycle);
         end else begin
           out_row++;
@@ -315,15 +324,27 @@ module tb_ksc_rate_recovery;
     if (!rst_n) begin
       if (job.rr_ready) fail("job ready in reset");
     end else if (job.valid && job.rr_ready && job.cb_ready) begin
-      expect_queue.push_back(expect_job(
-                             int'(job.core),
-                             int'(job.ctx),
-                             int'(job.carrier),
-                             int'(job.cce),
-                             job.dtype == DESC_PBCH,
-                             int'(job.al_log),
-                             int'(job.a)
-                             ));
+      if (job.uci) begin
+        codeword_t word;
+        if (uci_expect.size() == 0) begin
+          fail("UCI job without expected channel LLRs");
+        end else begin
+          word      = uci_expect.pop_front();
+          word.core = int'(job.core);
+          expect_queue.push_back(word);
+        end
+      end else begin
+        expect_queue.push_back(expect_job(
+                               int'(job.core),
+                               int'(job.ctx),
+                               int'(job.carrier),
+                               int'(job.cce),
+                               job.dtype == DESC_PBCH,
+                               int'(job.al_log),
+                               int'(job.a)
+                               ));
+      end
+      expect_accept.push_back(cycle);
       expect_group.push_back(int'(job.group));
       taken_cycle[int'(job.group)] = cycle;
       // A job cancelled before its offer is taken without waiting for the reads ahead
@@ -350,6 +371,7 @@ module tb_ksc_rate_recovery;
     job.valid   = 1'b1;
     offer_cycle = cycle;
     job.dtype   = pbch ? DESC_PBCH : DESC_DCI;
+    job.uci     = 1'b0;
     job.ctx     = CTX_W'(bank);
     job.carrier = CARRIER_W'(carrier);
     job.cce     = CCE_W'(cce);
@@ -368,6 +390,33 @@ module tb_ksc_rate_recovery;
     end
     tick();
     job.valid = 1'b0;
+  endtask
+
+  // Offers one UCI segment, whose expected channel LLRs wait in uci_expect
+  task automatic send_uci(input int bank, input int carrier, input int offset, input int a,
+                          input int e);
+    job.valid      = 1'b1;
+    offer_cycle    = cycle;
+    job.dtype      = DESC_UCI;
+    job.uci        = 1'b1;
+    job.uci_seg    = 1'b0;
+    job.uci_a      = UCI_A_W'(a);
+    job.uci_e      = UCI_ER_W'(e);
+    job.uci_offset = UCI_OFFSET_W'(offset);
+    job.ctx        = CTX_W'(bank);
+    job.carrier    = CARRIER_W'(carrier);
+    job.cce        = '0;
+    job.al_log     = '0;
+    job.a          = '0;
+    job.core       = CORE_W'((forced_core >= 0) ? forced_core : $urandom_range(1));
+    job.group      = GROUP_W'((forced_group >= 0) ? forced_group : $urandom_range(31));
+    forever begin
+      @(negedge clk);
+      if (rst_n && job.rr_ready && job.cb_ready) break;
+    end
+    tick();
+    job.valid = 1'b0;
+    job.uci   = 1'b0;
   endtask
 
   task automatic wait_idle(input int limit);
@@ -430,13 +479,19 @@ module tb_ksc_rate_recovery;
     wait_idle(20000);
   endtask
 
-  // Reset with jobs in flight, then a job in the first cycle after it
+  // Reset with jobs in flight, one of them a UCI segment, then a job in the first cycle after it
   task automatic test_reset();
     int reset_end;
+    int index;
+    index = $urandom_range(kept_uci.size() - 1);
+    place_uci(kept_uci[index]);
     fork
       begin
         for (int j = 0; j < 6; j++) begin
-          send_job($urandom_range(1), $urandom_range(7), $urandom_range(400), 0, 4, 40);
+          if (j == 1)
+            send_uci(kept_uci[index].bank, kept_uci[index].carrier, kept_uci[index].offset,
+                     kept_uci[index].a, kept_uci[index].e);
+          else send_job($urandom_range(1), $urandom_range(7), $urandom_range(400), 0, 4, 40);
         end
       end
       begin
@@ -480,65 +535,169 @@ module tb_ksc_rate_recovery;
     per_job = real'(last_cycles[jobs-1] - first_last) / real'(jobs - 2);
   endtask
 
+  // UCI vectors kept for the cancel test
+  typedef struct {
+    int bank;
+    int carrier;
+    int base;
+    int offset;
+    int a;
+    int e;
+    int n;
+    int mode;
+    int llr[$];
+    int expected[$];
+  } uci_vector_t;
+
+  localparam int KEEP_E_MAX = 2500;
+
+  uci_vector_t kept_uci[$];
+
+  // Writes a UCI vector's soft bits and queues its channel LLRs for the job that follows
+  task automatic place_uci(input uci_vector_t vector);
+    codeword_t word;
+    int        first;
+    ctx.cfg[vector.bank].region_base[vector.carrier] = REGION_BASE_W'(vector.base);
+    first = vector.base * REGION_UNIT_CCES * CCE_LLRS + vector.offset;
+    for (int m = 0; m < vector.e; m++) begin
+      bank_mem[vector.bank][(first+m)/LANES][((first+m)%LANES)*LLR_CH_W+:LLR_CH_W] =
+          LLR_CH_W'(vector.llr[m]);
+    end
+    word.core      = 0;
+    word.n         = vector.n;
+    word.cce_phase = -1;
+    word.mode      = vector.mode;
+    for (int j = 0; j < vector.n; j++) word.llr[j] = vector.expected[j];
+    uci_expect.push_back(word);
+  endtask
+
   // Jobs whose soft bits and channel LLRs come from the stimulus library. The reference above
-  // must agree with them, and the design is compared with the reference as for every job.
-  task automatic test_vectors(input string path);
+  // must agree with them for DCI and PBCH, and the design is compared with the reference as for
+  // every job. UCI segments are compared with the library's values directly, each between a
+  // random DCI or PBCH job ahead of it and one behind it on the other bank. With timing_e set,
+  // only UCI segments of E_r = timing_e run, alone, and their cycles from acceptance to the
+  // last channel row are reported. With timing_e below zero the UCI vectors are only kept.
+  task automatic test_vectors(input string path, input int timing_e = 0);
     int    fd;
     string tag;
     int bank, carrier, base, cce, pbch, al_log, a, n, e, first, value;
-    int expected[N_MAX];
-    int vectors;
+    int          expected    [N_MAX];
+    int          vectors;
+    int          uci_vectors;
+    uci_vector_t kept;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       fail($sformatf("vector file %s not readable", path));
       return;
     end
-    vectors = 0;
+    vectors     = 0;
+    uci_vectors = 0;
     forever begin
+      bit uci;
       if ($fscanf(fd, "%s", tag) != 1) begin
         fail("vector file ends without end line");
         break;
       end
       if (tag == "end") break;
-      if (tag != "job" || $fscanf(
-              fd, "%d %d %d %d %d %d %d %d", bank, carrier, base, cce, pbch, al_log, a, n
-          ) != 8) begin
-        fail("vector file: bad job line");
-        break;
+      uci = tag == "uci";
+      if (uci) begin
+        if ($fscanf(fd, "%d %d %d %d %d %d %d", bank, carrier, base, cce, a, e, n) != 7) begin
+          fail("vector file: bad uci line");
+          break;
+        end
+        first = base * REGION_UNIT_CCES * CCE_LLRS + cce;
+      end else begin
+        if (tag != "job" || $fscanf(
+                fd, "%d %d %d %d %d %d %d %d", bank, carrier, base, cce, pbch, al_log, a, n
+            ) != 8) begin
+          fail("vector file: bad job line");
+          break;
+        end
+        e     = pbch ? PBCH_E : CCE_LLRS << al_log;
+        first = (base * 4 + cce) * CCE_LLRS;
       end
-      e = pbch ? PBCH_E : CCE_LLRS << al_log;
-      ctx.cfg[bank].region_base[carrier] = REGION_BASE_W'(base);
-      first = (base * 4 + cce) * CCE_LLRS;
+      kept = '{
+          bank: bank,
+          carrier: carrier,
+          base: base,
+          offset: cce,
+          a: a,
+          e: e,
+          n: n,
+          mode: MODE_REPEAT,
+          llr: {},
+          expected: {}
+      };
       void'($fscanf(fd, "%s", tag));
       for (int m = 0; m < e; m++) begin
         void'($fscanf(fd, "%d", value));
-        bank_mem[bank][(first+m)/LANES][((first+m)%LANES)*LLR_CH_W+:LLR_CH_W] = LLR_CH_W'(value);
-      end
-      void'($fscanf(fd, "%s", tag));
-      for (int j = 0; j < n; j++) void'($fscanf(fd, "%d", expected[j]));
-      send_job(bank, carrier, cce, pbch[0], al_log, a);
-      if (expect_queue.size() == 0 || expect_queue[$].n != n) begin
-        fail($sformatf("vector %0d: reference N differs from the stimulus library's %0d", vectors, n
-             ));
-      end else begin
-        for (int j = 0; j < n; j++) begin
-          if (expect_queue[$].llr[j] != expected[j]) begin
-            fail($sformatf(
-                 "vector %0d position %0d: reference %0d, stimulus library %0d",
-                 vectors,
-                 j,
-                 expect_queue[$].llr[j],
-                 expected[j]
-                 ));
-          end
+        kept.llr.push_back(value);
+        if (timing_e >= 0 && (!uci || timing_e == 0 || e == timing_e)) begin
+          bank_mem[bank][(first+m)/LANES][((first+m)%LANES)*LLR_CH_W+:LLR_CH_W] = LLR_CH_W'(value);
         end
       end
-      wait_idle(2000);
+      void'($fscanf(fd, "%s", tag));
+      for (int j = 0; j < n; j++) begin
+        void'($fscanf(fd, "%d", expected[j]));
+        kept.expected.push_back(expected[j]);
+      end
+      if (uci) begin
+        if (e < n) begin
+          kept.mode = (16 * (a + ((a <= UCI_A_PC_MAX) ? CRC6_W : CRC11_W)) <= 7 * e) ?
+              MODE_PUNCTURE : MODE_SHORTEN;
+        end
+        if (timing_e <= 0 && e <= KEEP_E_MAX) kept_uci.push_back(kept);
+      end
+      if (timing_e < 0) continue;
+      if (timing_e != 0 && !(uci && e == timing_e)) continue;
+      ctx.cfg[bank].region_base[carrier] = REGION_BASE_W'(base);
+      if (uci) begin
+        place_uci(kept);
+        if (timing_e == 0) begin
+          send_job(1 - bank, $urandom_range(7), $urandom_range(400), $urandom_range(3) == 0,
+                   $urandom_range(AL_LOG_MAX), $urandom_range(A_MIN, A_MAX));
+        end
+        send_uci(bank, carrier, cce, a, e);
+        if (timing_e == 0) begin
+          send_job(1 - bank, $urandom_range(7), $urandom_range(400), $urandom_range(3) == 0,
+                   $urandom_range(AL_LOG_MAX), $urandom_range(A_MIN, A_MAX));
+        end
+        wait_idle(20000);
+        if (timing_e != 0) begin
+          $display(
+              "rate recovery: UCI segment E_r = %0d, N = %0d, %0d cycles from acceptance to the last channel row",
+              e, n, job_cycles);
+          uci_timing = job_cycles;
+        end
+        uci_vectors++;
+      end else begin
+        send_job(bank, carrier, cce, pbch[0], al_log, a);
+        if (expect_queue.size() == 0 || expect_queue[$].n != n) begin
+          fail($sformatf(
+               "vector %0d: reference N differs from the stimulus library's %0d", vectors, n));
+        end else begin
+          for (int j = 0; j < n; j++) begin
+            if (expect_queue[$].llr[j] != expected[j]) begin
+              fail($sformatf(
+                   "vector %0d position %0d: reference %0d, stimulus library %0d",
+                   vectors,
+                   j,
+                   expect_queue[$].llr[j],
+                   expected[j]
+                   ));
+            end
+          end
+        end
+        wait_idle(2000);
+      end
       vectors++;
     end
     $fclose(fd);
-    $display("rate recovery: %0d vectors from the stimulus library", vectors);
-    if (vectors < 50) fail("too few vectors");
+    $display("rate recovery: %0d vectors from the stimulus library, %0d of them UCI segments",
+             vectors, uci_vectors);
+    if (timing_e == 0 && (vectors < 50 || uci_vectors < 40)) fail("too few vectors");
+    if (timing_e > 0 && uci_vectors == 0) fail($sformatf("no UCI vector of E_r = %0d", timing_e));
+    if (timing_e < 0 && kept_uci.size() < 10) fail("too few UCI vectors kept");
   endtask
 
   // Pairs of AL16 or PBCH jobs, E = 1,728 or 864, on a read port that refuses most requests.
@@ -550,7 +709,20 @@ module tb_ksc_rate_recovery;
     return 1'b0;
   endfunction
 
-  task automatic test_cancel(input int pairs);
+  // Offers the job of one side of a cancel pair: a UCI vector of the given bank, or an AL16 or
+  // PBCH job of the given payload
+  task automatic send_pair_job(input bit uci, input int index, input int a);
+    if (uci)
+      send_uci(kept_uci[index].bank, kept_uci[index].carrier, kept_uci[index].offset,
+               kept_uci[index].a, kept_uci[index].e);
+    else
+      send_job($urandom_range(1), $urandom_range(7), $urandom_range(400), $urandom_range(5) == 0, 4,
+               a);
+  endtask
+
+  // With uci set, either job of a pair is a kept UCI vector at random. Both vectors of a pair
+  // lie in different banks, so that neither overwrites the other's soft bits.
+  task automatic test_cancel(input int pairs, input bit uci = 1'b0);
     int saved_ready;
     saved_ready   = ready_percent;
     cancel_flags  = '0;
@@ -565,21 +737,32 @@ module tb_ksc_rate_recovery;
       int pick;
       int offset;
       bit early;
+      bit first_uci;
+      bit second_uci;
+      int first_index;
+      int second_index;
       first_group  = 2 * (p % 32);
       second_group = first_group + 1;
       pick         = $urandom_range(5);
       early        = ($urandom_range(7) == 0);
       offset       = ($urandom_range(1) == 0) ? $urandom_range(120) : $urandom_range(700);
       first_core   = $urandom_range(1);
+      first_uci    = uci && ($urandom_range(2) != 0);
+      second_uci   = uci && ($urandom_range(2) != 0);
+      first_index  = $urandom_range(kept_uci.size() - 1);
+      do
+      second_index = $urandom_range(kept_uci.size() - 1);
+      while (first_uci && kept_uci[second_index].bank == kept_uci[first_index].bank);
+      if (first_uci) place_uci(kept_uci[first_index]);
+      if (second_uci) place_uci(kept_uci[second_index]);
+      if (first_uci || second_uci) uci_pairs++;
       forced_core  = first_core;
       forced_group = first_group;
-      send_job($urandom_range(1), $urandom_range(7), $urandom_range(400), $urandom_range(5) == 0, 4,
-               12);
+      send_pair_job(first_uci, first_index, 12);
       if (early && pick != 0) cancel_group(second_group, 1'b1);
       forced_core  = 1 - first_core;
       forced_group = second_group;
-      send_job($urandom_range(1), $urandom_range(7), $urandom_range(400), $urandom_range(5) == 0, 4,
-               140);
+      send_pair_job(second_uci, second_index, 140);
       forced_group = -1;
       forced_core  = -1;
       // Pick 3 cancels the second job as the first starts its drain, which the second must
@@ -598,7 +781,7 @@ module tb_ksc_rate_recovery;
           cancel_group(second_group, pending(second_group));
         end
       endcase
-      wait_idle(3000);
+      wait_idle(uci ? 8000 : 3000);
       if (cancel_flags[first_group] || cancel_flags[second_group])
         fail("cancelled job without a last row");
       cancel_flags[first_group]  = 1'b0;
@@ -612,9 +795,13 @@ module tb_ksc_rate_recovery;
   // Sequence
   // ==========================================================================
 
+  longint uci_timing;
+  int     uci_pairs;
+
   initial begin
     real   per_job;
     string vector_path;
+    bit    uci_cancel;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     rst_n             = 1'b0;
@@ -622,6 +809,7 @@ module tb_ksc_rate_recovery;
     jobs_accepted     = 0;
     requests          = 0;
     mode_count        = '{0, 0, 0};
+    uci_count         = '{0, 0, 0};
     phase_count       = '{0, 0, 0, 0};
     ready_percent     = 70;
     latency_min       = 1;
@@ -645,9 +833,24 @@ module tb_ksc_rate_recovery;
     job_idle(job);
     fill_banks();
     random_regions();
+    uci_pairs = 0;
     repeat (5) tick();
     rst_n = 1'b1;
     repeat (2) tick();
+
+    // Cancelled UCI segments alone, beside DCI and PBCH jobs
+    uci_cancel = $test$plusargs("uci_cancel");
+    if (uci_cancel) begin
+      if (!$value$plusargs("vectors=%s", vector_path)) fail("+vectors=FILE not given");
+      else test_vectors(vector_path, -1);
+      test_cancel(120, 1'b1);
+      $display(
+          "rate recovery: %0d cancel pairs with UCI segments, %0d cancelled jobs, %0d ended short, %0d of them in their drain, worst %0d cycles from cancel to last row (%0d rows sent, limit %0d)",
+          uci_pairs, cancel_done, cancel_cut, cancel_mid_drain, cancel_worst, cancel_worst_rows,
+          CANCEL_LIMIT);
+      if (uci_pairs < 60 || cancel_done < 80) fail("UCI cancel test covered too few jobs");
+      report.finish();
+    end
 
     test_directed();
     if ($value$plusargs("vectors=%s", vector_path)) begin
@@ -664,6 +867,7 @@ module tb_ksc_rate_recovery;
     cb_percent    = 100;
     test_random(60);
     test_throughput(20, per_job);
+    if (vector_path != "") test_vectors(vector_path, UCI_ER_MAX);
     test_cancel(80);
 
     $display("rate recovery: %0d jobs, %0d codewords, %0d row requests", jobs_accepted,
@@ -687,7 +891,12 @@ module tb_ksc_rate_recovery;
     if (mode_count[m] < 10) fail($sformatf("mode %0d rarely covered", m));
     for (int p = 0; p < 4; p++)
     if (phase_count[p] < 10) fail($sformatf("CCE phase %0d rarely covered", p));
-    if (n_count.size() != 3) fail("not every reachable N covered");
+    for (int m = 0; m < 3; m++)
+    if (uci_count[m] < 5) fail($sformatf("UCI mode %0d rarely covered", m));
+    $display("rate recovery: UCI repetition %0d, puncturing %0d, shortening %0d",
+             uci_count[MODE_REPEAT], uci_count[MODE_PUNCTURE], uci_count[MODE_SHORTEN]);
+    for (int n_log = N_LOG_MIN; n_log <= N_LOG_MAX; n_log++)
+    if (!n_count.exists(1 << n_log)) fail($sformatf("N = %0d not covered", 1 << n_log));
     check(per_job <= 230.0, $sformatf("AL16 throughput %0.1f cycles per job exceeds 230", per_job));
     $display("rate recovery: %0d cycles", cycle);
     report.finish();
