@@ -25,6 +25,7 @@ module ksc_gate_chk
 );
 
   localparam int ROWS_MAX = N_DCI_MAX / CHAN_ROW_LLRS;
+  localparam int UCI_ROWS_MAX = N_MAX / CHAN_ROW_LLRS;
 
   // ==========================================================================
   // Threshold from the specification
@@ -69,6 +70,7 @@ module ksc_gate_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      code_q      <= '0;
       mass_next   <= 0;
       rows_next   <= 0;
       enable_q    <= 1'b0;
@@ -119,13 +121,23 @@ module ksc_gate_chk
   a_crc_failed_after_start :
   assert property (@(posedge clk) disable iff (!rst_n) start |=> !crc_failed);
 
+  // Rows of one buffer. A buffer's type is known only from its parameter word, which may
+  // follow its rows, so the row space bounds every buffer as it fills, and the DCI and PBCH
+  // limit is checked when the buffer is taken or dropped.
   a_rows_per_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n) rows_next <= ROWS_MAX);
+  assert property (@(posedge clk) disable iff (!rst_n) rows_next <= UCI_ROWS_MAX);
+
+  a_rows_per_dci_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) (start || drop) && !code_q.uci |-> rows_next <= ROWS_MAX);
 
   // The threshold factors take PARAM_LEAD cycles from the parameter word, and the product
-  // with M takes FIRST_BOUNDARY cycles from start.
+  // with M takes FIRST_BOUNDARY cycles from start. A UCI code table can be as short as three
+  // words, so a UCI decode may start sooner, and its gate is never enabled.
   a_param_before_start :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> param_age >= PARAM_LEAD - 1);
+  assert property (@(posedge clk) disable iff (!rst_n) start && !code_q.uci |-> param_age >= PARAM_LEAD - 1);
+
+  a_uci_ungated :
+  assert property (@(posedge clk) disable iff (!rst_n) start && code_q.uci |-> !enable);
 
   a_boundary_after_start :
   assert property (@(posedge clk) disable iff (!rst_n) node_done |-> !start && since_start >= FIRST_BOUNDARY - 1);

@@ -85,9 +85,11 @@ module ksc_gate
   // ==========================================================================
 
   // The row registered in the start cycle was written before the swap, so it still belongs to
-  // the buffer that the new decode reads. At most 64 rows of 8 magnitudes below 127 fit one
-  // buffer, so the sum cannot overflow. A dropped buffer's sum is discarded, because the next
-  // buffer's rows come only after the drop.
+  // the buffer that the new decode reads. At most 64 rows of 8 magnitudes below 127 fit a DCI
+  // or PBCH buffer, so its sum cannot overflow. The 128 rows of a UCI buffer at N = 1,024 can
+  // wrap the sum, which is harmless because a UCI decode is never gated and the sum is cleared
+  // at its start. A dropped buffer's sum is discarded, because the next buffer's rows come only
+  // after the drop.
   logic [MASS_W-1:0] mass_sum;
   logic [MASS_W-1:0] mass_next_q;
   logic [MASS_W-1:0] mass_q;
