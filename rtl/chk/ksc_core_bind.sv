@@ -64,6 +64,8 @@ bind ksc_path_mgr ksc_core_path_chk u_path_chk (
     .end_word      (word_q),
     .parity_reg    (parity_reg),
     .pc_leaf       (pc_start),
+    .alpha_valid   (path.alpha_valid),
+    .alpha_first   (path.alpha_first),
     .neg_sum       (path.neg_sum),
     .pos_sum       (path.pos_sum),
     .zero_pen      (zero_pen_q),

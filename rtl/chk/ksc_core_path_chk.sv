@@ -36,6 +36,8 @@ module ksc_core_path_chk
     input logic        [LIST_SIZE-1:0][NODE_BITS-1:0] end_word,
     input logic        [LIST_SIZE-1:0][ PC_REG_W-1:0] parity_reg,
     input logic                                       pc_leaf,
+    input logic                                       alpha_valid,
+    input logic                                       alpha_first,
     input logic        [LIST_SIZE-1:0][    SUM_W-1:0] neg_sum,
     input logic        [LIST_SIZE-1:0][    SUM_W-1:0] pos_sum,
     input metric_t     [LIST_SIZE-1:0]                zero_pen,
@@ -308,6 +310,54 @@ module ksc_core_path_chk
 
   c_pc_leaf_one :
   cover property (pc_check_q && (pc_bit_q != '0));
+
+  // ==========================================================================
+  // Rate-0 penalty
+  // ==========================================================================
+
+  // The exact sum of every beat's negative magnitudes, saturated only at the end. A stage-9
+  // node at N = 1,024 sums up to 65,024, so a wrapped accumulator shows here.
+  int unsigned zero_sum_q       [LIST_SIZE];
+  int unsigned zero_expect_q    [LIST_SIZE];
+  logic        zero_check_pen_q;
+
+  function automatic int unsigned zero_sum(input int l);
+    return (alpha_first ? 0 : zero_sum_q[l]) + int'(neg_sum[l]);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      zero_check_pen_q <= 1'b0;
+    end else begin
+      zero_check_pen_q <= rotate && alpha_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      if (alpha_valid) zero_sum_q[l] <= zero_sum(l);
+      if (rotate) zero_expect_q[l] <= (zero_sum(l) > METRIC_MAX) ? METRIC_MAX : zero_sum(l);
+    end
+  end
+
+  logic zero_saturated;
+
+  always_comb begin
+    zero_saturated = 1'b1;
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      if (live[l] && (32'(zero_pen[l]) != zero_expect_q[l])) zero_saturated = 1'b0;
+    end
+  end
+
+  a_rate0_ends_on_beat :
+  assert property (rotate |-> alpha_valid);
+
+  a_rate0_sum_saturates :
+  assert property (zero_check_pen_q |-> zero_saturated);
+
+  // Sum beyond 15 bits
+  c_rate0_sum_wide :
+  cover property (rotate && (zero_sum(0) >= 32768));
 
   // ==========================================================================
   // Rate-0 and parity-check metric update

@@ -15,7 +15,7 @@ package ksc_core_pkg;
   localparam int NODE_COUNT_W = $clog2(NODE_BITS + 1);
   localparam int NODE_WORD = 32;
   localparam int SUM_W = 13;
-  localparam int ACC_W = 15;
+  localparam int ACC_W = SUM_W;
   localparam int STAGES = N_LOG_MAX;
   localparam int CANDS = 2 * LIST_SIZE;
   localparam int INFO_ROWS = (K_MAX + NODE_BITS - 1) / NODE_BITS;

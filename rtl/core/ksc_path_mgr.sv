@@ -77,6 +77,7 @@ module ksc_path_mgr
   metric_t [LIST_SIZE-1:0]             next_plus;
   metric_t [LIST_SIZE-1:0]             next_minus;
   logic    [    ACC_W-1:0]             zero_acc_q   [LIST_SIZE];
+  logic    [LIST_SIZE-1:0]             zero_over_q;
   metric_t [LIST_SIZE-1:0]             zero_pen_q;
   logic                                zero_sum_q;
   logic    [LIST_SIZE-1:0][METRIC_W:0] zero_total_q;
@@ -330,15 +331,22 @@ module ksc_path_mgr
   logic [LIST_SIZE-1:0][PC_REG_W-1:0] parity_reg;
   logic [LIST_SIZE-1:0]               pc_bit;
 
-  // Rate-0 and parity-check sums
+  // Rate-0 and parity-check sums. A rate-0 node of stage 9 sums up to 65,024, but only a sum up
+  // to METRIC_MAX reaches the metric, so the carry out of the accumulator is kept as a sticky
+  // overflow bit that saturates the penalty.
   always_ff @(posedge clk) begin
     for (int l = 0; l < LIST_SIZE; l++) begin
-      logic [ACC_W-1:0] total;
-      total = (path.alpha_first ? '0 : zero_acc_q[l]) + ACC_W'(path.neg_sum[l]);
-      if (path.alpha_valid) zero_acc_q[l] <= total;
+      logic [ACC_W:0] total;
+      logic           over;
+      total = {1'b0, (path.alpha_first ? '0 : zero_acc_q[l])} + (ACC_W + 1)'(path.neg_sum[l]);
+      over  = total[ACC_W] || (!path.alpha_first && zero_over_q[l]);
+      if (path.alpha_valid) begin
+        zero_acc_q[l]  <= total[ACC_W-1:0];
+        zero_over_q[l] <= over;
+      end
       if (node.valid) begin
         zero_pen_q[l] <= ((node.kind == NODE_PC) && pc_bit[l]) ?
-            sat_metric((ACC_W + 1)'(path.pos_sum[l])) : sat_metric((ACC_W + 1)'(total));
+            sat_metric((ACC_W + 1)'(path.pos_sum[l])) : sat_metric({over, total[ACC_W-1:0]});
       end
       if (zero_sum_q) zero_total_q[l] <= {1'b0, metric_q[l]} + {1'b0, zero_pen_q[l]};
     end
