@@ -76,7 +76,7 @@ module ksc_path_mgr
   metric_t [LIST_SIZE-1:0]             pen1_q;
   metric_t [LIST_SIZE-1:0]             next_plus;
   metric_t [LIST_SIZE-1:0]             next_minus;
-  logic    [    ACC_W-1:0]             zero_acc_q   [LIST_SIZE];
+  logic    [LIST_SIZE-1:0][ ACC_W-1:0] zero_acc_q;
   logic    [LIST_SIZE-1:0]             zero_over_q;
   metric_t [LIST_SIZE-1:0]             zero_pen_q;
   logic                                zero_sum_q;
