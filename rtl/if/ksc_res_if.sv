@@ -7,6 +7,7 @@ interface ksc_res_if;
 
   logic                    enable;
   logic [  AXI_ADDR_W-1:0] base;
+  logic [  AXI_ADDR_W-1:0] pay_base;
   logic [  RING_LOG_W-1:0] size_log;
   logic [  RING_IDX_W-1:0] cons;
   logic                    ring_reset;
@@ -20,11 +21,11 @@ interface ksc_res_if;
   logic                    idle;
 
   modport regs(
-      output enable, base, size_log, cons, ring_reset, coal_count, coal_timer,
+      output enable, base, pay_base, size_log, cons, ring_reset, coal_count, coal_timer,
       input prod, full, irq_result, wr_error, wr_error_addr, idle
   );
   modport writer(
-      input enable, base, size_log, cons, ring_reset, coal_count, coal_timer,
+      input enable, base, pay_base, size_log, cons, ring_reset, coal_count, coal_timer,
       output prod, full, irq_result, wr_error, wr_error_addr, idle
   );
 endinterface

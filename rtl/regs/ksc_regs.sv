@@ -48,6 +48,8 @@ module ksc_regs
     SEL_RES_CONS,
     SEL_COAL_COUNT,
     SEL_COAL_TIMER,
+    SEL_PAY_BASE_LO,
+    SEL_PAY_BASE_HI,
     SEL_RING_BASE_LO,
     SEL_RING_BASE_HI,
     SEL_RING_SIZE,
@@ -125,6 +127,8 @@ module ksc_regs
         REG_RES_CONS:    hit.sel = SEL_RES_CONS;
         REG_COAL_COUNT:  hit.sel = SEL_COAL_COUNT;
         REG_COAL_TIMER:  hit.sel = SEL_COAL_TIMER;
+        REG_PAY_BASE_LO: hit.sel = SEL_PAY_BASE_LO;
+        REG_PAY_BASE_HI: hit.sel = SEL_PAY_BASE_HI;
         REG_SLOT_NUM:    hit.sel = SEL_SLOT_NUM;
         REG_SLOT_CTRL:   hit.sel = SEL_SLOT_CTRL;
         REG_COMMIT:      hit.arr = ARR_COMMIT;
@@ -176,6 +180,7 @@ module ksc_regs
   // ==========================================================================
 
   localparam int RES_BASE_LSB = 5;
+  localparam int PAY_BASE_LSB = $clog2(PAY_SLOT_BYTES);
   localparam int RING_BASE_LSB = 4;
   localparam int ADDR_LO_W = 32;
   localparam int ADDR_HI_W = AXI_ADDR_W - ADDR_LO_W;
@@ -192,6 +197,7 @@ module ksc_regs
   typedef logic [RING_SPACE_W-1:0] ring_space_t;
   typedef logic [AXI_ADDR_W-1:RING_BASE_LSB] ring_base_t;
   typedef logic [AXI_ADDR_W-1:RES_BASE_LSB] res_base_t;
+  typedef logic [AXI_ADDR_W-1:PAY_BASE_LSB] pay_base_t;
   typedef logic [RING_LOG_W-1:0] size_log_t;
   typedef logic [CNT_W-1:0] cnt_t;
 
@@ -211,6 +217,7 @@ module ksc_regs
 
   // result ring
   res_base_t                      res_base_q;
+  pay_base_t                      pay_base_q;
   size_log_t                      res_size_q;
   ring_idx_t                      res_cons_q;
   logic        [COAL_COUNT_W-1:0] coal_count_q;
@@ -530,6 +537,7 @@ module ksc_regs
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       res_base_q       <= '0;
+      pay_base_q       <= '0;
       res_size_q       <= '0;
       res_cons_q       <= '0;
       coal_count_q     <= COAL_COUNT_W'(1);
@@ -541,6 +549,10 @@ module ksc_regs
         res_base_q[ADDR_LO_W-1:RES_BASE_LSB] <= wdata[ADDR_LO_W-1:RES_BASE_LSB];
       end
       if (wr_sel(SEL_RES_BASE_HI)) res_base_q[AXI_ADDR_W-1:ADDR_LO_W] <= wdata[ADDR_HI_W-1:0];
+      if (wr_sel(SEL_PAY_BASE_LO)) begin
+        pay_base_q[ADDR_LO_W-1:PAY_BASE_LSB] <= wdata[ADDR_LO_W-1:PAY_BASE_LSB];
+      end
+      if (wr_sel(SEL_PAY_BASE_HI)) pay_base_q[AXI_ADDR_W-1:ADDR_LO_W] <= wdata[ADDR_HI_W-1:0];
       if (res_size_write) res_size_q <= wdata[RING_LOG_W-1:0];
       if (res_size_write) res_cons_q <= '0;
       else if (wr_sel(SEL_RES_CONS)) res_cons_q <= wdata[RING_IDX_W-1:0];
@@ -736,6 +748,8 @@ module ksc_regs
     match.sel[SEL_RES_CONS] = addr == REG_RES_CONS;
     match.sel[SEL_COAL_COUNT] = addr == REG_COAL_COUNT;
     match.sel[SEL_COAL_TIMER] = addr == REG_COAL_TIMER;
+    match.sel[SEL_PAY_BASE_LO] = addr == REG_PAY_BASE_LO;
+    match.sel[SEL_PAY_BASE_HI] = addr == REG_PAY_BASE_HI;
     match.sel[SEL_SLOT_NUM] = addr == REG_SLOT_NUM;
     match.sel[SEL_SLOT_CTRL] = addr == REG_SLOT_CTRL;
     match.arr[ARR_COMMIT] = addr == REG_COMMIT;
@@ -815,6 +829,8 @@ module ksc_regs
     sel_word[SEL_RES_CONS][RING_IDX_W-1:0] = res_cons_q;
     sel_word[SEL_COAL_COUNT][COAL_COUNT_W-1:0] = coal_count_q;
     sel_word[SEL_COAL_TIMER][COAL_TIMER_W-1:0] = coal_timer_q;
+    sel_word[SEL_PAY_BASE_LO][ADDR_LO_W-1:PAY_BASE_LSB] = pay_base_q[ADDR_LO_W-1:PAY_BASE_LSB];
+    sel_word[SEL_PAY_BASE_HI][ADDR_HI_W-1:0] = pay_base_q[AXI_ADDR_W-1:ADDR_LO_W];
     sel_word[SEL_RING_BASE_LO] = read_base[ADDR_LO_W-1:0];
     sel_word[SEL_RING_BASE_HI][ADDR_HI_W-1:0] = read_base[AXI_ADDR_W-1:ADDR_LO_W];
     sel_word[SEL_RING_SIZE][RING_LOG_W-1:0] = ring_size_q[read_ring];
@@ -883,6 +899,7 @@ module ksc_regs
 
     res.enable     = enable_q;
     res.base       = {res_base_q, RES_BASE_LSB'(0)};
+    res.pay_base   = {pay_base_q, PAY_BASE_LSB'(0)};
     res.size_log   = res_size_q;
     res.cons       = res_cons_q;
     res.ring_reset = res_ring_reset_q;

@@ -24,7 +24,7 @@ module tb_regs #(
   localparam longint WATCHDOG_CYCLES = 20_000;
 
   // expected reset values, from the register tables of the specification
-  localparam logic [31:0] ID_RESET = 32'h4B53_4C10;
+  localparam logic [31:0] ID_RESET = 32'h4B53_4C11;
   localparam logic [31:0] STATUS_RESET = 32'h0000_0001;
   localparam logic [31:0] CARRIER_CAP_RST = 32'd8;
   localparam logic [31:0] COAL_COUNT_RST = 32'd1;
@@ -278,6 +278,8 @@ module tb_regs #(
     add_reg(12'h050, "RES_CONS", ACC_RW, 32'h0000_FFFF, '0);
     add_reg(12'h054, "COAL_COUNT", ACC_RW, 32'h0000_00FF, COAL_COUNT_RST);
     add_reg(12'h058, "COAL_TIMER", ACC_RW, 32'h00FF_FFFF, '0);
+    add_reg(12'h05C, "PAY_BASE_LO", ACC_RW, 32'hFFFF_FF00, '0);
+    add_reg(12'h060, "PAY_BASE_HI", ACC_RW, 32'h0000_00FF, '0);
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       add_reg(ring_reg(c, 12'h00), $sformatf("RING_BASE_LO[%0d]", c), ACC_RW, 32'hFFFF_FFF0, '0);
       add_reg(ring_reg(c, 12'h04), $sformatf("RING_BASE_HI[%0d]", c), ACC_RW, 32'h0000_00FF, '0);
@@ -397,8 +399,7 @@ module tb_regs #(
     holes = '{
         12'h038,
         12'h03C,
-        12'h05C,
-        12'h060,
+        12'h064,
         12'h0FC,
         12'h114,
         12'h118,
@@ -1396,6 +1397,18 @@ module tb_regs #(
     wr(12'h040, lo);
     wr(12'h044, hi);
     check(res.base == {hi[7:0], lo[31:5], 5'b0}, "res.base");
+    lo = $urandom;
+    hi = $urandom;
+    wr(12'h05C, lo);
+    wr(12'h060, hi);
+    check(res.pay_base == {hi[7:0], lo[31:8], 8'b0}, "res.pay_base");
+    rd_check(12'h05C, {lo[31:8], 8'b0}, "PAY_BASE_LO reads bits 7:0 as 0");
+    rd_check(12'h060, {24'b0, hi[7:0]}, "PAY_BASE_HI");
+    // taken while the block is enabled, as RES_BASE is
+    wr(12'h008, 32'h1);
+    wr(12'h05C, ~lo);
+    check(res.pay_base[31:8] == ~lo[31:8], "PAY_BASE_LO written while enabled");
+    wr(12'h008, 32'h0);
     wr(12'h050, 32'hABCD);
     check(res.cons == 16'hABCD, "res.cons");
     wr(12'h054, 32'h17);
