@@ -67,5 +67,6 @@ rtl/sched/ksc_sched_retire.sv
 rtl/sched/ksc_sched_timer.sv
 rtl/sched/ksc_sched.sv
 rtl/regs/ksc_regs.sv
+rtl/result/ksc_result_payload.sv
 rtl/result/ksc_result_writer.sv
 rtl/top/ksc_top.sv

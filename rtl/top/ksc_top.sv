@@ -88,6 +88,7 @@ module ksc_top
   ksc_code_if code ();
   ksc_rec_if records ();
   ksc_dec_if dec[NUM_CORES] ();
+  ksc_pay_if pay[NUM_CORES] ();
 
   // ==========================================================================
   // Flat ports
@@ -229,16 +230,26 @@ module ksc_top
         .ctx  (ctx),
         .dec  (dec[core_index])
     );
+
+    // No core drives its payload stream yet
+    logic unused_pay_ready;
+    assign pay[core_index].valid = 1'b0;
+    assign pay[core_index].data  = '0;
+    assign pay[core_index].last  = 1'b0;
+    assign unused_pay_ready      = pay[core_index].ready;
   end
 
   // ==========================================================================
   // Result writer
   // ==========================================================================
 
-  ksc_result_writer u_result_writer (
+  ksc_result_writer #(
+      .NUM_CORES(NUM_CORES)
+  ) u_result_writer (
       .clk  (clk),
       .rst_n(rst_n),
       .rec  (records),
+      .pay  (pay),
       .axi  (axi_wr),
       .res  (res),
       .evt  (evt_writer)

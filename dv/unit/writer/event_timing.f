@@ -4,6 +4,7 @@ rtl/if/ksc_apb_if.sv
 rtl/if/ksc_ring_if.sv
 rtl/if/ksc_res_if.sv
 rtl/if/ksc_rec_if.sv
+rtl/if/ksc_pay_if.sv
 rtl/if/ksc_axi_wr_if.sv
 dv/unit/common/ksc_unit_bus_pkg.sv
 -f rtl/regs/regs.f

@@ -65,6 +65,7 @@ module tb_event_timing;
   ksc_sbrd_if rd ();
   ksc_rec_if rec ();
   ksc_axi_wr_if axi ();
+  ksc_pay_if pay[MAX_CORES] ();
 
   ksc_regs u_regs (
       .clk        (clk),
@@ -93,6 +94,7 @@ module tb_event_timing;
       .clk  (clk),
       .rst_n(rst_n),
       .rec  (rec),
+      .pay  (pay),
       .axi  (axi),
       .res  (res),
       .evt  (evt_writer)
@@ -172,6 +174,13 @@ module tb_event_timing;
   int     writes_done;
   int     responses_given;
   longint b_cycles        [$];
+
+  // no UCI payload here
+  for (genvar c = 0; c < MAX_CORES; c++) begin : g_no_payload
+    assign pay[c].valid = 1'b0;
+    assign pay[c].data  = '0;
+    assign pay[c].last  = 1'b0;
+  end
 
   assign axi.awready = rst_n;
   assign axi.wready  = rst_n;

@@ -6,6 +6,7 @@ rtl/if/ksc_ring_if.sv
 rtl/if/ksc_res_if.sv
 rtl/if/ksc_evt_if.sv
 rtl/if/ksc_rec_if.sv
+rtl/if/ksc_pay_if.sv
 rtl/if/ksc_axi_wr_if.sv
 -f rtl/regs/regs.f
 -f rtl/result/result.f
