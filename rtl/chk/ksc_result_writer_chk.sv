@@ -4,38 +4,51 @@
 
 module ksc_result_writer_chk
   import ksc_pkg::*;
-(
-    input logic                    clk,
-    input logic                    rst_n,
+#(
+    parameter int NUM_CORES = MAX_CORES
+) (
+    input logic                                    clk,
+    input logic                                    rst_n,
     // record hand-off
-    input logic                    rec_valid,
-    input logic                    rec_ready,
+    input logic                                    rec_valid,
+    input logic                                    rec_ready,
+    input logic                                    rec_slot,
+    // payload bursts among the writes
+    input logic                                    slot_aw,
+    input logic                                    slot_w,
+    input logic                                    slot_b,
+    // payload streams and the streams each buffer holds
+    input logic [   NUM_CORES-1:0]                 stream_valid,
+    input logic [   NUM_CORES-1:0]                 stream_ready,
+    input logic [   NUM_CORES-1:0]                 stream_last,
+    input logic [   NUM_CORES-1:0][AXI_DATA_W-1:0] stream_data,
+    input logic [   NUM_CORES-1:0][           1:0] held,
     // AXI write
-    input logic                    awvalid,
-    input logic                    awready,
-    input logic [    AXI_ID_W-1:0] awid,
-    input logic [  AXI_ADDR_W-1:0] awaddr,
-    input logic [   AXI_LEN_W-1:0] awlen,
-    input logic [             2:0] awsize,
-    input logic [             1:0] awburst,
-    input logic                    wvalid,
-    input logic                    wready,
-    input logic [  AXI_DATA_W-1:0] wdata,
-    input logic [  AXI_STRB_W-1:0] wstrb,
-    input logic                    wlast,
-    input logic                    bvalid,
-    input logic                    bready,
+    input logic                                    awvalid,
+    input logic                                    awready,
+    input logic [    AXI_ID_W-1:0]                 awid,
+    input logic [  AXI_ADDR_W-1:0]                 awaddr,
+    input logic [   AXI_LEN_W-1:0]                 awlen,
+    input logic [             2:0]                 awsize,
+    input logic [             1:0]                 awburst,
+    input logic                                    wvalid,
+    input logic                                    wready,
+    input logic [  AXI_DATA_W-1:0]                 wdata,
+    input logic [  AXI_STRB_W-1:0]                 wstrb,
+    input logic                                    wlast,
+    input logic                                    bvalid,
+    input logic                                    bready,
     // ring
-    input logic [  AXI_ADDR_W-1:0] base,
-    input logic [  RING_LOG_W-1:0] size_log,
-    input logic [  RING_IDX_W-1:0] cons,
-    input logic [  RING_IDX_W-1:0] prod,
-    input logic [  RING_IDX_W-1:0] issue_idx,
-    input logic                    ring_reset,
+    input logic [  AXI_ADDR_W-1:0]                 base,
+    input logic [  RING_LOG_W-1:0]                 size_log,
+    input logic [  RING_IDX_W-1:0]                 cons,
+    input logic [  RING_IDX_W-1:0]                 prod,
+    input logic [  RING_IDX_W-1:0]                 issue_idx,
+    input logic                                    ring_reset,
     // coalescing
-    input logic                    completed,
-    input logic [COAL_COUNT_W-1:0] coal_count,
-    input logic                    irq_result
+    input logic                                    completed,
+    input logic [COAL_COUNT_W-1:0]                 coal_count,
+    input logic                                    irq_result
 );
 
   localparam int SPACE_W = RING_IDX_W + 1;
@@ -64,6 +77,11 @@ module ksc_result_writer_chk
   logic [     SEQ_W-1:0] accept_idx_q;
   logic [     SEQ_W-1:0] order_seq_q  [ORDER_DEPTH];
   logic [AXI_ADDR_W-1:0] order_addr_q [ORDER_DEPTH];
+  logic                  order_slot_q [ORDER_DEPTH];
+  logic                  slot_open_q;
+  logic                  slot_done_q;
+  logic                  rec_aw;
+  logic                  rec_w_first;
   logic [     ORDER_W:0] order_put_q;
   logic [     ORDER_W:0] order_aw_q;
   logic [     ORDER_W:0] order_w_q;
@@ -77,11 +95,15 @@ module ksc_result_writer_chk
   assign put_slot    = order_put_q[ORDER_W-1:0];
   assign accept_addr = base + (AXI_ADDR_W'(accept_idx_q & slot_mask) << $clog2(REC_BYTES));
   assign w_seq       = wdata[REC_SEQ_LSB+:SEQ_W];
-  assign w_first     = w_done && !w_beat_q;
+  assign w_first     = w_done && !w_beat_q && !slot_w;
+  assign rec_aw      = aw_done && !slot_aw;
+  assign rec_w_first = w_first;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       aw_out_q     <= '0;
+      slot_open_q  <= 1'b0;
+      slot_done_q  <= 1'b0;
       w_out_q      <= '0;
       w_beat_q     <= 1'b0;
       accept_idx_q <= '0;
@@ -90,17 +112,24 @@ module ksc_result_writer_chk
       order_w_q    <= '0;
     end else begin
       aw_out_q <= aw_out_q + OUT_W'(aw_done) - OUT_W'(b_done);
-      w_out_q  <= w_out_q + OUT_W'(w_done && wlast) - OUT_W'(b_done);
-      if (w_done) w_beat_q <= !w_beat_q;
+      if (aw_done && slot_aw) slot_open_q <= 1'b1;
+      if (slot_b) begin
+        slot_open_q <= 1'b0;
+        slot_done_q <= 1'b1;
+      end
+      if (rec_aw) slot_done_q <= 1'b0;
+      w_out_q <= w_out_q + OUT_W'(w_done && wlast) - OUT_W'(b_done);
+      if (w_done && !slot_w) w_beat_q <= !w_beat_q;
       if (rec_valid && rec_ready) begin
         order_seq_q[put_slot]  <= accept_idx_q;
         order_addr_q[put_slot] <= accept_addr;
+        order_slot_q[put_slot] <= rec_slot;
         order_put_q            <= order_put_q + 1'b1;
         accept_idx_q           <= accept_idx_q + 1'b1;
       end
       if (ring_reset) accept_idx_q <= '0;
-      if (aw_done) order_aw_q <= order_aw_q + 1'b1;
-      if (w_first) order_w_q <= order_w_q + 1'b1;
+      if (rec_aw) order_aw_q <= order_aw_q + 1'b1;
+      if (rec_w_first) order_w_q <= order_w_q + 1'b1;
     end
   end
 
@@ -127,11 +156,87 @@ module ksc_result_writer_chk
 
   a_aw_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-      awvalid |-> awid == '0 && awlen == AXI_LEN_W'(1) && awsize == AXI_SIZE_16B
-                  && awburst == AXI_BURST_INCR && awaddr[4:0] == '0);
+      awvalid && !slot_aw |-> awid == '0 && awlen == AXI_LEN_W'(1) && awsize == AXI_SIZE_16B
+                              && awburst == AXI_BURST_INCR && awaddr[4:0] == '0);
+
+  // A slot burst of 2 to 14 beats from a 256-byte aligned slot stays within its 4 KB page
+  a_slot_aw_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      awvalid && slot_aw |-> awid == '0 && awlen >= AXI_LEN_W'(1) && awlen <= AXI_LEN_W'(13)
+                             && awsize == AXI_SIZE_16B && awburst == AXI_BURST_INCR
+                             && awaddr[$clog2(
+      PAY_SLOT_BYTES
+  )-1:0] == '0);
 
   a_w_fields :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> wstrb == '1 && wlast == w_beat_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wvalid |-> wstrb == '1 && (slot_w || wlast == w_beat_q));
+
+  // ==========================================================================
+  // Payload slot before its record
+  // ==========================================================================
+
+  // A slot is written only for the next record in AW order, only when that record carries
+  // pay_write, and only once
+  a_slot_for_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_done && slot_aw |-> order_aw_q != order_put_q && order_slot_q[order_aw_q[ORDER_W-1:0]]
+                             && !slot_open_q && !slot_done_q);
+
+  // The record's AW follows the B of its slot burst
+  a_record_after_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_aw |-> !slot_open_q && (order_slot_q[order_aw_q[ORDER_W-1:0]] == slot_done_q));
+
+  a_slot_b_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_b |-> slot_open_q);
+
+  // ==========================================================================
+  // Payload streams
+  // ==========================================================================
+
+  // Every beat taken lands in the buffer: the checker's own count of complete streams matches
+  // the buffer's, a stream has at most 8 beats (7 when it is the second), and at most two
+  // streams are held. The count restarts when the buffer is emptied.
+  localparam int BEAT_CNT_W = 4;
+
+  logic [NUM_CORES-1:0][BEAT_CNT_W-1:0] stream_beat_q;
+  logic [NUM_CORES-1:0][           1:0] stream_count_q;
+  logic [NUM_CORES-1:0][           1:0] stream_count;
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_stream
+    assign stream_count[c] = (held[c] == '0) ? '0 : stream_count_q[c];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        stream_beat_q[c]  <= '0;
+        stream_count_q[c] <= '0;
+      end else begin
+        if (stream_valid[c] && stream_ready[c]) begin
+          stream_beat_q[c] <= stream_last[c] ? '0 : stream_beat_q[c] + 1'b1;
+          if (stream_last[c]) stream_count_q[c] <= stream_count[c] + 1'b1;
+          else stream_count_q[c] <= stream_count[c];
+        end else begin
+          stream_count_q[c] <= stream_count[c];
+        end
+      end
+    end
+
+    a_stream_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stream_valid[c] && !stream_ready[c] |=> stream_valid[c] && $stable(
+        {stream_data[c], stream_last[c]}
+    ));
+
+    a_stream_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stream_valid[c] && stream_ready[c] |-> stream_count[c] < 2'd2
+            && stream_beat_q[c] < BEAT_CNT_W'((stream_count[c] == '0) ? 8 : 7));
+
+    a_stream_counted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        held[c] == '0 || held[c] == stream_count_q[c]);
+  end
 
   a_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -160,7 +265,7 @@ module ksc_result_writer_chk
 
   a_addr_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      aw_done |-> order_aw_q != order_put_q && awaddr == order_addr_q[order_aw_q[ORDER_W-1:0]]);
+      rec_aw |-> order_aw_q != order_put_q && awaddr == order_addr_q[order_aw_q[ORDER_W-1:0]]);
 
   // ==========================================================================
   // Interrupt coalescing
