@@ -31,11 +31,13 @@ module tb_writer;
   ksc_axi_wr_if axi ();
   ksc_res_if res ();
   ksc_evt_if evt ();
+  ksc_pay_if pay[MAX_CORES] ();
 
   ksc_result_writer u_dut (
       .clk  (clk),
       .rst_n(rst_n),
       .rec  (rec),
+      .pay  (pay),
       .axi  (axi),
       .res  (res),
       .evt  (evt)
@@ -76,7 +78,8 @@ module tb_writer;
     bits[63]      = phase;
     bits[79:64]   = r.ring_idx;
     bits[87:80]   = r.slot;
-    bits[95:88]   = r.a;
+    bits[95:88]   = r.a[7:0];
+    bits[126:124] = r.a[10:8];
     bits[111:96]  = r.metric;
     bits[123:112] = r.payload[139:128];
     bits[255:128] = r.payload[127:0];
@@ -134,10 +137,61 @@ module tb_writer;
     res.ring_reset = 1'b1;
     res.cons       = '0;
     res.enable     = 1'($urandom);
+    res.pay_base   = {8'($urandom), 24'($urandom), 8'h00};
     @(negedge clk);
     res.ring_reset = 1'b0;
     host_hold      = hold;
   endtask
+
+  // ==========================================================================
+  // Payload stream sources, one per core
+  // ==========================================================================
+
+  typedef struct {
+    logic [AXI_DATA_W-1:0] data;
+    logic                  last;
+  } beat_t;
+
+  beat_t beats_q    [MAX_CORES][$];
+  int    stream_gap_pct;
+  int    streams_done [MAX_CORES];
+  int    streams_claimed [MAX_CORES];
+  int    stream_starts_unclaimed;
+  bit    pay_taken [MAX_CORES];
+  bit    pay_first [MAX_CORES];
+
+  for (genvar c = 0; c < MAX_CORES; c++) begin : g_stream
+    always @(negedge clk) begin
+      if (!rst_n) begin
+        pay[c].valid <= 1'b0;
+      end else if (!pay[c].valid || pay_taken[c]) begin
+        if (beats_q[c].size() != 0 && $urandom_range(0, 99) >= stream_gap_pct) begin
+          beat_t beat;
+          beat = beats_q[c].pop_front();
+          pay[c].valid <= 1'b1;
+          pay[c].data  <= beat.data;
+          pay[c].last  <= beat.last;
+        end else begin
+          pay[c].valid <= 1'b0;
+          pay[c].data  <= {4{$urandom}};
+          pay[c].last  <= 1'($urandom);
+        end
+      end
+    end
+
+    // A stream may start only while every stream already taken from this core is claimed by
+    // a record handed to the writer, or the buffer has been emptied.
+    always @(posedge clk) begin
+      pay_taken[c] <= pay[c].valid && pay[c].ready;
+      if (!rst_n) begin
+        pay_first[c] <= 1'b1;
+      end else if (pay[c].valid && pay[c].ready) begin
+        if (pay_first[c] && streams_done[c] > streams_claimed[c]) stream_starts_unclaimed++;
+        pay_first[c] <= pay[c].last;
+        if (pay[c].last) streams_done[c]++;
+      end
+    end
+  end
 
   // ==========================================================================
   // Record source
@@ -173,14 +227,16 @@ module tb_writer;
     longint     due;
   } b_item_t;
 
+  typedef logic [AXI_DATA_W-1:0] burst_t[$];
+
   logic      [AXI_DATA_W-1:0] memory   [axi_addr_t];
   axi_addr_t                  aw_q     [         $];
-  logic      [     REC_W-1:0] w_q      [         $];
+  burst_t                     w_q      [         $];
   b_item_t                    b_q      [         $];
-  logic      [AXI_DATA_W-1:0] w_first;
-  bit                         w_second;
+  burst_t                     w_beats;
   int                         write_no;
   logic      [           1:0] fail_resp[int];
+  logic      [           1:0] slot_fail[int];
   bit                         b_hold;
 
   function automatic logic [AXI_DATA_W-1:0] mem_read(axi_addr_t addr);
@@ -219,15 +275,35 @@ module tb_writer;
     int               epoch;
     axi_addr_t        addr;
     logic [REC_W-1:0] bits;
+    bit               slot;
+    bit               slot_done;
+    bit               slot_error;
+    axi_addr_t        slot_addr;
+    logic [UCI_A_MAX-1:0] payload;
   } sent_t;
 
+  // Writes in the order the bus must carry them: a payload slot burst before its record
+  typedef struct {
+    bit slot;
+    int index;
+  } write_t;
+
   sent_t     sent              [$];
+  write_t    writes            [$];
+  logic [UCI_A_MAX-1:0] uci_payload [logic [31:0]];
+  axi_addr_t slot_rise_base;
+  int        slot_rise_size;
+  bit        slot_aw_waiting;
+  int        slot_writes;
+  int        slot_errors;
+  int        uci_records;
   int        epoch;
   int        handoffs;
   int        epoch_handoffs;
   int        aw_count;
   int        w_count;
   int        b_count;
+  int        b_index;
   int        prod_model;
   bit        expect_error;
   axi_addr_t expect_error_addr;
@@ -307,7 +383,24 @@ module tb_writer;
         s.p     = epoch_handoffs;
         s.epoch = epoch;
         s.addr  = cfg_base + (axi_addr_t'(p16 & 16'((1 << cfg_size_log) - 1)) << 5);
-        s.bits  = expected_bits(rec.rec, p16, !p16[cfg_size_log]);
+        s.slot  = rec.rec.uci && rec.rec.pay_write;
+        s.slot_done  = 1'b0;
+        s.slot_error = 1'b0;
+        s.slot_addr  = '0;
+        s.payload    = '0;
+        if (rec.rec.uci) begin
+          rec_t r;
+          r = rec.rec;
+          uci_records++;
+          streams_claimed[rec.rec.pay_core] += int'(rec.rec.pay_streams);
+          if (uci_payload.exists(rec.rec.cand_id)) s.payload = uci_payload[rec.rec.cand_id];
+          r.payload = (rec.rec.code == RES_UCI_FOUND) ? s.payload[A_MAX-1:0] : '0;
+          s.bits = expected_bits(r, p16, !p16[cfg_size_log]);
+        end else begin
+          s.bits = expected_bits(rec.rec, p16, !p16[cfg_size_log]);
+        end
+        if (s.slot) writes.push_back('{slot: 1'b1, index: sent.size()});
+        writes.push_back('{slot: 1'b0, index: sent.size()});
         sent.push_back(s);
         handoffs++;
         epoch_handoffs++;
@@ -315,13 +408,43 @@ module tb_writer;
       end
 
       // address channel
+      // The slot address uses PAY_BASE and RES_SIZE of the cycle in which AWVALID rises
+      if (axi.awvalid && !slot_aw_waiting) begin
+        slot_rise_base = res.pay_base;
+        slot_rise_size = int'(res.size_log);
+      end
+      slot_aw_waiting = axi.awvalid && !axi.awready;
       if (axi.awvalid && axi.awready) begin
         aw_q.push_back(axi.awaddr);
-        if (aw_count < sent.size()) begin
-          check(
-              axi.awaddr == sent[aw_count].addr, $sformatf(
-              "AW %0d address 0x%010h, expected 0x%010h", aw_count, axi.awaddr, sent[aw_count].addr
-              ));
+        if (aw_count < writes.size()) begin
+          write_t    wr;
+          axi_addr_t expected;
+          int        beats;
+          wr = writes[aw_count];
+          if (wr.slot) begin
+            logic [15:0] p16;
+            p16      = 16'(sent[wr.index].p);
+            expected = slot_rise_base + (axi_addr_t'(p16 & 16'((1 << slot_rise_size) - 1)) << 8);
+            beats    = (int'(sent[wr.index].r.a) + 127) / 128;
+            sent[wr.index].slot_addr = axi.awaddr;
+            slot_writes++;
+          end else begin
+            expected = sent[wr.index].addr;
+            beats    = 2;
+            check(!sent[wr.index].slot || sent[wr.index].slot_done,
+                  "record AW before the write response of its payload slot");
+          end
+          check(axi.awaddr == expected && int'(axi.awlen) == beats - 1, $sformatf(
+                "AW %0d (%s) address 0x%010h length %0d, expected 0x%010h length %0d",
+                aw_count,
+                wr.slot ? "slot" : "record",
+                axi.awaddr,
+                axi.awlen,
+                expected,
+                beats - 1
+                ));
+          check(axi.awsize == AXI_SIZE_16B && axi.awburst == AXI_BURST_INCR && axi.awid == '0,
+                "AW size, burst and ID");
         end else begin
           check(1'b0, "AW without a record handed off");
         end
@@ -330,43 +453,74 @@ module tb_writer;
 
       // data channel
       if (axi.wvalid && axi.wready) begin
-        check(axi.wlast == w_second, "WLAST on the second beat only");
         check(axi.wstrb == '1, "WSTRB all ones");
-        if (!w_second) begin
-          w_first  = axi.wdata;
-          w_second = 1'b1;
-        end else begin
-          w_q.push_back({axi.wdata, w_first});
-          w_second = 1'b0;
-          if (w_count >= aw_count) w_ahead_of_aw++;
-          if (w_count < sent.size()) begin
-            check({axi.wdata, w_first} == sent[w_count].bits, $sformatf(
-                  "W burst %0d: record content differs\n  seen     %h\n  expected %h",
+        w_beats.push_back(axi.wdata);
+        if (axi.wlast) begin
+          if (w_count < writes.size()) begin
+            write_t                  wr;
+            logic   [AXI_DATA_W-1:0] expected[$];
+            wr = writes[w_count];
+            expected.delete();
+            if (wr.slot) begin
+              int a;
+              a = int'(sent[wr.index].r.a);
+              for (int b = 0; b < (a + 127) / 128; b++) begin
+                logic [AXI_DATA_W-1:0] beat;
+                for (int j = 0; j < AXI_DATA_W; j++) begin
+                  beat[j] = (128 * b + j < a) ? sent[wr.index].payload[128*b+j] : 1'b0;
+                end
+                expected.push_back(beat);
+              end
+            end else begin
+              logic [REC_W-1:0] bits;
+              bits = sent[wr.index].bits;
+              expected.push_back(bits[AXI_DATA_W-1:0]);
+              expected.push_back(bits[REC_W-1:AXI_DATA_W]);
+              if (w_count >= aw_count) w_ahead_of_aw++;
+            end
+            check(w_beats.size() == expected.size(), $sformatf(
+                  "W burst %0d (%s): %0d beats, expected %0d",
                   w_count,
-                  {
-                    axi.wdata, w_first
-                  },
-                  sent[w_count].bits
+                  wr.slot ? "slot" : "record",
+                  w_beats.size(),
+                  expected.size()
                   ));
+            for (int b = 0; b < w_beats.size() && b < expected.size(); b++) begin
+              check(w_beats[b] == expected[b], $sformatf(
+                    "W burst %0d (%s) beat %0d differs\n  seen     %h\n  expected %h",
+                    w_count,
+                    wr.slot ? "slot" : "record",
+                    b,
+                    w_beats[b],
+                    expected[b]
+                    ));
+            end
           end else begin
             check(1'b0, "W without a record handed off");
           end
+          w_q.push_back(w_beats);
+          w_beats.delete();
           w_count++;
         end
       end
 
       // the slave completes a write once address and data are both in
       while (aw_q.size() != 0 && w_q.size() != 0) begin
-        axi_addr_t             addr;
-        logic      [REC_W-1:0] data;
-        b_item_t               b;
+        axi_addr_t addr;
+        burst_t    data;
+        b_item_t   b;
         addr   = aw_q.pop_front();
         data   = w_q.pop_front();
-        b.resp = fail_resp.exists(write_no) ? fail_resp[write_no] : AXI_RESP_OKAY;
-        b.due  = cycle + longint'($urandom_range(0, b_latency_max));
+        b.resp = AXI_RESP_OKAY;
+        if (write_no < writes.size()) begin
+          write_t wr;
+          wr = writes[write_no];
+          if (wr.slot && slot_fail.exists(wr.index)) b.resp = slot_fail[wr.index];
+          if (!wr.slot && fail_resp.exists(wr.index)) b.resp = fail_resp[wr.index];
+        end
+        b.due = cycle + longint'($urandom_range(0, b_latency_max));
         if (b.resp == AXI_RESP_OKAY) begin
-          memory[addr]    = data[AXI_DATA_W-1:0];
-          memory[addr+16] = data[REC_W-1:AXI_DATA_W];
+          foreach (data[k]) memory[addr+16*k] = data[k];
         end
         b_q.push_back(b);
         write_no++;
@@ -376,7 +530,21 @@ module tb_writer;
       expect_error = 1'b0;
       expect_ok    = 1'b0;
       fire_count   = 1'b0;
-      if (axi.bvalid && axi.bready) begin
+      if (axi.bvalid && axi.bready && b_index < writes.size() && writes[b_index].slot) begin
+        int i;
+        i = writes[b_index].index;
+        void'(b_q.pop_front());
+        sent[i].slot_done = 1'b1;
+        if (axi.bresp[1]) begin
+          // the record goes out as PAY_ERROR with A, metric and payload kept
+          expect_error            = 1'b1;
+          expect_error_addr       = sent[i].slot_addr;
+          sent[i].slot_error      = 1'b1;
+          sent[i].bits[52:48]     = 5'(RES_PAY_ERROR);
+          slot_errors++;
+        end
+        b_index++;
+      end else if (axi.bvalid && axi.bready) begin
         sent_t s;
         s = sent[b_count];
         void'(b_q.pop_front());
@@ -392,6 +560,7 @@ module tb_writer;
           if (coal_pending == 1) coal_first = cycle;
         end
         b_count++;
+        b_index++;
       end
 
       // coalescing
@@ -426,6 +595,7 @@ module tb_writer;
   int fail_list[$] = '{1, 6, 10, 13, 21};
 
   int host_accepted;
+  int host_slots;
   int host_lost;
   int phase_only_misses;
 
@@ -454,6 +624,21 @@ module tb_writer;
         if (seq_ok && phase_ok) begin
           host_accepted++;
           check(entry == s.bits, $sformatf("host entry %0d differs from the record handed off", i));
+          if (s.slot && !s.slot_error) begin
+            axi_addr_t slot_base;
+            int        a;
+            a = int'(s.r.a);
+            slot_base = s.slot_addr;
+            for (int b = 0; b < (a + 127) / 128; b++) begin
+              logic [AXI_DATA_W-1:0] beat;
+              beat = mem_read(slot_base + 16 * b);
+              for (int j = 0; j < AXI_DATA_W; j++) begin
+                check(beat[j] == ((128 * b + j < a) ? s.payload[128*b+j] : 1'b0), $sformatf(
+                      "host slot of index %0d: bit %0d", i, 128 * b + j));
+              end
+            end
+            host_slots++;
+          end
           check(!lost_p.exists(i), $sformatf("host accepted the failed write at index %0d", i));
         end else begin
           host_lost++;
@@ -502,10 +687,20 @@ module tb_writer;
     w_q.delete();
     b_q.delete();
     sent.delete();
+    writes.delete();
+    w_beats.delete();
     fail_resp.delete();
+    slot_fail.delete();
     lost_p.delete();
-    w_second       = 1'b0;
+    uci_payload.delete();
+    for (int c = 0; c < MAX_CORES; c++) begin
+      beats_q[c].delete();
+      streams_done[c]    = 0;
+      streams_claimed[c] = 0;
+    end
+    slot_aw_waiting = 1'b0;
     write_no       = 0;
+    b_index        = 0;
     handoffs       = 0;
     epoch_handoffs = 0;
     aw_count       = 0;
@@ -883,9 +1078,258 @@ module tb_writer;
     drain();
   endtask
 
+
+  // ==========================================================================
+  // UCI records and their payload streams
+  // ==========================================================================
+
+  int uci_serial;
+
+  // Segment r of the padded payload a' (a filler 0 leads it when A is odd and C = 2) is sent as
+  // ceil(a/128) beats, zero above its last bit.
+  task automatic push_stream(input int core, input logic [UCI_A_MAX:0] padded, input int first,
+                             input int count);
+    int beats;
+    beats = (count + 127) / 128;
+    for (int b = 0; b < beats; b++) begin
+      beat_t beat;
+      for (int j = 0; j < AXI_DATA_W; j++) begin
+        beat.data[j] = (128 * b + j < count) ? padded[first+128*b+j] : 1'b0;
+      end
+      beat.last = b == beats - 1;
+      beats_q[core].push_back(beat);
+    end
+  endtask
+
+  // C = 2 when A >= 1013, or A >= 360 and E_UCI >= 1088, which the caller chooses as two.
+  task automatic send_uci(input int core, input int a, input bit two, input result_e code,
+                          input int streams);
+    rec_t                 r;
+    logic [UCI_A_MAX-1:0] bits;
+    logic [  UCI_A_MAX:0] padded;
+    int                   seg;
+    r              = random_record();
+    r.cand_id      = {8'hC0, 24'(uci_serial++)};
+    r.code         = code;
+    r.rnti_idx     = '0;
+    r.a            = UCI_A_W'(a);
+    r.payload      = '0;
+    r.uci          = 1'b1;
+    r.two_segments = two;
+    r.pay_core     = CORE_W'(core);
+    r.pay_streams  = 2'(streams);
+    r.pay_write    = (code == RES_UCI_FOUND) && (a > A_MAX);
+    bits           = '0;
+    for (int i = 0; i < a; i++) bits[i] = 1'($urandom);
+    uci_payload[r.cand_id] = bits;
+    padded = (two && a[0]) ? {bits, 1'b0} : {1'b0, bits};
+    seg = two ? (a + 1) / 2 : a;
+    for (int k = 0; k < streams; k++) push_stream(core, padded, k * seg, seg);
+    source_q.push_back(r);
+  endtask
+
+  // A UCI with every segment decoded and the given code
+  task automatic send_decoded(input int core, input int a, input bit two, input result_e code);
+    send_uci(core, a, two, code, two ? 2 : 1);
+  endtask
+
+  task automatic drain_uci();
+    drain();
+    for (int c = 0; c < MAX_CORES; c++) begin
+      check(beats_q[c].size() == 0 && !pay[0].valid && !pay[MAX_CORES-1].valid,
+            $sformatf("core %0d payload beats left over", c));
+      check(streams_done[c] == streams_claimed[c], $sformatf(
+            "core %0d: %0d streams taken, %0d claimed by records", c, streams_done[c],
+            streams_claimed[c]));
+    end
+  endtask
+
+  // Payload sizes at the limits, both cores, random backpressure
+  task automatic phase_uci_sizes();
+    int sizes[$] = '{12, 100, 140, 141, 256, 257, 500, 853, 1012};
+    int split[$] = '{360, 361, 700, 1012, 1013, 1014, 1705, 1706};
+    $display("phase: UCI payload sizes");
+    configure({8'h11, 32'h0010_0000}, 4, 1, 0);
+    traffic(60, 60, 6, 20, 60);
+    stream_gap_pct = 30;
+    for (int round = 0; round < 2; round++) begin
+      foreach (sizes[k]) send_decoded((k + round) % MAX_CORES, sizes[k], 1'b0, RES_UCI_FOUND);
+      foreach (split[k]) send_decoded((k + round) % MAX_CORES, split[k], 1'b1, RES_UCI_FOUND);
+      send(5);
+    end
+    drain_uci();
+    check(host_slots > 0, "no payload slot read by the host");
+  endtask
+
+  // Cancelled and failed UCI records empty their streams and write no slot, and the next UCI
+  // of the same core finds its own payload
+  task automatic phase_uci_cancel();
+    $display("phase: UCI cancels and CRC failures");
+    configure({8'h12, 32'h0020_0000}, 3, 1, 0);
+    traffic(80, 80, 4, 10, 80);
+    stream_gap_pct = 20;
+    for (int core = 0; core < MAX_CORES; core++) begin
+      send_uci(core, 1706, 1'b1, RES_ABORTED, 1);
+      send_decoded(core, 1013, 1'b1, RES_UCI_FOUND);
+      send_uci(core, 900, 1'b1, RES_DEADLINE, 2);
+      send_decoded(core, 141, 1'b0, RES_UCI_FOUND);
+      send_uci(core, 400, 1'b1, RES_UNDERRUN, 0);
+      send_decoded(core, 777, 1'b1, RES_UCI_CRC_FAIL);
+      send_decoded(core, 60, 1'b0, RES_UCI_CRC_FAIL);
+      send_uci(core, 300, 1'b0, RES_ABORTED, 1);
+      send_decoded(core, 1500, 1'b1, RES_UCI_FOUND);
+      send_decoded(core, 140, 1'b0, RES_UCI_FOUND);
+      send(3);
+    end
+    drain_uci();
+  endtask
+
+  // SLVERR and DECERR on payload writes give PAY_ERROR records, and a failed record write after
+  // a failed payload write is lost as usual
+  task automatic phase_uci_errors();
+    int errors_before;
+    int base;
+    $display("phase: UCI payload write errors");
+    configure({8'h13, 32'h0030_0000}, 3, 1, 0);
+    traffic(70, 70, 4, 10, 60);
+    stream_gap_pct = 10;
+    errors_before = error_pulses;
+    base = handoffs;
+    slot_fail[base + 0] = AXI_RESP_SLVERR;
+    slot_fail[base + 2] = AXI_RESP_DECERR;
+    slot_fail[base + 4] = AXI_RESP_SLVERR;
+    fail_index(epoch_handoffs + 4, AXI_RESP_DECERR);
+    for (int k = 0; k < 6; k++) send_decoded(k % MAX_CORES, 200 + 250 * k, k >= 2, RES_UCI_FOUND);
+    send(4);
+    drain_uci();
+    check(slot_errors == 3, $sformatf("%0d payload write errors seen, expected 3", slot_errors));
+    check(error_pulses - errors_before == 4, $sformatf(
+          "%0d wr_error pulses, expected 4", error_pulses - errors_before));
+  endtask
+
+  // AW, W and B backpressure during payload bursts, and PAY_BASE changed while a slot's AW
+  // waits
+  task automatic phase_uci_backpressure();
+    $display("phase: UCI payload under backpressure");
+    configure({8'h14, 32'h0040_0000}, 5, 2, 0);
+    traffic(15, 20, 25, 0, 50);
+    stream_gap_pct = 50;
+    for (int k = 0; k < 16; k++) begin
+      int a;
+      a = 141 + 97 * k;
+      send_decoded(k % MAX_CORES, a, (a >= 1013) || (k % 3 == 0 && a >= 360), RES_UCI_FOUND);
+      send(1);
+    end
+    fork
+      drain_uci();
+      repeat (60) begin
+        repeat ($urandom_range(5, 40)) @(negedge clk);
+        res.pay_base = {8'($urandom), 24'($urandom), 8'h00};
+      end
+    join
+  endtask
+
+  // A full ring holds the UCI record back, and its payload is not written before it is handed
+  // off
+  task automatic phase_uci_full();
+    $display("phase: UCI on a full ring");
+    configure({8'h15, 32'h0050_0000}, 2, 1, 0);
+    traffic(100, 100, 2, 0, 100);
+    stream_gap_pct = 0;
+    host_hold = 1'b1;
+    send(4);
+    send_decoded(0, 1706, 1'b1, RES_UCI_FOUND);
+    send_decoded(1 % MAX_CORES, 1200, 1'b1, RES_UCI_FOUND);
+    repeat (STALL_CYCLES) @(negedge clk);
+    check(epoch_handoffs == 4 && rec.valid && !rec.ready, "UCI record held on a full ring");
+    check(slot_writes == 0, "payload slot written before its record was handed off");
+    check(beats_q[0].size() != 0, "core 0 took a second stream before its record came");
+    host_hold = 1'b0;
+    drain_uci();
+  endtask
+
+  // Slot addresses over several laps and ring sizes
+  task automatic phase_uci_address();
+    $display("phase: UCI slot addresses");
+    for (int size = 1; size <= 6; size++) begin
+      configure({8'($urandom), 27'($urandom), 5'b0}, size, 1, 0);
+      traffic(90, 90, 3, 20, 50);
+      stream_gap_pct = 10;
+      for (int k = 0; k < 3 * (1 << size) + 3; k++) begin
+        if (k % 2 == 0) send_decoded($urandom_range(0, MAX_CORES - 1), $urandom_range(141, 1012),
+                                     1'b0, RES_UCI_FOUND);
+        else send(1);
+      end
+      drain_uci();
+    end
+  endtask
+
+  // Reset in the middle of a payload burst, then a record and a stream in the first cycle
+  task automatic phase_uci_reset();
+    $display("phase: reset in a payload burst");
+    configure({8'h16, 32'h0060_0000}, 3, 1, 0);
+    traffic(30, 30, 5, 0, 100);
+    stream_gap_pct = 0;
+    send_decoded(0, 1706, 1'b1, RES_UCI_FOUND);
+    wait (axi.wvalid && slot_writes == 1);
+    repeat (2) @(negedge clk);
+    traffic(100, 100, 0, 0, 100);
+    apply_reset(2);
+    send_decoded(1 % MAX_CORES, 700, 1'b0, RES_UCI_FOUND);
+    @(posedge clk);
+    check(!rec.ready && !pay[0].ready && !pay[MAX_CORES-1].ready,
+          "no hand-off or stream beat in the cycle the reset rises");
+    @(posedge clk);
+    check(rec.valid && rec.ready, "hand-off in the first cycle after reset");
+    check(pay[1 % MAX_CORES].valid && pay[1 % MAX_CORES].ready,
+          "stream beat in the first cycle after reset");
+    drain_uci();
+    check(sent.size() == 1 && sent[0].p == 0 && sent[0].slot_done, "UCI after reset written");
+  endtask
+
+  // Random mix of DCI and UCI records over both cores
+  task automatic phase_uci_random();
+    $display("phase: random UCI traffic");
+    for (int round = 0; round < 3; round++) begin
+      configure({8'($urandom), 27'($urandom), 5'b0}, $urandom_range(2, 5), $urandom_range(0, 3), 0);
+      traffic($urandom_range(20, 100), $urandom_range(20, 100), $urandom_range(0, 20),
+              $urandom_range(0, 50), $urandom_range(10, 100));
+      stream_gap_pct = $urandom_range(0, 60);
+      for (int k = 0; k < 40; k++) begin
+        int      a;
+        bit      two;
+        int      pick;
+        int      core;
+        result_e code;
+        a    = $urandom_range(12, UCI_A_MAX);
+        two  = (a >= 1013) || (a >= 360 && $urandom_range(0, 1));
+        core = $urandom_range(0, MAX_CORES - 1);
+        pick = $urandom_range(0, 99);
+        if (pick < 30) begin
+          send(1);
+        end else if (pick < 70) begin
+          send_decoded(core, a, two, RES_UCI_FOUND);
+        end else if (pick < 80) begin
+          send_decoded(core, a, two, RES_UCI_CRC_FAIL);
+        end else begin
+          code = (pick < 90) ? RES_ABORTED : RES_DEADLINE;
+          send_uci(core, a, two, code, $urandom_range(0, two ? 2 : 1));
+        end
+        if ($urandom_range(0, 9) == 0) begin
+          int p;
+          p = handoffs + int'(source_q.size()) + $urandom_range(0, 4);
+          slot_fail[p] = $urandom_range(0, 1) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+        end
+      end
+      drain_uci();
+    end
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
+
+  string uci_phase;
 
   initial begin
     epoch          = 0;
@@ -899,8 +1343,31 @@ module tb_writer;
     res.ring_reset = 1'b0;
     res.coal_count = 8'd1;
     res.coal_timer = '0;
+    res.pay_base   = '0;
+    stream_gap_pct = 0;
     traffic(100, 100, 0, 0, 100);
     apply_reset(4);
+
+    if ($value$plusargs("UCI=%s", uci_phase)) begin
+      case (uci_phase)
+        "sizes":        phase_uci_sizes();
+        "cancel":       phase_uci_cancel();
+        "errors":       phase_uci_errors();
+        "backpressure": phase_uci_backpressure();
+        "full":         phase_uci_full();
+        "address":      phase_uci_address();
+        "reset":        phase_uci_reset();
+        "random":       phase_uci_random();
+        default:        check(1'b0, {"unknown UCI phase ", uci_phase});
+      endcase
+      $display("writer: %0d UCI records, %0d payload slots, %0d slot errors, %0d slots read",
+               uci_records, slot_writes, slot_errors, host_slots);
+      check(uci_records > 0, "no UCI record handed off");
+      check(stream_starts_unclaimed == 0, $sformatf(
+            "%0d streams started while the buffer held streams no record had taken",
+            stream_starts_unclaimed));
+      report.finish();
+    end
 
     phase_laps();
     phase_full();
