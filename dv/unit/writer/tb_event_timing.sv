@@ -29,6 +29,8 @@ module tb_event_timing;
   localparam logic [11:0] OFS_RES_PROD = 12'h04C;
   localparam logic [11:0] OFS_COAL_COUNT = 12'h054;
   localparam logic [11:0] OFS_COAL_TIMER = 12'h058;
+  localparam logic [11:0] OFS_PAY_BASE_LO = 12'h05C;
+  localparam logic [11:0] OFS_ERR_ADDR_LO = 12'h01C;
   localparam logic [11:0] OFS_SLOT_NUM = 12'h200;
   localparam logic [11:0] OFS_COMMIT = 12'h214;
   localparam logic [11:0] OFS_REGION = 12'h240;
@@ -36,6 +38,10 @@ module tb_event_timing;
   localparam logic [11:0] OFS_CNT_DROPPED = 12'h31C;
   localparam int IRQ_RESULT = 0;
   localparam int ERR_BIT_STREAM_DROP = 3;
+  localparam int ERR_BIT_REC_WRITE = 0;
+  localparam logic [31:0] PAY_BASE_OLD = 32'h8000_0000;
+  localparam logic [31:0] PAY_BASE_NEW = 32'h9000_0000;
+  localparam int UCI_SIZE = 200;
 
   // ==========================================================================
   // Design under test: registers, soft-bit buffer and result writer
@@ -175,17 +181,34 @@ module tb_event_timing;
   int     responses_given;
   longint b_cycles        [$];
 
-  // no UCI payload here
-  for (genvar c = 0; c < MAX_CORES; c++) begin : g_no_payload
-    assign pay[c].valid = 1'b0;
-    assign pay[c].data  = '0;
-    assign pay[c].last  = 1'b0;
-  end
+  // UCI payloads come from core 0 only
+  assign pay[MAX_CORES-1].valid = 1'b0;
+  assign pay[MAX_CORES-1].data  = '0;
+  assign pay[MAX_CORES-1].last  = 1'b0;
+
+  logic [1:0] b_resp;
 
   assign axi.awready = rst_n;
   assign axi.wready  = rst_n;
   assign axi.bid     = '0;
-  assign axi.bresp   = AXI_RESP_OKAY;
+  assign axi.bresp   = b_resp;
+
+  // Payload slot bursts go to PAY_BASE, far from the result ring
+  longint    slot_aw_cycle;
+  axi_addr_t slot_aw_addr;
+  logic [AXI_DATA_W-1:0] record_first_beat;
+  longint    uci_handoff;
+
+  always @(posedge clk) begin
+    if (rst_n && axi.awvalid && axi.awready && axi.awaddr[31:28] >= 4'h8) begin
+      slot_aw_cycle <= cycle;
+      slot_aw_addr  <= axi.awaddr;
+    end
+    // the UCI record's first beat starts with its CAND_ID
+    if (rst_n && axi.wvalid && axi.wready && !axi.wlast && axi.wdata[31:0] == 32'hC0DE) begin
+      record_first_beat <= axi.wdata;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -403,6 +426,145 @@ module tb_event_timing;
   endtask
 
   // ==========================================================================
+  // UCI payload tests
+  // ==========================================================================
+
+  // One segment's payload stream of ceil(A/128) beats on core 0
+  task automatic send_stream(input int a);
+    int beats;
+    beats = (a + 127) / 128;
+    for (int b = 0; b < beats; b++) begin
+      pay[0].valid = 1'b1;
+      pay[0].data  = {4{$urandom}};
+      pay[0].last  = b == beats - 1;
+      forever begin
+        @(negedge clk);
+        if (pay[0].ready) break;
+      end
+      tick();
+    end
+    pay[0].valid = 1'b0;
+  endtask
+
+  // A UCI_FOUND record of A = 200 from core 0, whose slot is written. Returns the hand-off cycle.
+  task automatic hand_off_uci(output longint handoff_cycle);
+    rec.valid           = 1'b1;
+    rec.rec             = '0;
+    rec.rec.cand_id     = 32'hC0DE;
+    rec.rec.code        = 5'(RES_UCI_FOUND);
+    rec.rec.a           = UCI_A_W'(UCI_SIZE);
+    rec.rec.uci         = 1'b1;
+    rec.rec.pay_streams = 2'd1;
+    rec.rec.pay_write   = 1'b1;
+    forever begin
+      @(negedge clk);
+      if (rec.ready) break;
+    end
+    handoff_cycle = cycle;
+    uci_handoff   = cycle;
+    tick();
+    rec.valid = 1'b0;
+  endtask
+
+  // Interface Specification, section 15.7: a slot burst whose AWVALID rises in the access cycle
+  // W of a PAY_BASE write or earlier uses the old base, one that rises in W + 1 the new base.
+  // The first run measures the cycles from the hand-off to AWVALID.
+  task automatic test_pay_base_edge();
+    logic   [31:0] prod;
+    longint        h;
+    longint        latency;
+    longint        w;
+    latency = 0;
+    for (int run = 0; run < 3; run++) begin
+      write_reg(OFS_PAY_BASE_LO, PAY_BASE_OLD);
+      read_reg(OFS_RES_PROD, prod);
+      send_stream(UCI_SIZE);
+      slot_aw_cycle = -1;
+      uci_handoff   = -1;
+      fork
+        hand_off_uci(h);
+        if (run > 0) begin
+          wait (uci_handoff >= 0);
+          wait_until(uci_handoff + latency - (run - 1) - 1);
+          apb_write(OFS_PAY_BASE_LO, PAY_BASE_NEW, w);
+        end
+      join
+      wait_written(1);
+      check(slot_aw_cycle > h, "no slot burst after the UCI hand-off");
+      if (run == 0) begin
+        latency = slot_aw_cycle - h;
+        check(slot_aw_addr == axi_addr_t'(PAY_BASE_OLD + 32'(256 * (prod % (1 << RES_LOG)))),
+              "slot address of the first run");
+      end else begin
+        check(slot_aw_cycle == h + latency, "slot AWVALID moved between runs");
+        check(w == slot_aw_cycle - (run - 1), "PAY_BASE write not in its cycle");
+        check(
+            slot_aw_addr[31:0] == ((run == 1) ? PAY_BASE_OLD : PAY_BASE_NEW) +
+              32'(256 * (prod % (1 << RES_LOG))),
+            $sformatf(
+            "PAY_BASE written in AWVALID's cycle - %0d: slot address 0x%010h", run - 1, slot_aw_addr
+            ));
+      end
+      respond_in(cycle + 2);
+      wait_written(1);
+      respond_in(cycle + 2);
+      clear_result();
+    end
+  endtask
+
+  // Interface Specification, sections 5.3 and 15.6: a slot write that fails in cycle b sets
+  // ERR_STATUS.REC_WRITE, read 1 from b + 2, and ERR_ADDR shows the slot address from b + 2.
+  // RES_PROD and CNT_RECORD do not count the slot, and the record goes out as PAY_ERROR.
+  task automatic test_pay_error_timing();
+    logic   [31:0] value;
+    logic   [31:0] prod_before;
+    logic   [31:0] records_before;
+    longint        h;
+    longint        b;
+    read_reg(OFS_RES_PROD, prod_before);
+    read_reg(OFS_CNT_RECORD, records_before);
+    for (int read_offset = 1; read_offset <= 2; read_offset++) begin
+      send_stream(UCI_SIZE);
+      hand_off_uci(h);
+      wait_written(1);
+      b = cycle + 4;
+      b_resp = (read_offset == 1) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+      fork
+        respond_in(b);
+        begin
+          wait_until(b + read_offset);
+          read_reg(OFS_ERR_STATUS, value);
+        end
+      join
+      b_resp = AXI_RESP_OKAY;
+      check(value[ERR_BIT_REC_WRITE] == (read_offset == 2), $sformatf(
+            "ERR_STATUS.REC_WRITE read from b + %0d after a failed slot write: %0b",
+            read_offset,
+            value[ERR_BIT_REC_WRITE]
+            ));
+      read_reg(OFS_ERR_ADDR_LO, value);
+      check(value == 32'(slot_aw_addr), $sformatf(
+            "ERR_ADDR_LO 0x%08h, expected the slot address 0x%08h", value, 32'(slot_aw_addr)));
+      read_reg(OFS_RES_PROD, value);
+      check(value == prod_before, "RES_PROD advanced by a slot write");
+      wait_written(1);
+      respond_in(cycle + 2);
+      check(record_first_beat[REC_CODE_LSB+:RES_CODE_W] == 5'(RES_PAY_ERROR),
+            "record after a failed slot write not PAY_ERROR");
+      prod_before = prod_before + 1;
+      write_reg(OFS_ERR_STATUS, 32'h1FF);
+      clear_result();
+    end
+    repeat (2) tick();
+    read_reg(OFS_CNT_RECORD, value);
+    check(value == records_before + 2, $sformatf(
+          "CNT_RECORD %0d after two records with failed slots, expected %0d",
+          value,
+          records_before + 2
+          ));
+  endtask
+
+  // ==========================================================================
   // Stream tests
   // ==========================================================================
 
@@ -574,6 +736,10 @@ module tb_event_timing;
     rd.req_row         = '0;
     rec.valid          = 1'b0;
     rec.rec            = '0;
+    pay[0].valid       = 1'b0;
+    pay[0].data        = '0;
+    pay[0].last        = 1'b0;
+    b_resp             = AXI_RESP_OKAY;
     axi.bvalid         = 1'b0;
     responses_given    = 0;
     repeat (4) tick();
@@ -588,6 +754,8 @@ module tb_event_timing;
     test_coal_count_lowered();
     test_res_size_boundary();
     test_record_count_clear();
+    test_pay_base_edge();
+    test_pay_error_timing();
 
     write_reg(OFS_IRQ_ENABLE, 32'd0);
     test_dropped_count_clear();
