@@ -25,6 +25,7 @@ bind ksc_regs ksc_regs_chk u_ksc_regs_chk (
     .fetch_busy   (ring.fetch_busy),
     .enable       (enable_q),
     .carrier_cap  (ring.carrier_cap),
+    .pay_base     (res.pay_base),
     .irq_status   (irq_status_q),
     .irq_enable   (irq_enable_q),
     .err_status   (err_status_q),

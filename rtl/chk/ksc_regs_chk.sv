@@ -30,6 +30,8 @@ module ksc_regs_chk
     input logic     [NUM_CARRIERS-1:0]                 fetch_busy,
     input logic                                        enable,
     input logic     [       CAP_W-1:0]                 carrier_cap,
+    // payload slot base
+    input logic     [  AXI_ADDR_W-1:0]                 pay_base,
     // status and interrupt
     input logic     [       IRQ_W-1:0]                 irq_status,
     input logic     [       IRQ_W-1:0]                 irq_enable,
@@ -61,6 +63,24 @@ module ksc_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n) apb_access && !pwrite |-> !$isunknown(
       {prdata, pslverr}
   ));
+
+  // ==========================================================================
+  // Payload slot base
+  // ==========================================================================
+
+  logic pay_base_write;
+  assign pay_base_write = apb_access && pwrite &&
+      ((paddr == REG_PAY_BASE_LO) || (paddr == REG_PAY_BASE_HI));
+
+  a_pay_base_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) pay_base[$clog2(PAY_SLOT_BYTES)-1:0] == '0);
+
+  // Only a write of PAY_BASE_LO or PAY_BASE_HI changes it, from the next cycle
+  a_pay_base_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !pay_base_write |=> $stable(pay_base));
+
+  a_pay_base_reset :
+  assert property (@(posedge clk) !rst_n |=> pay_base == '0);
 
   // ==========================================================================
   // APB master rules
