@@ -124,6 +124,16 @@ module ksc_result_payload
   // Join
   // ==========================================================================
 
+  // Buffer of the UCI being prepared, selected only among the cores that exist
+  buffer_t core_buffer;
+
+  always_comb begin
+    core_buffer = '0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (core == CORE_W'(c)) core_buffer = buffer_q[c];
+    end
+  end
+
   // Beat k of the joined payload a_0 .. a_(A-1) is written back over beat k of the buffer, one
   // beat a cycle. The reads of step k lie at beat k or above, so no step reads a beat that an
   // earlier step has overwritten.
@@ -207,7 +217,7 @@ module ksc_result_payload
 
   // Funnel shifts of both segments
   always_comb begin
-    join_buffer = buffer_q[core];
+    join_buffer = core_buffer;
     first_pair = {low_bit_of(join_buffer, step_q + INDEX_W'(1)), beat_of(join_buffer, step_q)};
     second_pair = {beat_of(join_buffer, head_index_q), beat_of(join_buffer, tail_index_q)};
     first_part = filler_q ? first_pair[AXI_DATA_W:1] : first_pair[AXI_DATA_W-1:0];
@@ -231,6 +241,6 @@ module ksc_result_payload
   // Burst read
   // ==========================================================================
 
-  assign read_data  = beat_of(buffer_q[core], INDEX_W'(read_beat));
+  assign read_data  = beat_of(core_buffer, INDEX_W'(read_beat));
 
 endmodule

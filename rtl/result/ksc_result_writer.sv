@@ -133,6 +133,7 @@ module ksc_result_writer
   logic        [ NUM_CORES-1:0][STREAM_W-1:0] owed;
   logic        [ NUM_CORES-1:0][STREAM_W-1:0] held;
   logic        [  STREAM_W-1:0]               prep_streams;
+  logic        [  STREAM_W-1:0]               prep_held;
   logic                                       streams_in;
   logic                                       join_start;
   logic                                       join_valid;
@@ -194,7 +195,11 @@ module ksc_result_writer
   always_comb begin
     prep_entry = prep_ptr_q[ENTRY_W-1:0];
     prep_streams = entry_streams_q[prep_entry];
-    streams_in = (prep_streams == '0) || (held[entry_core_q[prep_entry]] == prep_streams);
+    prep_held = '0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (entry_core_q[prep_entry] == CORE_W'(c)) prep_held = held[c];
+    end
+    streams_in = (prep_streams == '0) || (prep_held == prep_streams);
     join_start   = (prep_state_q == PREP_WAIT) && streams_in &&
         (entry_found_q[prep_entry] || entry_slot_q[prep_entry]);
   end
