@@ -4,7 +4,9 @@
 
 `timescale 1ns / 1ps
 
-module tb_writer;
+module tb_writer #(
+    parameter int NUM_CORES = 2
+);
   import ksc_pkg::*;
   import ksc_unit_tb_pkg::*;
 
@@ -31,9 +33,11 @@ module tb_writer;
   ksc_axi_wr_if axi ();
   ksc_res_if res ();
   ksc_evt_if evt ();
-  ksc_pay_if pay[MAX_CORES] ();
+  ksc_pay_if pay[NUM_CORES] ();
 
-  ksc_result_writer u_dut (
+  ksc_result_writer #(
+      .NUM_CORES(NUM_CORES)
+  ) u_dut (
       .clk  (clk),
       .rst_n(rst_n),
       .rec  (rec),
@@ -152,15 +156,15 @@ module tb_writer;
     logic                  last;
   } beat_t;
 
-  beat_t beats_q    [MAX_CORES][$];
+  beat_t beats_q    [NUM_CORES][$];
   int    stream_gap_pct;
-  int    streams_done [MAX_CORES];
-  int    streams_claimed [MAX_CORES];
+  int    streams_done [NUM_CORES];
+  int    streams_claimed [NUM_CORES];
   int    stream_starts_unclaimed;
-  bit    pay_taken [MAX_CORES];
-  bit    pay_first [MAX_CORES];
+  bit    pay_taken [NUM_CORES];
+  bit    pay_first [NUM_CORES];
 
-  for (genvar c = 0; c < MAX_CORES; c++) begin : g_stream
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_stream
     always @(negedge clk) begin
       if (!rst_n) begin
         pay[c].valid <= 1'b0;
@@ -693,7 +697,7 @@ module tb_writer;
     slot_fail.delete();
     lost_p.delete();
     uci_payload.delete();
-    for (int c = 0; c < MAX_CORES; c++) begin
+    for (int c = 0; c < NUM_CORES; c++) begin
       beats_q[c].delete();
       streams_done[c]    = 0;
       streams_claimed[c] = 0;
@@ -1135,8 +1139,8 @@ module tb_writer;
 
   task automatic drain_uci();
     drain();
-    for (int c = 0; c < MAX_CORES; c++) begin
-      check(beats_q[c].size() == 0 && !pay[0].valid && !pay[MAX_CORES-1].valid,
+    for (int c = 0; c < NUM_CORES; c++) begin
+      check(beats_q[c].size() == 0 && !pay[0].valid && !pay[NUM_CORES-1].valid,
             $sformatf("core %0d payload beats left over", c));
       check(streams_done[c] == streams_claimed[c], $sformatf(
             "core %0d: %0d streams taken, %0d claimed by records", c, streams_done[c],
@@ -1153,8 +1157,8 @@ module tb_writer;
     traffic(60, 60, 6, 20, 60);
     stream_gap_pct = 30;
     for (int round = 0; round < 2; round++) begin
-      foreach (sizes[k]) send_decoded((k + round) % MAX_CORES, sizes[k], 1'b0, RES_UCI_FOUND);
-      foreach (split[k]) send_decoded((k + round) % MAX_CORES, split[k], 1'b1, RES_UCI_FOUND);
+      foreach (sizes[k]) send_decoded((k + round) % NUM_CORES, sizes[k], 1'b0, RES_UCI_FOUND);
+      foreach (split[k]) send_decoded((k + round) % NUM_CORES, split[k], 1'b1, RES_UCI_FOUND);
       send(5);
     end
     drain_uci();
@@ -1168,7 +1172,7 @@ module tb_writer;
     configure({8'h12, 32'h0020_0000}, 3, 1, 0);
     traffic(80, 80, 4, 10, 80);
     stream_gap_pct = 20;
-    for (int core = 0; core < MAX_CORES; core++) begin
+    for (int core = 0; core < NUM_CORES; core++) begin
       send_uci(core, 1706, 1'b1, RES_ABORTED, 1);
       send_decoded(core, 1013, 1'b1, RES_UCI_FOUND);
       send_uci(core, 900, 1'b1, RES_DEADLINE, 2);
@@ -1199,7 +1203,7 @@ module tb_writer;
     slot_fail[base + 2] = AXI_RESP_DECERR;
     slot_fail[base + 4] = AXI_RESP_SLVERR;
     fail_index(epoch_handoffs + 4, AXI_RESP_DECERR);
-    for (int k = 0; k < 6; k++) send_decoded(k % MAX_CORES, 200 + 250 * k, k >= 2, RES_UCI_FOUND);
+    for (int k = 0; k < 6; k++) send_decoded(k % NUM_CORES, 200 + 250 * k, k >= 2, RES_UCI_FOUND);
     send(4);
     drain_uci();
     check(slot_errors == 3, $sformatf("%0d payload write errors seen, expected 3", slot_errors));
@@ -1217,7 +1221,7 @@ module tb_writer;
     for (int k = 0; k < 16; k++) begin
       int a;
       a = 141 + 97 * k;
-      send_decoded(k % MAX_CORES, a, (a >= 1013) || (k % 3 == 0 && a >= 360), RES_UCI_FOUND);
+      send_decoded(k % NUM_CORES, a, (a >= 1013) || (k % 3 == 0 && a >= 360), RES_UCI_FOUND);
       send(1);
     end
     fork
@@ -1239,7 +1243,7 @@ module tb_writer;
     host_hold = 1'b1;
     send(4);
     send_decoded(0, 1706, 1'b1, RES_UCI_FOUND);
-    send_decoded(1 % MAX_CORES, 1200, 1'b1, RES_UCI_FOUND);
+    send_decoded(1 % NUM_CORES, 1200, 1'b1, RES_UCI_FOUND);
     repeat (STALL_CYCLES) @(negedge clk);
     check(epoch_handoffs == 4 && rec.valid && !rec.ready, "UCI record held on a full ring");
     check(slot_writes == 0, "payload slot written before its record was handed off");
@@ -1256,7 +1260,7 @@ module tb_writer;
       traffic(90, 90, 3, 20, 50);
       stream_gap_pct = 10;
       for (int k = 0; k < 3 * (1 << size) + 3; k++) begin
-        if (k % 2 == 0) send_decoded($urandom_range(0, MAX_CORES - 1), $urandom_range(141, 1012),
+        if (k % 2 == 0) send_decoded($urandom_range(0, NUM_CORES - 1), $urandom_range(141, 1012),
                                      1'b0, RES_UCI_FOUND);
         else send(1);
       end
@@ -1275,13 +1279,13 @@ module tb_writer;
     repeat (2) @(negedge clk);
     traffic(100, 100, 0, 0, 100);
     apply_reset(2);
-    send_decoded(1 % MAX_CORES, 700, 1'b0, RES_UCI_FOUND);
+    send_decoded(1 % NUM_CORES, 700, 1'b0, RES_UCI_FOUND);
     @(posedge clk);
-    check(!rec.ready && !pay[0].ready && !pay[MAX_CORES-1].ready,
+    check(!rec.ready && !pay[0].ready && !pay[NUM_CORES-1].ready,
           "no hand-off or stream beat in the cycle the reset rises");
     @(posedge clk);
     check(rec.valid && rec.ready, "hand-off in the first cycle after reset");
-    check(pay[1 % MAX_CORES].valid && pay[1 % MAX_CORES].ready,
+    check(pay[1 % NUM_CORES].valid && pay[1 % NUM_CORES].ready,
           "stream beat in the first cycle after reset");
     drain_uci();
     check(sent.size() == 1 && sent[0].p == 0 && sent[0].slot_done, "UCI after reset written");
@@ -1303,7 +1307,7 @@ module tb_writer;
         result_e code;
         a    = $urandom_range(12, UCI_A_MAX);
         two  = (a >= 1013) || (a >= 360 && $urandom_range(0, 1));
-        core = $urandom_range(0, MAX_CORES - 1);
+        core = $urandom_range(0, NUM_CORES - 1);
         pick = $urandom_range(0, 99);
         if (pick < 30) begin
           send(1);
