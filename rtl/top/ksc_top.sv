@@ -232,20 +232,19 @@ module ksc_top
         .pay  (pay[core_index])
     );
 
-    // The scheduler dispatches no UCI yet, so no payload is ever offered
-    logic unused_pay;
-    assign pay[core_index].ready = 1'b1;
-    assign unused_pay = ^{pay[core_index].valid, pay[core_index].data, pay[core_index].last};
   end
 
   // ==========================================================================
   // Result writer
   // ==========================================================================
 
-  ksc_result_writer u_result_writer (
+  ksc_result_writer #(
+      .NUM_CORES(NUM_CORES)
+  ) u_result_writer (
       .clk  (clk),
       .rst_n(rst_n),
       .rec  (records),
+      .pay  (pay),
       .axi  (axi_wr),
       .res  (res),
       .evt  (evt_writer)
