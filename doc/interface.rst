@@ -10,8 +10,9 @@ candidate in one of eight carrier rings in memory. The block fetches the descrip
 master, reads each candidate's soft bits from a slot buffer that the demapper fills over
 AXI4-Stream, rate-recovers them, builds the polar code, decodes it with a CRC-aided list decoder
 (L = 8) and writes one 32-byte record per descriptor into a result ring in memory. Candidates with
-the same CCE start, aggregation level and payload size share one decode. The host programs the
-block through APB4 and is signalled by one level interrupt.
+the same CCE start, aggregation level and payload size share one decode. The block also decodes
+PBCH and polar-coded UCI of up to 1,706 bits (section 15). The host programs the block through APB4
+and is signalled by one level interrupt.
 
 The decoder arithmetic is specified in the companion document *Kouvola-SCL Decoder Algorithm*.
 This document covers everything seen at the ports and registers.
@@ -143,7 +144,8 @@ by the integrator to their defaults (normal, non-secure, non-bufferable).
    * - m_axi_awlen, m_axi_awsize, m_axi_awburst
      - out
      - 8, 3, 2
-     - Always 1 (two beats), 16 bytes and INCR
+     - 1 (two beats) for a record and ceil(A / 128) - 1 for a UCI payload (section 15.5), 16 bytes
+       and INCR
    * - m_axi_wvalid, m_axi_wready
      - out, in
      - 1
@@ -457,7 +459,7 @@ E = W leaves the bit set.
 5.2 Global registers
 --------------------
 
-The global registers are listed below. The release fields of ID read 1 and 0 in release 1.0.
+The global registers are listed below. The release fields of ID read 1 and 1 in release 1.1.
 
 .. list-table:: Global registers
    :header-rows: 1
@@ -470,7 +472,7 @@ The global registers are listed below. The release fields of ID read 1 and 0 in 
    * - 0x000
      - ID
      - RO
-     - 0x4B534C10
+     - 0x4B534C11
      - [31:8] block identifier 0x4B534C, [7:4] major release, [3:0] minor release
    * - 0x004
      - BUILD
@@ -506,12 +508,12 @@ The global registers are listed below. The release fields of ID read 1 and 0 in 
      - ERR_ADDR_LO
      - RO
      - 0
-     - Address bits 31:0 of the last failed record write
+     - Address bits 31:0 of the last failed record or payload write
    * - 0x020
      - ERR_ADDR_HI
      - RO
      - 0
-     - [7:0] address bits 39:32 of the last failed record write
+     - [7:0] address bits 39:32 of the last failed record or payload write
    * - 0x024
      - CARRIER_CAP
      - RW
@@ -553,7 +555,7 @@ IRQ_STATUS.ERROR.
      - Event cycle E
    * - 0
      - REC_WRITE
-     - A record write returned SLVERR or DECERR
+     - A record write or a UCI payload write returned SLVERR or DECERR
      - b + 1, b the cycle of its B handshake
    * - 1
      - COMMIT_REJECT
@@ -594,7 +596,8 @@ event seen at the ports up to three cycles before the access phase of a W1C writ
 leave its bit set, for example a dropped beat accepted in cycle W - 3. IRQ_STATUS.ERROR is set in
 cycle E when the bit reads 0 in cycle E or is cleared by a write in cycle E, and an event whose bit
 is already set and not being cleared does not set it. ERR_ADDR_LO and ERR_ADDR_HI take the address
-of a failed record write in cycle b + 1 and show it from b + 2.
+of a failed record write, or the start address of a failed payload write, in cycle b + 1 and show
+it from b + 2.
 
 5.4 Result ring registers
 -------------------------
@@ -649,6 +652,19 @@ decodes that were started are always written. Software changes RES_SIZE only whi
      - RW
      - 0
      - [23:0] cycles from the first unsignalled record to a RESULT interrupt. 0 disables
+   * - 0x05C
+     - PAY_BASE_LO
+     - RW
+     - 0
+     - [31:8] payload slot base address bits 31:8, 256-byte aligned. Bits 7:0 read 0
+   * - 0x060
+     - PAY_BASE_HI
+     - RW
+     - 0
+     - [7:0] payload slot base address bits 39:32
+
+PAY_BASE is the base of the UCI payload slots (section 15.5), one slot of 256 bytes per result ring
+entry. It follows the rules of RES_BASE_LO and RES_BASE_HI (section 12).
 
 5.5 Descriptor ring registers
 -----------------------------
@@ -782,7 +798,8 @@ beats up to cycle n - 3, the record writes up to n - 2 and the dropped beats up 
      - Descriptor beats returned, BUS_ERROR included
    * - 0x304
      - CNT_DECODE
-     - Groups taken by a core, a cancelled group that the core drops without decoding included
+     - Groups taken by a core, a cancelled group that the core drops without decoding included. Each
+       UCI segment taken by a core counts once
    * - 0x308
      - CNT_RECORD
      - Records whose write completed with OKAY
@@ -798,7 +815,7 @@ beats up to cycle n - 3, the record writes up to n - 2 and the dropped beats up 
      - Decodes ended by the gate
    * - 0x318
      - CNT_ERRCODE
-     - Records with a code of 0x08 or above handed to the writer
+     - Records with an error code (section 10) handed to the writer
    * - 0x31C
      - CNT_DROPPED
      - Stream beats dropped
@@ -868,7 +885,7 @@ fields are listed below.
      - Carrier, must equal the ring index
    * - 45:44
      - TYPE
-     - 0 DCI, 1 PBCH, others invalid
+     - 0 DCI, 1 PBCH, 2 UCI, 3 invalid
    * - 55:48
      - A
      - DCI payload size, 12 to 140
@@ -887,6 +904,25 @@ fields are listed below.
    * - 109:108
      - LMAX
      - PBCH L_max: 0 is 4, 1 is 8, 2 is 64
+
+A UCI descriptor (TYPE 2) has CAND_ID, SLOT, CARRIER and TYPE as above and the fields below in place
+of A, AL, CCE and RNTI_MASK. CELL_ID, LMAX and the other bits that no UCI field names are ignored.
+
+.. list-table:: UCI descriptor fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 58:48
+     - UCI_A
+     - Payload size A, 12 to 1,706
+   * - 75:64
+     - ROW
+     - Offset of the first LLR within the carrier region, in rows of 16 LLRs
+   * - 94:80
+     - E_UCI
+     - Rate-matching output length E_UCI in LLRs
 
 7.2 Ring protocol
 -----------------
@@ -937,7 +973,8 @@ decides its outcome, and a descriptor that passes every rule is accepted into th
      - ABORTED
    * - 3
      - TYPE invalid or CARRIER differs from the ring. For DCI also A outside 12 .. 140, AL
-       above 4, RNTI_MASK zero or A + 24 > 108 x 2^AL. For PBCH also LMAX = 3
+       above 4, RNTI_MASK zero or A + 24 > 108 x 2^AL. For PBCH also LMAX = 3. For UCI also
+       UCI_A outside 12 .. 1,706, E_r > 8,192 or K + n_PC > E_r (section 15.1)
      - BAD_DESCRIPTOR
    * - 4
      - TYPE is PBCH and the build has no PBCH path
@@ -946,7 +983,8 @@ decides its outcome, and a descriptor that passes every rule is accepted into th
      - SLOT matches no open context
      - STALE_SLOT
    * - 6
-     - CCE + 2^AL (PBCH: CCE + 8) exceeds the carrier's region size in that context
+     - CCE + 2^AL (PBCH: CCE + 8) exceeds the carrier's region size in that context. For UCI,
+       16 x ROW + E_UCI exceeds 108 x the region size
      - BAD_DESCRIPTOR
    * - 7
      - Carrier expired in that context
@@ -964,7 +1002,8 @@ decides its outcome, and a descriptor that passes every rule is accepted into th
 The table holds 64 accepted candidates. A new DCI candidate is compared with every entry on
 context, carrier, CCE, AL, A and type. A match with a group that has not been dispatched and is not
 cancelled joins that group, and its RNTI mask is ORed into the group's decode mask. Membership
-closes at dispatch, and a later match starts a new group. PBCH candidates are never merged. A group
+closes at dispatch, and a later match starts a new group. PBCH and UCI candidates are never merged.
+A group
 is decoded once and every member retires with its own record (Decoder Algorithm, section 7.5).
 
 8.2 Dispatch
@@ -1160,7 +1199,8 @@ The rules below follow from these cycles and apply to every candidate, whatever 
 -----------------
 
 A record is 32 bytes, written as one burst of two beats. Beat 0 holds bytes 0 to 15. The fields
-are listed below, and the bits that no field names (62:60 and 127:124) are written as 0.
+are listed below, and the bits that no field names (62:60 and 127, and 126:124 except in a UCI
+record) are written as 0.
 
 .. list-table:: Record fields
    :header-rows: 1
@@ -1194,18 +1234,22 @@ are listed below, and the bits that no field names (62:60 and 127:124) are writt
      - From the descriptor
    * - 95:88
      - A
-     - From the descriptor, 32 for MIB_FOUND
+     - From the descriptor, 32 for MIB_FOUND. UCI_A bits 7:0 for a UCI
    * - 111:96
      - METRIC
      - Absolute path metric of a DCI_FOUND or MIB_FOUND, else 0
    * - 123:112
      - PAYLOAD_HI
      - Payload bits a_128 .. a_139
+   * - 126:124
+     - A_HI
+     - UCI_A bits 10:8 of a UCI record, else 0
    * - 255:128
      - PAYLOAD
      - Payload bits a_0 .. a_127, a_i in bit 128 + i. Bits past A are 0
 
-Only DCI_FOUND and MIB_FOUND records carry payload and metric. Records whose code comes from the
+Only DCI_FOUND and MIB_FOUND records carry payload and metric, and UCI records as section 15.4
+gives. Records whose code comes from the
 descriptor checks or a cancel carry CAND_ID, CARRIER, RING_IDX and the fields of the descriptor as
 read (a BUS_ERROR record carries CAND_ID 0 and SLOT 0, because the data is not valid).
 
@@ -1218,7 +1262,8 @@ writes only while (p - RES_CONS) mod 2^16 < 2^RES_SIZE, so a full ring stalls th
 stalls retirement and, through the table, dispatch. Up to 4 record writes are outstanding.
 RES_PROD advances in order when each write response returns, whether OKAY or not. A write whose B
 handshake (BVALID and BREADY high) is in cycle b is counted in RES_PROD from cycle b + 1. A failed
-write sets ERR_STATUS.REC_WRITE and ERR_ADDR and the record is lost.
+write sets ERR_STATUS.REC_WRITE and ERR_ADDR and the record is lost. A UCI payload burst counts
+as one of the 4 outstanding writes and is written before its record (section 15.5).
 
 A RES_SIZE write that is taken in access-phase cycle W starts a new ring. No record is handed to
 the writer in cycle W + 1, and the records handed to it from cycle W + 2 on are numbered from 0 in
@@ -1237,7 +1282,7 @@ every second lap). The host then advances RES_CONS.
 10 Result Codes
 ===============
 
-The result codes are listed below. Codes 0x08 and above are error codes.
+The result codes are listed below. Codes 0x08 to 0x0F and 0x12 are error codes.
 
 .. list-table:: Result codes
    :header-rows: 1
@@ -1287,6 +1332,15 @@ The result codes are listed below. Codes 0x08 and above are error codes.
    * - 0x0F
      - UNSUPPORTED
      - PBCH descriptor in a build without the PBCH path
+   * - 0x10
+     - UCI_FOUND
+     - Every segment of a UCI passed its CRC
+   * - 0x11
+     - UCI_CRC_FAIL
+     - A segment of a UCI failed its CRC
+   * - 0x12
+     - PAY_ERROR
+     - The payload write of a UCI_FOUND record returned SLVERR or DECERR (section 15.6)
 
 11 Interrupt
 ============
@@ -1419,6 +1473,15 @@ The outcome wherever two requests meet on one address or resource is given below
    * - RING_BASE or RES_BASE write while the block runs
      - Taken at once. Bursts issued and records handed to the writer before the write use the old
        base. Software changes a base only while STATUS.IDLE is 1
+   * - PAY_BASE write while the block runs
+     - Taken at once. A payload burst issued after the access phase uses the new base (section
+       15.7)
+   * - Segment 1 of a UCI and an older ready group, both waiting for the input buffer of the core
+       that decoded segment 0
+     - Segment 1 takes the buffer first, so no other decode comes between the two segments
+       (section 15.3)
+   * - Cancel event after segment 0 of a UCI has finished, before the hand-off
+     - One record with the cancel code, and no payload is written (section 15.7)
    * - RES_CONS write behind the records read or past RES_PROD
      - Taken as written. The writer counts (p - RES_CONS) mod 2^16 as the ring's fill, so it sees
        less room, and a value past RES_PROD stalls it until a value in range is written
@@ -1630,3 +1693,179 @@ bit i in record bit 128 + i, as listed below. PAYLOAD bits 32 and up and PAYLOAD
      - 31:29
      - LMAX 2: SSB index bits 5, 4 and 3, bit 5 in record bit 157. LMAX 0 and 1: k_SSB bit 4
        in record bit 157, then two reserved bits
+
+15 UCI
+======
+
+A UCI descriptor (TYPE 2) decodes E_UCI LLRs of a carrier region into a payload of A = 12 to 1,706
+bits, coded as in 3GPP TS 38.212 section 6.3.1 with n_max = 10, I_IL = 0 and I_BIL = 1. A payload
+of more than 360 bits can be split into two segments, each with its own CRC and its own decode, and
+the block joins them into one record. The record holds the first 140 payload bits. A longer
+payload is also written into a payload slot in memory before its record. Code construction, the
+parity-check bits and the decode of a segment are specified in the Decoder Algorithm.
+
+15.1 Segmentation
+-----------------
+
+The segment count and the code parameters of a segment follow 3GPP TS 38.212 sections 6.3.1.2.1,
+6.3.1.4 and 6.3.1.5 and are listed below, with A = UCI_A and r = 0 .. C - 1.
+
+.. list-table:: UCI segment parameters
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - C, number of segments
+     - 2 when A >= 1,013, or A >= 360 and E_UCI >= 1,088. Else 1
+   * - A', padded payload size
+     - C x ceil(A / C)
+   * - a, payload bits per segment
+     - A' / C
+   * - L, CRC bits per segment
+     - 6 (CRC6) when A <= 19, else 11 (CRC11)
+   * - n_PC, parity-check bits
+     - 3 when A <= 19, else 0
+   * - n_PC^wm, parity-check bits at the minimum row weight
+     - 1 when A <= 19 and E_r - K + 3 > 192, else 0
+   * - K, segment code size
+     - a + L
+   * - E_r, LLRs per segment
+     - floor(E_UCI / C)
+   * - First LLR of segment r
+     - 16 x ROW + r x E_r within the carrier region
+
+Segment r carries the bits a'_(r a) .. a'_(r a + a - 1) of the padded payload a'. When C = 2 and A
+is odd, a'_0 = 0 is a filler bit and a'_(i+1) = a_i. Otherwise a' equals the payload. The first
+LLR of segment 1 need not lie on a row boundary. When C = 2 and E_UCI is odd, the UCI's last LLR
+belongs to no segment and is ignored.
+
+The descriptor checks of section 7.3 retire a UCI as BAD_DESCRIPTOR when A lies outside 12 to
+1,706, when E_r exceeds 8,192, when K + n_PC exceeds E_r or when 16 x ROW + E_UCI exceeds the
+region's 108 x REGION.SIZE LLRs. The rule K + n_PC <= E_r is stricter than the standard's, because
+a code with fewer unfrozen positions than K + n_PC after puncturing or shortening cannot be built.
+For A = 12 to 19 it rejects E_UCI = A + 8 and accepts E_UCI = A + 9.
+
+15.2 Soft bits and readiness
+----------------------------
+
+The LLRs of a UCI are the E_UCI values from LLR 16 x ROW of its carrier region, in the order of
+the stream. The UCI's last LLR is LLR 16 x ROW + E_UCI - 1, and the UCI is ready when the fill
+level reaches floor((16 x ROW + E_UCI - 1) / 16) + 1 rows. Wherever sections 7.3, 8.2, 8.3 and 8.6
+say that a region covers a candidate, a UCI needs that its last LLR is covered, whether or not a
+segment uses that LLR. A UCI retires as TRUNCATED when a truncation freezes its region below that
+row, and an expiry retires it as UNDERRUN or DEADLINE by the same rule. SLOT, STALE_SLOT and the
+host abort apply as to a DCI. UCI is present in every build.
+
+15.3 Scheduling
+---------------
+
+A UCI entry is a group of one member. It never joins a group, and no later descriptor joins it.
+Its C segments are decoded one after the other on one core, segment 0 first, and no other decode
+runs on that core between them. The reliability gate and early termination do not act on a UCI
+decode, whatever SLOT_CTRL holds. A UCI retires exactly once, with one record, in the hand-off of
+section 8.5, which follows the result of its last segment. Records of different groups still appear
+in completion order. CNT_DECODE counts each segment that a core takes.
+
+15.4 Record
+-----------
+
+A UCI record has the fields of section 9.1 with the values below.
+
+.. list-table:: UCI record fields
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - CODE
+     - UCI_FOUND when every segment passed its CRC, else UCI_CRC_FAIL. PAY_ERROR when the payload
+       write failed (section 15.6). A cancel code, or a code of the descriptor checks, as for a DCI
+   * - RNTI_IDX
+     - 0
+   * - A and A_HI
+     - UCI_A, bits 7:0 in A and bits 10:8 in A_HI, for every code except BUS_ERROR
+   * - METRIC
+     - For UCI_FOUND, UCI_CRC_FAIL and PAY_ERROR the larger of the segments' absolute path metrics,
+       each the metric of the segment's survivor (Decoder Algorithm). Else 0
+   * - PAYLOAD and PAYLOAD_HI
+     - For UCI_FOUND and PAY_ERROR the payload bits a_0 .. a_139, a_i in record bit 128 + i for
+       i < 128 and in bit 112 + (i - 128) above. Bits past A are 0. Else 0
+
+The payload bits are those that the host passed to CRC attachment. The filler bit is removed and
+segment 1's bits follow segment 0's, so a_i is a'_(i+1) when C = 2 and A is odd and a'_i otherwise.
+
+15.5 Payload slot
+-----------------
+
+A record that is handed to the writer with UCI_FOUND and A > 140 also writes a_0 .. a_(A-1) into
+the payload slot of its ring entry, and the record write is issued only after the payload write
+has completed. The slot of the record with producer index p starts at
+PAY_BASE + 256 x (p mod 2^RES_SIZE). Payload bit a_i is bit i of the slot, that is bit i mod 8 of
+byte i / 8. The payload write is one burst from the start of the slot with the properties below.
+
+.. list-table:: Payload burst
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - AWADDR
+     - PAY_BASE + 256 x (p mod 2^RES_SIZE), with PAY_BASE and RES_SIZE of the cycle in which
+       AWVALID rises
+   * - AWLEN, AWSIZE, AWBURST, AWID
+     - ceil(A / 128) - 1 (2 to 14 beats), 16 bytes, INCR, 0
+   * - Beat b
+     - a_(128b) .. a_(128b + 127), a_i in WDATA bit i mod 128, WSTRB all ones
+   * - Last beat
+     - WDATA bits above a_(A-1) are 0, and the slot's bytes past the last beat are not written
+   * - Record write
+     - AWVALID of the record rises in cycle b + 1 or later, b the cycle of the payload burst's B
+       handshake
+
+A record with A <= 140, with UCI_CRC_FAIL, with a cancel code or with a code of the descriptor
+checks writes no slot. The payload burst counts as one of the 4 outstanding writes of section 9.2,
+lies within one 4 KB page because the slot is 256-byte aligned, and is issued only while the full
+ring rule of section 9.2 lets record p be written. Its completion does not advance RES_PROD, is not
+counted in CNT_RECORD and does not count towards a RESULT interrupt. A record that waits for its
+payload write keeps STATUS.IDLE at 0.
+
+15.6 Payload write errors
+-------------------------
+
+A payload burst whose B response is SLVERR or DECERR sets ERR_STATUS.REC_WRITE in cycle b + 1, as a
+failed record write does (section 5.3), and ERR_ADDR takes the burst's AWADDR. The record is still
+written after the response, with CODE PAY_ERROR and the A, METRIC and payload of the UCI_FOUND
+record it replaces, so the descriptor retires once. A failed write of that record then follows
+section 9.2 and sets ERR_ADDR to the record's address. The slot's content after a failed payload
+write is undefined.
+
+15.7 Cancels, register writes and reset
+---------------------------------------
+
+A cancel acts on a UCI as on a DCI group (sections 8.3 to 8.6), and its code replaces the result
+whenever the event comes before the hand-off, even when segment 0 has finished. A segment that
+waits in a core's input buffer is dropped, a segment that decodes is stopped, and a segment not yet
+dispatched is never dispatched. The table below gives the outcome of the events that can meet a
+UCI, with V the event cycle of section 8.6 and H the cycle in which the record is handed to the
+writer.
+
+.. list-table:: Events that meet a UCI
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+   * - Abort or expiry with V <= H - 1, in any state of the segments
+     - One record with the cancel code of section 8.6, METRIC and payload 0, no payload write
+   * - Abort or expiry with V >= H
+     - The record keeps its code. Its payload and record are written
+   * - RES_SIZE write taken in cycle W >= H
+     - The record is written at its old address (section 9.2), and its slot address is formed
+       from the values of the cycle in which the payload burst is issued. Software changes
+       RES_SIZE only while STATUS.IDLE is 1, which excludes the case
+   * - PAY_BASE write with access phase in cycle W
+     - A payload burst whose AWVALID rises in cycle W or earlier uses the old base, and one that
+       rises in W + 1 or later the new base. Software changes PAY_BASE only while STATUS.IDLE is 1
+   * - Payload write response SLVERR or DECERR
+     - Record PAY_ERROR (section 15.6)
+   * - Reset during a payload burst or before its record write
+     - The rest of the burst and the record are not written, and the slot holds the beats written
+       before the reset. Registers, PAY_BASE included, take their reset values and can be accessed
+       from the first cycle after reset
