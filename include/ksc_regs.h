@@ -33,6 +33,8 @@
 #define KSC_REG_RES_CONS        0x050u
 #define KSC_REG_COAL_COUNT      0x054u
 #define KSC_REG_COAL_TIMER      0x058u
+#define KSC_REG_PAY_BASE_LO     0x05Cu
+#define KSC_REG_PAY_BASE_HI     0x060u
 
 /* descriptor ring c, c = 0 .. 7 */
 #define KSC_REG_RING_BASE       0x100u
@@ -86,7 +88,7 @@
 #define KSC_RING_LOG_MAX        12u
 #define KSC_CARRIER_CAP_MAX     8u
 
-#define KSC_ID_VALUE            0x4B534C10u
+#define KSC_ID_VALUE            0x4B534C11u
 #define KSC_CARRIER_CAP_RESET   8u
 #define KSC_COAL_COUNT_RESET    1u
 #define KSC_SLOT_CTRL_RESET     3u
@@ -104,7 +106,7 @@
 #define KSC_ID_MINOR_MASK           0x0000000Fu
 #define KSC_ID_BLOCK                0x4B534Cu
 #define KSC_ID_MAJOR                1u
-#define KSC_ID_MINOR                0u
+#define KSC_ID_MINOR                1u
 
 /* BUILD */
 #define KSC_BUILD_NUM_CORES_SHIFT   0u
@@ -149,6 +151,7 @@
 /* RES_BASE_LO and RING_BASE_LO: the low address bits are zero */
 #define KSC_RES_BASE_LO_MASK        0xFFFFFFE0u
 #define KSC_RING_BASE_LO_MASK       0xFFFFFFF0u
+#define KSC_PAY_BASE_LO_MASK        0xFFFFFF00u
 #define KSC_BASE_HI_MASK            0x000000FFu
 
 /* RES_SIZE and RING_SIZE: log2 of the entries, 0 disables */
@@ -214,7 +217,16 @@
 #define KSC_RES_BAD_DESCRIPTOR      0x0Du
 #define KSC_RES_STALE_SLOT          0x0Eu
 #define KSC_RES_UNSUPPORTED         0x0Fu
+#define KSC_RES_UCI_FOUND           0x10u
+#define KSC_RES_UCI_CRC_FAIL        0x11u
+#define KSC_RES_PAY_ERROR           0x12u
 #define KSC_RES_FIRST_ERROR         0x08u
+
+/* error codes are 0x08 .. 0x0F and PAY_ERROR */
+static inline int ksc_res_is_error(uint32_t code)
+{
+    return (code >= KSC_RES_FIRST_ERROR && code <= KSC_RES_UNSUPPORTED) || code == KSC_RES_PAY_ERROR;
+}
 
 /* ============================================================================
  * Descriptor (16 bytes, little-endian 32-bit words)
@@ -223,7 +235,10 @@
 /* word 0 : CAND_ID
  * word 1 : [7:0] SLOT, [10:8] CARRIER, [13:12] TYPE, [23:16] A, [26:24] AL
  * word 2 : [8:0] CCE, [31:16] RNTI_MASK
- * word 3 : [9:0] CELL_ID, [13:12] LMAX */
+ * word 3 : [9:0] CELL_ID, [13:12] LMAX
+ * UCI (TYPE 2) in place of A, AL, CCE and RNTI_MASK:
+ * word 1 : [26:16] UCI_A
+ * word 2 : [11:0] ROW, [30:16] E_UCI */
 #define KSC_DESC_BYTES              16u
 #define KSC_DESC_WORDS              4u
 
@@ -255,12 +270,27 @@
 #define KSC_DESC_LMAX_WORD          3u
 #define KSC_DESC_LMAX_SHIFT         12u
 #define KSC_DESC_LMAX_MASK          0x00000003u
+#define KSC_DESC_UCI_A_WORD         1u
+#define KSC_DESC_UCI_A_SHIFT        16u
+#define KSC_DESC_UCI_A_MASK         0x000007FFu
+#define KSC_DESC_UCI_ROW_WORD       2u
+#define KSC_DESC_UCI_ROW_SHIFT      0u
+#define KSC_DESC_UCI_ROW_MASK       0x00000FFFu
+#define KSC_DESC_UCI_E_WORD         2u
+#define KSC_DESC_UCI_E_SHIFT        16u
+#define KSC_DESC_UCI_E_MASK         0x00007FFFu
 
 #define KSC_DESC_TYPE_DCI           0u
 #define KSC_DESC_TYPE_PBCH          1u
+#define KSC_DESC_TYPE_UCI           2u
 #define KSC_DESC_LMAX_4             0u
 #define KSC_DESC_LMAX_8             1u
 #define KSC_DESC_LMAX_64            2u
+
+/* UCI limits */
+#define KSC_UCI_A_MIN               12u
+#define KSC_UCI_A_MAX               1706u
+#define KSC_UCI_ER_MAX              8192u
 
 /* ============================================================================
  * Result record (32 bytes, little-endian 32-bit words)
@@ -269,7 +299,7 @@
 /* word 0 : CAND_ID
  * word 1 : [15:0] SEQ, [20:16] CODE, [23:21] CARRIER, [27:24] RNTI_IDX, [31] PHASE
  * word 2 : [15:0] RING_IDX, [23:16] SLOT, [31:24] A
- * word 3 : [15:0] METRIC, [27:16] payload bits a_128 .. a_139
+ * word 3 : [15:0] METRIC, [27:16] payload bits a_128 .. a_139, [30:28] A bits 10:8 (UCI)
  * word 4 .. 7 : payload bits a_0 .. a_127, a_i in bit (i mod 32) of word 4 + i / 32 */
 #define KSC_REC_BYTES               32u
 #define KSC_REC_WORDS               8u
@@ -298,6 +328,9 @@
 #define KSC_REC_A_WORD              2u
 #define KSC_REC_A_SHIFT             24u
 #define KSC_REC_A_MASK              0x000000FFu
+#define KSC_REC_A_HI_WORD           3u
+#define KSC_REC_A_HI_SHIFT          28u
+#define KSC_REC_A_HI_MASK           0x00000007u
 #define KSC_REC_METRIC_WORD         3u
 #define KSC_REC_METRIC_SHIFT        0u
 #define KSC_REC_METRIC_MASK         0x0000FFFFu
@@ -305,6 +338,11 @@
 #define KSC_REC_PAYLOAD_HI_SHIFT    16u
 #define KSC_REC_PAYLOAD_HI_MASK     0x00000FFFu
 #define KSC_REC_PAYLOAD_WORD        4u
+
+/* UCI payload slot of producer index p: PAY_BASE + 256 (p mod 2^RES_SIZE), a_i in bit i */
+#define KSC_PAY_SLOT_BYTES          256u
+#define KSC_PAY_SLOT(base, p, size_log) \
+    ((uint64_t)(base) + (uint64_t)KSC_PAY_SLOT_BYTES * ((uint32_t)(p) & ((1u << (size_log)) - 1u)))
 
 #define KSC_FIELD(words, name)      (((words)[KSC_##name##_WORD] >> KSC_##name##_SHIFT) & KSC_##name##_MASK)
 

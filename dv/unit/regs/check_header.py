@@ -35,10 +35,13 @@ def package_values():
     text = PKG.read_text()
     for name, value in re.findall(r"localparam\b[^=;]*?\b(\w+)\s*=\s*([^;]+);", text):
         number = literal(value)
-        # a sum of an earlier constant and a literal, as in GATE_AL_NUM
+        # a sum of an earlier constant and a literal or another earlier constant, as in
+        # GATE_AL_NUM and REC_UCI_A_HI_W
         sum_match = SUM.match(value.strip())
         if number is None and sum_match and sum_match.group(1) in values:
             addend = literal(sum_match.group(3))
+            if addend is None:
+                addend = values.get(sum_match.group(3))
             if addend is not None:
                 sign = 1 if sum_match.group(2) == "+" else -1
                 number = values[sum_match.group(1)] + sign * addend

@@ -28,11 +28,11 @@ _Static_assert(KSC_REG_RNTI(15) == 0x2BCu, "RNTI[15]");
 _Static_assert(KSC_REG_CNT(KSC_CNT_DROPPED) == 0x31Cu, "CNT_DROPPED");
 _Static_assert(KSC_REG_GATE_AL_LO(0) == 0x2C0u, "GATE_AL[0] LO");
 _Static_assert(KSC_REG_GATE_AL_HI(4) == 0x2E4u, "GATE_AL[4] HI");
-_Static_assert(KSC_ID_VALUE == 0x4B534C10u, "ID value");
+_Static_assert(KSC_ID_VALUE == 0x4B534C11u, "ID value");
 _Static_assert(((KSC_ID_VALUE & KSC_ID_BLOCK_MASK) >> KSC_ID_BLOCK_SHIFT) == KSC_ID_BLOCK, "ID block");
 _Static_assert(((KSC_ID_VALUE & KSC_ID_MAJOR_MASK) >> KSC_ID_MAJOR_SHIFT) == 1u, "ID major release");
-_Static_assert(((KSC_ID_VALUE & KSC_ID_MINOR_MASK) >> KSC_ID_MINOR_SHIFT) == 0u, "ID minor release");
-_Static_assert(KSC_ID_BLOCK == 0x4B534Cu && KSC_ID_MAJOR == 1u && KSC_ID_MINOR == 0u, "ID fields");
+_Static_assert(((KSC_ID_VALUE & KSC_ID_MINOR_MASK) >> KSC_ID_MINOR_SHIFT) == 1u, "ID minor release");
+_Static_assert(KSC_ID_BLOCK == 0x4B534Cu && KSC_ID_MAJOR == 1u && KSC_ID_MINOR == 1u, "ID fields");
 _Static_assert(KSC_IRQ_ERROR == 0x8u, "IRQ ERROR bit");
 _Static_assert(KSC_ERR_DESC_INVALID == 0x80u, "ERR DESC_INVALID bit");
 _Static_assert(KSC_ERR_SIZE_IGNORED == 0x100u, "ERR SIZE_IGNORED bit");
@@ -44,6 +44,14 @@ _Static_assert(KSC_REC_PHASE_WORD * 32u + KSC_REC_PHASE_SHIFT == 63u, "PHASE bit
 _Static_assert(KSC_REC_PAYLOAD_HI_WORD * 32u + KSC_REC_PAYLOAD_HI_SHIFT == 112u, "PAYLOAD_HI bits 123:112");
 _Static_assert(KSC_REC_PAYLOAD_WORD * 32u == 128u, "PAYLOAD from bit 128");
 _Static_assert(KSC_REC_BYTES == 32u && KSC_DESC_BYTES == 16u, "sizes");
+_Static_assert(KSC_REG_PAY_BASE_LO == 0x05Cu && KSC_REG_PAY_BASE_HI == 0x060u, "PAY_BASE");
+_Static_assert(KSC_PAY_BASE_LO_MASK == 0xFFFFFF00u, "PAY_BASE 256-byte aligned");
+_Static_assert(KSC_DESC_UCI_A_WORD * 32u + KSC_DESC_UCI_A_SHIFT == 48u && KSC_DESC_UCI_A_MASK == 0x7FFu, "UCI_A bits 58:48");
+_Static_assert(KSC_DESC_UCI_ROW_WORD * 32u + KSC_DESC_UCI_ROW_SHIFT == 64u && KSC_DESC_UCI_ROW_MASK == 0xFFFu, "ROW bits 75:64");
+_Static_assert(KSC_DESC_UCI_E_WORD * 32u + KSC_DESC_UCI_E_SHIFT == 80u && KSC_DESC_UCI_E_MASK == 0x7FFFu, "E_UCI bits 94:80");
+_Static_assert(KSC_REC_A_HI_WORD * 32u + KSC_REC_A_HI_SHIFT == 124u, "A_HI bits 126:124");
+_Static_assert(KSC_RES_UCI_FOUND == 0x10u && KSC_RES_UCI_CRC_FAIL == 0x11u && KSC_RES_PAY_ERROR == 0x12u, "UCI codes");
+_Static_assert(KSC_PAY_SLOT(0x100000000ull, 17u, 4u) == 0x100000100ull, "slot of p = 17 in a ring of 16");
 
 /* ============================================================================
  * Values named as in the package, compared by the check script
@@ -78,6 +86,8 @@ static const struct named_value values[] = {
     {"REG_RES_CONS", KSC_REG_RES_CONS},
     {"REG_COAL_COUNT", KSC_REG_COAL_COUNT},
     {"REG_COAL_TIMER", KSC_REG_COAL_TIMER},
+    {"REG_PAY_BASE_LO", KSC_REG_PAY_BASE_LO},
+    {"REG_PAY_BASE_HI", KSC_REG_PAY_BASE_HI},
     {"REG_RING_BASE", KSC_REG_RING_BASE},
     {"REG_RING_STRIDE", KSC_REG_RING_STRIDE},
     {"RING_BASE_LO", KSC_RING_BASE_LO},
@@ -155,8 +165,21 @@ static const struct named_value values[] = {
     {"RES_BAD_DESCRIPTOR", KSC_RES_BAD_DESCRIPTOR},
     {"RES_STALE_SLOT", KSC_RES_STALE_SLOT},
     {"RES_UNSUPPORTED", KSC_RES_UNSUPPORTED},
+    {"RES_UCI_FOUND", KSC_RES_UCI_FOUND},
+    {"RES_UCI_CRC_FAIL", KSC_RES_UCI_CRC_FAIL},
+    {"RES_PAY_ERROR", KSC_RES_PAY_ERROR},
     {"DESC_DCI", KSC_DESC_TYPE_DCI},
     {"DESC_PBCH", KSC_DESC_TYPE_PBCH},
+    {"DESC_UCI", KSC_DESC_TYPE_UCI},
+    {"DESC_UCI_A_LSB", LSB(DESC_UCI_A)},
+    {"DESC_UCI_ROW_LSB", LSB(DESC_UCI_ROW)},
+    {"DESC_UCI_E_LSB", LSB(DESC_UCI_E)},
+    {"UCI_A_W", __builtin_popcount(KSC_DESC_UCI_A_MASK)},
+    {"UCI_ROW_W", __builtin_popcount(KSC_DESC_UCI_ROW_MASK)},
+    {"UCI_E_W", __builtin_popcount(KSC_DESC_UCI_E_MASK)},
+    {"UCI_A_MIN", KSC_UCI_A_MIN},
+    {"UCI_A_MAX", KSC_UCI_A_MAX},
+    {"UCI_ER_MAX", KSC_UCI_ER_MAX},
     {"DESC_CAND_ID_LSB", KSC_DESC_CAND_ID_WORD * 32u},
     {"DESC_SLOT_LSB", LSB(DESC_SLOT)},
     {"DESC_CARRIER_LSB", LSB(DESC_CARRIER)},
@@ -181,6 +204,9 @@ static const struct named_value values[] = {
     {"REC_PAYLOAD_HI_LSB", LSB(REC_PAYLOAD_HI)},
     {"REC_PAYLOAD_LO_LSB", KSC_REC_PAYLOAD_WORD * 32u},
     {"REC_BYTES", KSC_REC_BYTES},
+    {"REC_UCI_A_HI_LSB", LSB(REC_A_HI)},
+    {"REC_UCI_A_HI_W", __builtin_popcount(KSC_REC_A_HI_MASK)},
+    {"PAY_SLOT_BYTES", KSC_PAY_SLOT_BYTES},
 };
 
 /* ============================================================================
