@@ -36,6 +36,8 @@ class ksc_tb_env;
   int                   default_deadline;
   int                   noise_level = 6;
   int                   resets;
+  bit [39:0]            pay_base = 40'h45_6700_0000;
+  bit                   uci;
 
   function new(virtual ksc_tb_sys_if sys, virtual ksc_tb_apb_if apb_vif, virtual ksc_tb_axi_if axi_vif,
                virtual ksc_tb_axis_if axis_vif, int num_cores, bit pbch_en, bit gate_en);
@@ -52,6 +54,7 @@ class ksc_tb_env;
     apb_watch      = new(sb);
     apb.listener   = apb_watch;
     mem.listener   = sb;
+    sb.mem         = mem;
     demap.listener = beats;
     default_deadline = arg_int("DEADLINE", 400000);
     ksc_tb_log::sys = sys;
@@ -108,7 +111,7 @@ class ksc_tb_env;
         bit stall = (mem.vif.awvalid && !mem.vif.awready) || (mem.vif.wvalid && !mem.vif.wready);
         sb.writer_cycle(sys.cycle, !full && !stall && mem.wr_outstanding < 4);
       end
-      if (mem.vif.awvalid && mem.vif.awready) aw_count++;
+      if (mem.vif.awvalid && mem.vif.awready && !sb.is_payload(mem.vif.awaddr)) aw_count++;
     end
   endtask
 
@@ -155,6 +158,7 @@ class ksc_tb_env;
     if (res_log_size > 0) res_log = res_log_size;
     for (int c = 0; c < 8; c++) host.setup_ring(c, ring_base(c), ring_log);
     host.setup_results(40'h34_5678_0000, res_log, coal_count, coal_timer);
+    if (uci) host.setup_payload(pay_base);
     host.enable();
     host.start();
   endtask
@@ -313,6 +317,29 @@ class ksc_tb_env;
     if (chance(40)) cand.desc.al_log = rand_range(0, 7);
     if (chance(40)) cand.desc.mask = 16'(rand_range(0, 65535));
     return cand;
+  endfunction
+
+  // UCI descriptor at a row offset of the carrier region
+  function ksc_tb_cand make_uci(ksc_tb_ctx ctx, int c, int row, int a, int e_uci);
+    ksc_tb_cand cand = make_cand(ctx, c, 0, 0, a, 16'h0000);
+    cand.desc.dtype = 2;
+    cand.desc.row   = row;
+    cand.desc.e_uci = e_uci;
+    cand.uci        = new(a, e_uci);
+    return cand;
+  endfunction
+
+  // Draws a UCI's payload and soft bits and places them at its row offset
+  function void place_uci(ksc_tb_ctx ctx, ksc_tb_cand cand, ksc_model_rng rng, real es_n0_db);
+    real unquantized[];
+    int  first = 16 * cand.desc.row;
+    cand.uci.draw(rng, es_n0_db, unquantized);
+    cand.uci_sent = 1;
+    if (first + cand.desc.e_uci > ctx.llr[cand.carrier].size()) begin
+      ksc_tb_log::error($sformatf("UCI does not fit its region: %s", cand.describe()));
+      return;
+    end
+    foreach (cand.uci.llr[m]) ctx.llr[cand.carrier][first+m] = cand.uci.llr[m];
   endfunction
 
   // Mask with the frame's RNTI and extra other entries

@@ -86,6 +86,12 @@ class ksc_tb_host;
     apb.write(A_COAL_TIMER, 32'(coal_timer));
   endtask
 
+  task setup_payload(bit [39:0] base);
+    sb.pay_base = base;
+    apb.write(A_PAY_BASE_LO, {base[31:8], 8'h0});
+    apb.write(A_PAY_BASE_HI, {24'h0, base[39:32]});
+  endtask
+
   task enable(bit [31:0] irqs = 32'hF);
     irq_enable = irqs;
     apb.write(A_IRQ_ENABLE, irqs);

@@ -7,8 +7,9 @@ virtual class ksc_tb_mem_listener;
   pure virtual function void on_ar(longint unsigned cycle, int id, bit [39:0] addr, int len);
   pure virtual function void on_read_beat(longint unsigned cycle, int id, bit [39:0] addr,
                                           bit [127:0] data, bit [1:0] resp);
-  pure virtual function void on_write(longint unsigned aw_cycle, longint unsigned b_cycle,
-                                      bit [39:0] addr, bit [255:0] data, bit [1:0] resp);
+  pure virtual function void on_write(longint unsigned aw_rise, longint unsigned aw_cycle,
+                                      longint unsigned b_cycle, bit [39:0] addr, int len,
+                                      const ref bit [127:0] beats[$], input bit [1:0] resp);
 endclass
 
 class ksc_tb_mem;
@@ -55,23 +56,29 @@ class ksc_tb_mem;
     bit [39:0]       addr;
     int              len;
     longint unsigned cycle;
+    longint unsigned rise;
   } aw_t;
 
   typedef struct {
     bit [39:0]       addr;
-    bit [255:0]      data;
+    int              len;
+    bit [127:0]      beats[$];
     bit [1:0]        resp;
     longint unsigned aw_cycle;
+    longint unsigned aw_rise;
     longint unsigned ready_at;
   } b_t;
+
+  // A record is 2 beats and a UCI payload up to 14
+  localparam int WRITE_BEATS_MAX = 14;
 
   rd_burst_t  rd_q[16][$];
   err_rule_t  rd_err[$];
   err_rule_t  wr_err[$];
   aw_t        aw_q[$];
   bit [127:0] w_beats[$];
-  bit [255:0] w_bursts[$];
-  int         w_burst_beats[$];
+  bit [127:0] w_bursts[$][$];
+  longint unsigned aw_rise = NEVER;
   b_t         b_q[$];
   int         rd_outstanding;
   int         wr_outstanding;
@@ -167,8 +174,8 @@ class ksc_tb_mem;
     aw_q.delete();
     w_beats.delete();
     w_bursts.delete();
-    w_burst_beats.delete();
     b_q.delete();
+    aw_rise        = NEVER;
     rd_outstanding = 0;
     wr_outstanding = 0;
     lock_id        = -1;
@@ -323,16 +330,22 @@ class ksc_tb_mem;
         vif.awready <= chance(aw_ready_pct);
         continue;
       end
+      if (vif.awvalid && aw_rise == NEVER) aw_rise = sys.cycle;
       if (vif.awvalid && vif.awready) begin
         aw_t aw;
         aw.addr  = vif.awaddr;
         aw.len   = int'(vif.awlen);
         aw.cycle = sys.cycle;
-        ksc_tb_log::check(vif.awlen == 8'd1, $sformatf("AW len %0d, expected 1", vif.awlen));
+        aw.rise  = aw_rise;
+        aw_rise  = NEVER;
+        ksc_tb_log::check(vif.awlen >= 8'd1 && vif.awlen < 8'(WRITE_BEATS_MAX),
+                          $sformatf("AW len %0d, expected 1 to %0d", vif.awlen, WRITE_BEATS_MAX - 1));
         ksc_tb_log::check(vif.awsize == 3'd4, $sformatf("AW size %0d, expected 4", vif.awsize));
         ksc_tb_log::check(vif.awburst == 2'b01, $sformatf("AW burst %0d, expected INCR", vif.awburst));
         ksc_tb_log::check(vif.awid == 4'd0, $sformatf("AWID %0d, expected 0", vif.awid));
-        ksc_tb_log::check(vif.awaddr[4:0] == 0, $sformatf("AW address %h not 32-byte aligned", vif.awaddr));
+        ksc_tb_log::check(vif.awaddr[3:0] == 0, $sformatf("AW address %h not 16-byte aligned", vif.awaddr));
+        ksc_tb_log::check(int'(vif.awaddr[11:0]) + 16 * (aw.len + 1) <= 4096,
+                          $sformatf("AW burst at %h of %0d beats crosses 4 KB", vif.awaddr, aw.len + 1));
         ksc_tb_log::check(wr_outstanding < 4,
                           $sformatf("AW with %0d record writes already outstanding", wr_outstanding));
         wr_outstanding++;
@@ -355,16 +368,12 @@ class ksc_tb_mem;
         ksc_tb_log::check(vif.wstrb == 16'hFFFF, $sformatf("W strobes %h, expected all ones", vif.wstrb));
         w_beats.push_back(vif.wdata);
         if (vif.wlast) begin
-          bit [255:0] data = '0;
-          ksc_tb_log::check(w_beats.size() == 2,
-                            $sformatf("W burst of %0d beats, expected 2", w_beats.size()));
-          foreach (w_beats[i]) if (i < 2) data[128*i+:128] = w_beats[i];
-          w_bursts.push_back(data);
-          w_burst_beats.push_back(w_beats.size());
+          w_bursts.push_back(w_beats);
           w_beats.delete();
           pair_writes();
         end else begin
-          ksc_tb_log::check(w_beats.size() < 2, "W burst runs past two beats without WLAST");
+          ksc_tb_log::check(w_beats.size() < WRITE_BEATS_MAX,
+                            $sformatf("W burst runs past %0d beats without WLAST", WRITE_BEATS_MAX));
         end
       end
       vif.wready <= chance(w_ready_pct);
@@ -376,10 +385,13 @@ class ksc_tb_mem;
       aw_t aw = aw_q.pop_front();
       b_t  b;
       b.addr     = aw.addr;
-      b.data     = w_bursts.pop_front();
-      void'(w_burst_beats.pop_front());
+      b.len      = aw.len;
+      b.beats    = w_bursts.pop_front();
+      ksc_tb_log::check(b.beats.size() == aw.len + 1,
+                        $sformatf("W burst of %0d beats for AW len %0d at %h", b.beats.size(), aw.len, aw.addr));
       b.resp     = match_error(wr_err, aw.addr);
       b.aw_cycle = aw.cycle;
+      b.aw_rise  = aw.rise;
       b.ready_at = sys.cycle + longint'(rand_range(wr_lat_min, wr_lat_max));
       b_q.push_back(b);
     end
@@ -404,14 +416,11 @@ class ksc_tb_mem;
         wr_outstanding--;
         last_b_cycle = sys.cycle;
         if (b.resp != 0) wr_errors++;
-        if (listener != null) listener.on_write(b.aw_cycle, sys.cycle, b.addr, b.data, b.resp);
+        if (listener != null) listener.on_write(b.aw_rise, b.aw_cycle, sys.cycle, b.addr, b.len, b.beats, b.resp);
         active = 0;
       end
       if (!active && b_q.size() != 0 && b_q[0].ready_at <= sys.cycle && sys.cycle >= b_not_before) begin
-        if (b_q[0].resp == 0) begin
-          write_beat(b_q[0].addr, b_q[0].data[127:0]);
-          write_beat(b_q[0].addr + 16, b_q[0].data[255:128]);
-        end
+        if (b_q[0].resp == 0) foreach (b_q[0].beats[i]) write_beat(b_q[0].addr + 40'(16 * i), b_q[0].beats[i]);
         vif.bvalid <= 1;
         vif.bid    <= 0;
         vif.bresp  <= b_q[0].resp;

@@ -6,6 +6,7 @@ package ksc_tb_pkg;
   import ksc_model_pkg::*;
 
   `include "ksc_tb_util.svh"
+  `include "ksc_tb_uci_code.svh"
   `include "ksc_tb_types.svh"
   `include "ksc_tb_pbch.svh"
   `include "ksc_tb_cov.svh"
@@ -20,5 +21,6 @@ package ksc_tb_pkg;
   `include "ksc_tb_random.svh"
   `include "ksc_tb_rules.svh"
   `include "ksc_tb_bounds.svh"
+  `include "ksc_tb_uci_tests.svh"
 
 endpackage

@@ -33,6 +33,16 @@ typedef struct {
   longint unsigned write_cycle;
 } abort_t;
 
+// A payload burst whose record has not been written yet
+typedef struct {
+  longint unsigned aw_cycle;
+  longint unsigned b_cycle;
+  bit [39:0]       addr;
+  int              len;
+  bit [1:0]        resp;
+  bit [127:0]      beats[$];
+} payload_write_t;
+
 typedef struct {
   int code;
   int rnti_idx;
@@ -50,6 +60,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
   // ==========================================================================
 
   virtual ksc_tb_sys_if sys;
+  ksc_tb_mem            mem;
   int                   num_cores;
   bit                   pbch_en;
   bit                   gate_en;
@@ -77,6 +88,11 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
   int                   res_cons_history[$];
   longint unsigned      res_cons_cycle[$];
   bit [1:0]             write_resp[int];
+  bit [39:0]            pay_base;
+  payload_write_t       payloads[int];
+  int                   pay_writes;
+  int                   pay_errors;
+  bit [39:0]            last_failed_addr;
   int                   host_accepted;
   int                   host_lost;
 
@@ -116,7 +132,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
   int                   cnt_dropped;
 
   // results
-  int                   code_count[16];
+  int                   code_count[32];
   int                   records;
   int                   gate_checked;
   int                   dci_expected;
@@ -128,6 +144,17 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
   int                   decoded_frames[$];
   longint unsigned      last_record_cycle;
   longint unsigned      b_cycles[$];
+
+  // UCI results
+  int                   uci_records;
+  int                   uci_sent;
+  int                   uci_block_errors;
+  int                   uci_model_errors;
+  int                   uci_segmented;
+  int                   uci_filler;
+  int                   uci_slots_checked;
+  longint unsigned      uci_latency_worst;
+  string                uci_latency_text;
 
   // model
   ksc_model_scl         scl;
@@ -178,6 +205,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     res_cons_history.delete();
     res_cons_cycle.delete();
     write_resp.delete();
+    payloads.delete();
     done_unseen    = '{null, null};
     done_read      = 0;
     irq_low_valid  = 0;
@@ -526,8 +554,56 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
   // Record writes
   // ==========================================================================
 
-  virtual function void on_write(longint unsigned aw_cycle, longint unsigned b_cycle, bit [39:0] addr,
-                                 bit [255:0] data, bit [1:0] resp);
+  function bit is_payload(bit [39:0] addr);
+    return res_log != 0 && addr >= pay_base && addr < pay_base + 40'(PAY_SLOT_BYTES << res_log);
+  endfunction
+
+  virtual function void on_write(longint unsigned aw_rise, longint unsigned aw_cycle, longint unsigned b_cycle,
+                                 bit [39:0] addr, int len, const ref bit [127:0] beats[$], input bit [1:0] resp);
+    if (resp != 0) last_failed_addr = addr;
+    if (is_payload(addr)) begin
+      on_payload(aw_cycle, b_cycle, addr, len, beats, resp);
+      return;
+    end
+    ksc_tb_log::check(len == 1, $sformatf("record write at %h of %0d beats, expected 2", addr, len + 1));
+    if (beats.size() == 2) on_record(aw_rise, aw_cycle, b_cycle, addr, {beats[1], beats[0]}, resp);
+  endfunction
+
+  // A payload belongs to the first record from the next producer index on whose slot it
+  // fills, and that record is at most 4 writes ahead
+  function void on_payload(longint unsigned aw_cycle, longint unsigned b_cycle, bit [39:0] addr, int len,
+                           const ref bit [127:0] beats[$], input bit [1:0] resp);
+    payload_write_t entry;
+    int             size = 1 << res_log;
+    int             slot = int'((addr - pay_base) / PAY_SLOT_BYTES);
+    int             p    = next_seq + ((slot - next_seq % size + size) % size);
+    pay_writes++;
+    ksc_tb_log::check(addr[7:0] == 0, $sformatf("payload write at %h, not at the start of a slot", addr));
+    if (p >= next_seq + 4) begin
+      ksc_tb_log::error($sformatf("payload write at %h for slot %0d, whose record %0d is more than 4 writes ahead of %0d",
+                                  addr, slot, p, next_seq));
+      return;
+    end
+    if (payloads.exists(p)) ksc_tb_log::error($sformatf("second payload write for record %0d at %h", p, addr));
+    ksc_tb_log::check(((p - res_cons_at(aw_cycle)) & 16'hFFFF) < size,
+                      $sformatf("payload of record %0d written with RES_CONS %0d: the result ring was full", p,
+                                res_cons_at(aw_cycle)));
+    if (resp != 0) begin
+      pay_errors++;
+      err_expected[ERRB_REC_WRITE] = 1;
+    end
+    entry.aw_cycle = aw_cycle;
+    entry.b_cycle  = b_cycle;
+    entry.addr     = addr;
+    entry.len      = len;
+    entry.resp     = resp;
+    entry.beats    = beats;
+    payloads[p]    = entry;
+    ksc_tb_log::debug($sformatf("payload write for record %0d at %h, %0d beats, response %0d", p, addr, len + 1, resp));
+  endfunction
+
+  function void on_record(longint unsigned aw_rise, longint unsigned aw_cycle, longint unsigned b_cycle,
+                          bit [39:0] addr, bit [255:0] data, bit [1:0] resp);
     ksc_tb_record rec = new(data);
     int           p   = next_seq;
     int           size = 1 << res_log;
@@ -544,8 +620,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     end
     ksc_tb_log::check(res_log != 0, "record written while the result ring is disabled");
     ksc_tb_log::check(rec.seq == (p & 16'hFFFF), $sformatf("record SEQ %0d, expected %0d", rec.seq, p & 16'hFFFF));
-    ksc_tb_log::check(data[62:60] == 0 && data[127:124] == 0,
-                      $sformatf("record %0d has unnamed bits set (62:60 %b, 127:124 %b)", p, data[62:60], data[127:124]));
+    ksc_tb_log::check(data[62:60] == 0 && data[127] == 0,
+                      $sformatf("record %0d has unnamed bits set (62:60 %b, 127 %b)", p, data[62:60], data[127]));
     ksc_tb_log::check(rec.phase == !((p >> res_log) & 1), $sformatf("record %0d PHASE %0d", p, rec.phase));
     ksc_tb_log::check(addr == res_base + 40'(32 * (p % size)),
                       $sformatf("record %0d written at %h, expected %h", p, addr, res_base + 40'(32 * (p % size))));
@@ -553,13 +629,40 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
                       $sformatf("record %0d written with RES_CONS %0d: the result ring was full", p,
                                 res_cons_at(aw_cycle)));
     ksc_tb_log::debug($sformatf("record %s", rec.describe()));
-    if (rec.code < 16) code_count[rec.code]++;
+    if (rec.code < 32) code_count[rec.code]++;
     if (rec.code == CODE_DCI_FOUND) cnt_dci++;
-    if (rec.code >= 8) cnt_errcode++;
+    if (is_error_code(rec.code)) cnt_errcode++;
     if (rec.code == CODE_BAD_DESCRIPTOR || rec.code == CODE_STALE_SLOT || rec.code == CODE_UNSUPPORTED)
       err_expected[ERRB_DESC_INVALID] = 1;
+    take_payload(rec, p, aw_rise);
     check_record(rec, aw_cycle);
     if (cancel_check) measure_cancel(rec, aw_cycle);
+  endfunction
+
+  // The payload burst of record p, if any, goes with the record's descriptor, together with the
+  // slot's bytes as memory holds them now, because a later lap of the ring can overwrite them
+  function void take_payload(ksc_tb_record rec, int p, longint unsigned aw_rise);
+    ksc_tb_cand     cand;
+    payload_write_t entry;
+    bit [39:0]      slot = pay_base + 40'(PAY_SLOT_BYTES * (p % (1 << res_log)));
+    if (!cands.exists(key(rec.carrier, rec.ring_idx))) begin
+      if (payloads.exists(p)) payloads.delete(p);
+      return;
+    end
+    cand = cands[key(rec.carrier, rec.ring_idx)];
+    cand.rec_aw_rise = aw_rise;
+    if (!payloads.exists(p)) return;
+    entry = payloads[p];
+    payloads.delete(p);
+    cand.pay_seen     = 1;
+    cand.pay_aw_cycle = entry.aw_cycle;
+    cand.pay_b_cycle  = entry.b_cycle;
+    cand.pay_addr     = entry.addr;
+    cand.pay_len      = entry.len;
+    cand.pay_resp     = entry.resp;
+    cand.pay_beats    = entry.beats;
+    ksc_tb_log::check(entry.addr == slot, $sformatf("payload of record %0d written at %h, expected %h", p, entry.addr, slot));
+    if (mem != null) foreach (cand.slot_bytes[i]) cand.slot_bytes[i] = mem.bytes.exists(slot + i) ? mem.bytes[slot+i] : 8'h00;
   endfunction
 
   // RES_CONS as the block saw it at a cycle; a write counts from the next cycle
@@ -735,7 +838,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
 
     // bus error
     if (cand.fetch_resp != 0) begin
-      if (rec.code != CODE_BUS_ERROR || rec.cand_id != 0 || rec.slot != 0) begin
+      if (rec.code != CODE_BUS_ERROR || rec.cand_id != 0 || rec.slot != 0 || (rec.a >> 8) != 0) begin
         ksc_tb_log::error($sformatf("descriptor read error: expected BUS_ERROR with CAND_ID 0 and SLOT 0, seen %s",
                                     rec.describe()));
       end
@@ -743,7 +846,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
       return;
     end
     if (rec.cand_id != d.cand_id || rec.slot != (d.slot & 255) ||
-        rec.a != ((d.dtype == 1 && rec.code == CODE_MIB_FOUND) ? 32 : (d.a & 255))) begin
+        rec.a != ((d.dtype == 1 && rec.code == CODE_MIB_FOUND) ? 32 : (d.a & ((d.dtype == 2) ? 2047 : 255)))) begin
       ksc_tb_log::error($sformatf("record fields differ from %s: %s", cand.describe(), rec.describe()));
     end
 
@@ -772,7 +875,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     end
 
     // descriptor checks 3 and 4
-    if (d.dtype > 1 || d.carrier != cand.carrier || (d.dtype == 1 && d.lmax == 3) ||
+    if (d.dtype > 2 || d.carrier != cand.carrier || (d.dtype == 1 && d.lmax == 3) || (d.dtype == 2 && !uci_of(cand).valid()) ||
         (d.dtype == 0 && (d.a < 12 || d.a > 140 || d.al_log > 4 || d.mask == 0 ||
                           d.a + 24 > (LLRS_PER_CCE << d.al_log)))) begin
       expect_codes(cand, rec, 16'(1 << CODE_BAD_DESCRIPTOR), 0);
@@ -803,14 +906,20 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
 
     // check 6, region
     count     = (d.dtype == 1) ? 8 : (1 << d.al_log);
-    if (d.cce + count > ctx.region_size[cand.carrier]) begin
+    if ((d.dtype != 2 && d.cce + count > ctx.region_size[cand.carrier]) ||
+        (d.dtype == 2 && 16 * d.row + d.e_uci > LLRS_PER_CCE * ctx.region_size[cand.carrier])) begin
       expect_codes(cand, rec, allowed | 16'(1 << CODE_BAD_DESCRIPTOR), 0);
       sample(cand, rec.code, 0, cancel_kind);
       return;
     end
     first_llr = LLRS_PER_CCE * d.cce;
     count     = LLRS_PER_CCE * count;
+    if (d.dtype == 2) begin
+      first_llr = 16 * d.row;
+      count     = d.e_uci;
+    end
     cov       = ctx.covered(cand.carrier, first_llr, count);
+    if (cov != NEVER) cand.ready_cycle = ((cov + FILL_DELAY > f + 2) ? cov + FILL_DELAY : f + 2);
 
     // deadline, at arrival or while in the table. An expiry that precedes the return is
     // applied by check 7, whose code is final, so it counts as the cycle after the return.
@@ -873,6 +982,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     allowed |= cand.allowed_extra;
     if (rec.code < 16 && allowed[rec.code]) begin
       check_empty_payload(rec);
+      if (cand.pay_seen) ksc_tb_log::error($sformatf("payload slot written for a %s record: %s", code_name(rec.code),
+                                                     cand.describe()));
       return;
     end
     if (!decode_ok) begin
@@ -880,7 +991,9 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
                                   rec.describe()));
       return;
     end
-    if (cand.desc.dtype == 1) check_mib(cand, rec, ctx, allowed);
+    if (cand.desc.dtype != 2 && cand.pay_seen) ksc_tb_log::error($sformatf("payload slot written for %s", cand.describe()));
+    if (cand.desc.dtype == 2) check_uci(cand, rec, ctx);
+    else if (cand.desc.dtype == 1) check_mib(cand, rec, ctx, allowed);
     else check_decode(cand, rec, ctx, allowed);
   endfunction
 
@@ -896,6 +1009,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
 
   function int group_size(ksc_tb_cand cand);
     int size = 0;
+    if (cand.desc.dtype == 2) return 1;
     foreach (cands[k]) begin
       ksc_tb_desc other = cands[k].desc;
       if (cands[k].carrier == cand.carrier && other.slot == cand.desc.slot && other.cce == cand.desc.cce &&
@@ -1011,7 +1125,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     for (int i = 0; i < a; i += 4) begin
       int nibble = 0;
       for (int j = 0; j < 4; j++) nibble = (nibble << 1) | ((i + j < a) ? o.payload[i+j] : 0);
-      bits = {bits, $sformatf("%h", nibble)};
+      bits = {bits, $sformatf("%h", 4'(nibble))};
     end
     return $sformatf("%s rnti %0d metric %0d payload %s", code_name(o.code), o.rnti_idx, o.metric,
                      (o.code == CODE_DCI_FOUND) ? bits : "-");
@@ -1150,6 +1264,125 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     end else if (expected) begin
       block_error_frames.push_back(frame.index);
     end
+  endfunction
+
+  // ==========================================================================
+  // UCI outcome against the model (interface specification, section 15)
+  // ==========================================================================
+
+  function ksc_tb_uci uci_of(ksc_tb_cand cand);
+    if (cand.uci == null) cand.uci = new(cand.desc.a, cand.desc.e_uci);
+    return cand.uci;
+  endfunction
+
+  function uci_outcome_t predict_uci(ksc_tb_ctx ctx, ksc_tb_cand cand);
+    ksc_tb_uci    uci = uci_of(cand);
+    int           llr[];
+    uci_outcome_t result;
+    llr = new[cand.desc.e_uci];
+    foreach (llr[m]) llr[m] = ctx.llr[cand.carrier][16*cand.desc.row+m];
+    result = uci.decode(scl, llr, 1);
+    scl.fixed_point = 1;
+    return result;
+  endfunction
+
+  // Record and payload slot of a decoded UCI. A UCI_FOUND with A > 140 writes its slot before
+  // its record, and a failed payload write turns the record into PAY_ERROR.
+  function void check_uci(ksc_tb_cand cand, ksc_tb_record rec, ksc_tb_ctx ctx);
+    ksc_tb_uci    uci = uci_of(cand);
+    int           a = cand.desc.a;
+    uci_outcome_t expect_;
+    int           code;
+    bit           slot_due;
+    bit           fields_ok;
+    bit           sent_ok;
+    string        bits_text = "";
+
+    expect_  = predict_uci(ctx, cand);
+    code     = expect_.pass ? CODE_UCI_FOUND : CODE_UCI_CRC_FAIL;
+    slot_due = expect_.pass && a > 140;
+    uci_records++;
+    if (uci.segments == 2) uci_segmented++;
+    if (uci.filler) uci_filler++;
+    if (slot_due && cand.pay_seen && cand.pay_resp != 0) code = CODE_PAY_ERROR;
+
+    // record fields
+    fields_ok = rec.code == code && rec.rnti_idx == 0 && rec.metric == expect_.metric;
+    for (int i = 0; i < 140; i++) begin
+      bit want = (code != CODE_UCI_CRC_FAIL && i < a) ? expect_.payload[i] : 1'b0;
+      if (rec.payload[i] != want) fields_ok = 0;
+    end
+    for (int i = 0; i < a && i < 140; i += 4) begin
+      int nibble = 0;
+      for (int j = 0; j < 4; j++) nibble = (nibble << 1) | ((i + j < a) ? expect_.payload[i+j] : 0);
+      bits_text = {bits_text, $sformatf("%h", 4'(nibble))};
+    end
+    if (!fields_ok) begin
+      ksc_tb_log::error($sformatf("UCI decode of %s (%s): expected %s metric %0d payload %s, seen %s", cand.describe(),
+                                  uci.describe(), code_name(code), expect_.metric, bits_text, rec.describe()));
+    end
+
+    // payload slot
+    if (slot_due && !cand.pay_seen) begin
+      ksc_tb_log::error($sformatf("UCI_FOUND with A = %0d and no payload write before its record: %s", a, cand.describe()));
+    end
+    if (!slot_due && cand.pay_seen) begin
+      ksc_tb_log::error($sformatf("payload slot written for a UCI with A = %0d and code %s: %s", a, code_name(code),
+                                  cand.describe()));
+    end
+    if (slot_due && cand.pay_seen) check_slot(cand, expect_.payload);
+
+    // against the payload sent
+    if (cand.uci_sent) begin
+      uci_sent++;
+      sent_ok = rec.code == CODE_UCI_FOUND;
+      for (int i = 0; i < a && sent_ok; i++) begin
+        bit seen = (i < 140) ? rec.payload[i] : cand.slot_bytes[i/8][i%8];
+        if (seen != uci.payload[i]) sent_ok = 0;
+      end
+      if (!sent_ok) uci_block_errors++;
+      if (uci.block_error(expect_)) uci_model_errors++;
+    end
+
+    // retirement after the earliest dispatch
+    if (cand.ready_cycle != NEVER && cand.aw_cycle > cand.ready_cycle &&
+        cand.aw_cycle - cand.ready_cycle > uci_latency_worst) begin
+      uci_latency_worst = cand.aw_cycle - cand.ready_cycle;
+      uci_latency_text  = $sformatf("%s, ready %0d, record AW %0d", cand.describe(), cand.ready_cycle, cand.aw_cycle);
+    end
+  endfunction
+
+  // The burst holds ceil(A / 128) beats from the slot's start, a_i in bit i, zero above a_(A-1).
+  // The record's AWVALID rises only after the burst's B handshake, and the slot holds the
+  // payload when the record's write returns.
+  function void check_slot(ksc_tb_cand cand, const ref bit payload[]);
+    int a     = cand.desc.a;
+    int beats = (a + 127) / 128;
+    bit burst_ok = 1;
+    bit slot_ok  = 1;
+    ksc_tb_log::check(cand.pay_len == beats - 1, $sformatf("payload burst of %0d beats for A = %0d, expected %0d: %s",
+                                                           cand.pay_len + 1, a, beats, cand.describe()));
+    ksc_tb_log::check(cand.rec_aw_rise != NEVER && cand.rec_aw_rise > cand.pay_b_cycle,
+                      $sformatf("record AWVALID rose in cycle %0d, payload B handshake in cycle %0d: %s", cand.rec_aw_rise,
+                                cand.pay_b_cycle, cand.describe()));
+    foreach (cand.pay_beats[b]) begin
+      for (int i = 0; i < 128; i++) begin
+        int index = 128 * b + i;
+        bit want  = (index < a) ? payload[index] : 1'b0;
+        if (cand.pay_beats[b][i] != want) burst_ok = 0;
+      end
+    end
+    ksc_tb_log::check(burst_ok, $sformatf("payload burst differs from the model's payload: %s", cand.describe()));
+    if (cand.pay_resp != 0) return;
+    for (int i = 0; i < 16 * beats; i++) begin
+      for (int j = 0; j < 8; j++) begin
+        int index = 8 * i + j;
+        bit want  = (index < a) ? payload[index] : 1'b0;
+        if (cand.slot_bytes[i][j] != want) slot_ok = 0;
+      end
+    end
+    ksc_tb_log::check(slot_ok, $sformatf("payload slot in memory differs from the model's payload: %s", cand.describe()));
+    uci_slots_checked++;
   endfunction
 
   // ==========================================================================
@@ -1300,12 +1533,19 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
       ksc_tb_cand cand = cands[k];
       if (cand.writes == 0) ksc_tb_log::error($sformatf("never retired: %s", cand.describe()));
     end
+    foreach (payloads[p]) ksc_tb_log::error($sformatf("payload write at %h without its record %0d", payloads[p].addr, p));
+    if (uci_records != 0) begin
+      ksc_tb_log::info($sformatf("UCI: %0d decoded records (%0d of two segments, %0d with a filler), %0d payload writes (%0d failed), %0d slots checked",
+                                 uci_records, uci_segmented, uci_filler, pay_writes, pay_errors, uci_slots_checked));
+      if (uci_latency_text != "")
+        ksc_tb_log::info($sformatf("UCI: longest from ready to record AW %0d cycles, %s", uci_latency_worst, uci_latency_text));
+    end
     foreach (false_list[i]) ksc_tb_log::info($sformatf("false DCI: %s", false_list[i]));
   endfunction
 
   function string summary();
     string text = "";
-    for (int code = 0; code < 16; code++) begin
+    for (int code = 0; code < 32; code++) begin
       if (code_count[code] != 0) text = {text, $sformatf(" %s=%0d", code_name(code), code_count[code])};
     end
     return $sformatf("records %0d:%s; DCI expected %0d, true %0d, false %0d, block errors %0d", records, text,

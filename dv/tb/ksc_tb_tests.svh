@@ -1523,6 +1523,10 @@ class ksc_tb_tests;
     longint unsigned cycles;
     begin_test(2000000);
     env.frames("uc1", 384, frames);
+    if (arg_int("UC1_UCI", 0) != 0) begin
+      env.uci = 1;
+      env.host.setup_payload(env.pay_base);
+    end
     ctx = env.new_ctx();
     ctx.et_en   = 0;
     ctx.gate_en = arg_int("UC1_GATE", 0);
@@ -1564,9 +1568,19 @@ class ksc_tb_tests;
         end
       end
     end
+    // UCIs over the noise of CCEs 48 to 63 of the first carriers, when asked for
+    begin
+      int           sizes[8] = '{200, 500, 80, 15, 700, 1000, 300, 19};
+      ksc_model_rng rng = new(longint'(env.seed) + 101);
+      for (int c = 0; c < arg_int("UC1_UCI", 0) && c < 8; c++) begin
+        ksc_tb_cand uci = env.make_uci(ctx, c, 324, sizes[c], 1728);
+        env.place_uci(ctx, uci, rng, uci_es_n0(6.0, sizes[c], 1728));
+        cands.push_back(uci);
+      end
+    end
     // blind candidates that hit a codeword with its own size are treated as such
     foreach (cands[i]) begin
-      if (cands[i].frame != null) continue;
+      if (cands[i].frame != null || cands[i].desc.dtype != 0) continue;
       foreach (placed[j]) begin
         if (placed[j].carrier == cands[i].carrier && placed[j].cce == cands[i].desc.cce &&
             placed[j].frame.al == (1 << cands[i].desc.al_log) && placed[j].frame.a == cands[i].desc.a)
@@ -1581,7 +1595,9 @@ class ksc_tb_tests;
     ksc_tb_log::info($sformatf("use case 1: %0d candidates, %0d cores, %0d cycles from the first descriptor fetch to the last record (bound %0d)",
                                cands.size(), env.num_cores, cycles, bound));
     ksc_tb_log::info($sformatf("use case 1: %0d codewords, %0d found", env.sb.dci_expected, env.sb.dci_true));
-    if (cands.size() == 384) begin
+    if (arg_int("UC1_UCI", 0) != 0) begin
+      ksc_tb_log::info("use case 1 ran with UCIs added to its load, so the bound is not checked");
+    end else if (cands.size() == 384) begin
       ksc_tb_log::check(cycles <= bound, $sformatf("use case 1 took %0d cycles, above the specification's %0d",
                                                    cycles, bound));
     end else begin

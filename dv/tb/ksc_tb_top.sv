@@ -116,7 +116,7 @@ module ksc_tb_top #(
 
   initial begin
     ksc_tb_env   env;
-    ksc_tb_bounds tests;
+    ksc_tb_uci_tests tests;
     string       name;
     int          seed;
     name = arg_str("TEST", "al_sweep");

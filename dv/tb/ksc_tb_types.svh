@@ -20,6 +20,14 @@ localparam int CODE_BUS_ERROR      = 'h0C;
 localparam int CODE_BAD_DESCRIPTOR = 'h0D;
 localparam int CODE_STALE_SLOT     = 'h0E;
 localparam int CODE_UNSUPPORTED    = 'h0F;
+localparam int CODE_UCI_FOUND      = 'h10;
+localparam int CODE_UCI_CRC_FAIL   = 'h11;
+localparam int CODE_PAY_ERROR      = 'h12;
+
+// Error codes of the interface specification, section 10
+function automatic bit is_error_code(int code);
+  return (code >= 'h08 && code <= 'h0F) || code == CODE_PAY_ERROR;
+endfunction
 
 function automatic string code_name(int code);
   case (code)
@@ -37,6 +45,9 @@ function automatic string code_name(int code);
     CODE_BAD_DESCRIPTOR: return "BAD_DESCRIPTOR";
     CODE_STALE_SLOT:     return "STALE_SLOT";
     CODE_UNSUPPORTED:    return "UNSUPPORTED";
+    CODE_UCI_FOUND:      return "UCI_FOUND";
+    CODE_UCI_CRC_FAIL:   return "UCI_CRC_FAIL";
+    CODE_PAY_ERROR:      return "PAY_ERROR";
     default:             return $sformatf("code 0x%02h", code);
   endcase
 endfunction
@@ -74,6 +85,8 @@ localparam bit [11:0] A_RES_PROD    = 12'h04C;
 localparam bit [11:0] A_RES_CONS    = 12'h050;
 localparam bit [11:0] A_COAL_COUNT  = 12'h054;
 localparam bit [11:0] A_COAL_TIMER  = 12'h058;
+localparam bit [11:0] A_PAY_BASE_LO = 12'h05C;
+localparam bit [11:0] A_PAY_BASE_HI = 12'h060;
 localparam bit [11:0] A_RING        = 12'h100;
 localparam bit [11:0] A_SLOT_NUM    = 12'h200;
 localparam bit [11:0] A_SLOT_CTRL   = 12'h204;
@@ -105,12 +118,13 @@ localparam int ERRB_DESC_INVALID   = 7;
 localparam int ERRB_SIZE_IGNORED   = 8;
 localparam int ERR_BITS            = 9;
 
-// ID: block 0x4B534C, release 1.0
-localparam bit [31:0] ID_VALUE = 32'h4B53_4C10;
+// ID: block 0x4B534C, release 1.1
+localparam bit [31:0] ID_VALUE = 32'h4B53_4C11;
 
 localparam int LLRS_PER_CCE  = 108;
 localparam int ROWS_PER_BASE = 27;
 localparam int BANK_ROWS     = 3456;
+localparam int PAY_SLOT_BYTES = 256;
 localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
 
 // Event timing of the interface specification, section 8.6, in cycles after the APB access
@@ -154,12 +168,22 @@ class ksc_tb_desc;
   int        cell_id;
   int        lmax;
 
+  // UCI (TYPE 2): A is UCI_A, row offset and E_UCI
+  int        row;
+  int        e_uci;
+
   function bit [127:0] pack();
     bit [127:0] bits = '0;
     bits[31:0]    = cand_id;
     bits[39:32]   = 8'(slot);
     bits[42:40]   = 3'(carrier);
     bits[45:44]   = 2'(dtype);
+    if (dtype == 2) begin
+      bits[58:48] = 11'(a);
+      bits[75:64] = 12'(row);
+      bits[94:80] = 15'(e_uci);
+      return bits;
+    end
     bits[55:48]   = 8'(a);
     bits[58:56]   = 3'(al_log);
     bits[72:64]   = 9'(cce);
@@ -174,6 +198,10 @@ class ksc_tb_desc;
   endfunction
 
   function string describe();
+    if (dtype == 2) begin
+      return $sformatf("cand %0d slot %0d carrier %0d UCI A %0d row %0d E_UCI %0d", cand_id, slot, carrier, a, row,
+                       e_uci);
+    end
     if (dtype == 1) begin
       return $sformatf("cand %0d slot %0d carrier %0d PBCH offset %0d cell %0d LMAX %0d A %0d AL %0d mask %h", cand_id,
                        slot, carrier, cce, cell_id, lmax, a, 1 << al_log, mask);
@@ -211,7 +239,7 @@ class ksc_tb_record;
     phase    = raw[63];
     ring_idx = int'(raw[79:64]);
     slot     = int'(raw[87:80]);
-    a        = int'(raw[95:88]);
+    a        = int'({raw[126:124], raw[95:88]});
     metric   = int'(raw[111:96]);
     for (int i = 0; i < 128; i++) payload[i] = raw[128+i];
     for (int i = 0; i < 12; i++) payload[128+i] = raw[112+i];
@@ -317,6 +345,21 @@ class ksc_tb_cand;
   int              metric;
   bit [15:0]       allowed_extra;
   int              model_cycles = -1;
+
+  // UCI: segments and the payload sent, the payload burst of the record and the slot's bytes
+  // when the record's write returned
+  ksc_tb_uci       uci;
+  bit              uci_sent;
+  bit              pay_seen;
+  longint unsigned pay_aw_cycle;
+  longint unsigned pay_b_cycle;
+  bit [39:0]       pay_addr;
+  int              pay_len;
+  bit [1:0]        pay_resp;
+  bit [127:0]      pay_beats[$];
+  bit [7:0]        slot_bytes[PAY_SLOT_BYTES];
+  longint unsigned rec_aw_rise;
+  longint unsigned ready_cycle = NEVER;
 
   function string describe();
     return $sformatf("carrier %0d ring %0d %s", carrier, ring_idx, desc.describe());

@@ -1,0 +1,587 @@
+// ----------------------------------------------------------------------------
+// ksc_tb_uci_tests.svh : UCI tests of the top level
+// ----------------------------------------------------------------------------
+
+typedef struct {
+  int  a;
+  int  e_uci;
+  real eb_n0;
+} uci_case_t;
+
+class ksc_tb_uci_tests extends ksc_tb_bounds;
+
+  ksc_model_rng rng;
+
+  function new(ksc_tb_env env);
+    super.new(env);
+  endfunction
+
+  task run(string name);
+    case (name)
+      "uci_accuracy", "uci_corners", "uci_checks", "uci_cancel", "uci_dr16", "uci_pay_err", "uci_reset", "uci_mix",
+          "uci_latency": begin
+        env.test = name;
+        env.uci  = 1;
+        ksc_tb_log::strict_reset = (name == "uci_reset");
+        rng      = new(longint'(env.seed) * 7919 + 17);
+        ksc_tb_log::info($sformatf("test %s, %0d cores, PBCH %0d, gate %0d", name, env.num_cores, env.pbch_en,
+                                   env.gate_en));
+        if (name == "uci_accuracy") t_uci_accuracy();
+        else if (name == "uci_corners") t_uci_corners();
+        else if (name == "uci_checks") t_uci_checks();
+        else if (name == "uci_cancel") t_uci_cancel();
+        else if (name == "uci_dr16") t_uci_dr16();
+        else if (name == "uci_pay_err") t_uci_pay_err();
+        else if (name == "uci_reset") t_uci_reset();
+        else if (name == "uci_mix") t_uci_mix();
+        else t_uci_latency();
+      end
+      default: super.run(name);
+    endcase
+  endtask
+
+  // ==========================================================================
+  // Slots of UCIs
+  // ==========================================================================
+
+  function uci_case_t uci_case(int a, int e_uci, real eb_n0 = 6.0);
+    uci_case_t item;
+    item.a     = a;
+    item.e_uci = e_uci;
+    item.eb_n0 = eb_n0;
+    return item;
+  endfunction
+
+  // Packs UCIs into the 8 carrier regions of one slot, each UCI from the next free row of its
+  // carrier. A carrier holds up to 64 CCEs unless one UCI needs more, and the bank holds 512.
+  // Regions start on multiples of 4 CCEs. Returns the number of cases taken from first on.
+  function int pack_ucis(ksc_tb_ctx ctx, const ref uci_case_t cases[$], input int first,
+                         ref ksc_tb_cand cands[$]);
+    int rows[8];
+    int sizes[8];
+    int carrier = 0;
+    int taken = 0;
+    int used_cces = 0;
+    int c_of[$];
+    int row_of[$];
+    for (int i = first; i < cases.size(); i++) begin
+      int need_rows = (cases[i].e_uci + 15) / 16;
+      int limit;
+      int cces;
+      bit placed = 0;
+      while (carrier < 8 && !placed) begin
+        limit = (need_rows > 432) ? need_rows : 432;
+        cces  = ((16 * (rows[carrier] + need_rows) + LLRS_PER_CCE - 1) / LLRS_PER_CCE + 3) / 4 * 4;
+        if (rows[carrier] + need_rows <= limit && used_cces - sizes[carrier] + cces <= 512) begin
+          c_of.push_back(carrier);
+          row_of.push_back(rows[carrier]);
+          rows[carrier] += need_rows;
+          used_cces += cces - sizes[carrier];
+          sizes[carrier] = cces;
+          placed = 1;
+        end else begin
+          carrier++;
+        end
+      end
+      if (!placed) break;
+      taken++;
+    end
+
+    // regions back to back, sized to their rows, then the soft bits
+    begin
+      int base = 0;
+      for (int c = 0; c < 8; c++) begin
+        ctx.region_base[c] = base;
+        ctx.region_size[c] = sizes[c];
+        base += sizes[c] / 4;
+      end
+    end
+    env.alloc(ctx);
+    for (int j = 0; j < taken; j++) begin
+      uci_case_t  item = cases[first+j];
+      ksc_tb_cand cand = env.make_uci(ctx, c_of[j], row_of[j], item.a, item.e_uci);
+      if (cand.uci.valid()) env.place_uci(ctx, cand, rng, uci_es_n0(item.eb_n0, item.a, item.e_uci));
+      cands.push_back(cand);
+    end
+    return taken;
+  endfunction
+
+  // Every case in as many slots as it needs, each slot committed once a context is free
+  task uci_slots(const ref uci_case_t cases[$], ref ksc_tb_cand all[$], input int deadline = 100000);
+    int first = 0;
+    while (first < cases.size()) begin
+      ksc_tb_ctx  ctx = env.new_ctx();
+      ksc_tb_cand cands[$];
+      int         taken;
+      for (int c = 0; c < 8; c++) ctx.deadline[c] = arg_int("SLOT_DEADLINE", deadline);
+      taken = pack_ucis(ctx, cases, first, cands);
+      if (taken == 0) begin
+        ksc_tb_log::error($sformatf("UCI A %0d E_UCI %0d fits no slot", cases[first].a, cases[first].e_uci));
+        return;
+      end
+      first += taken;
+      env.wait_free_ctx();
+      env.commit(ctx);
+      env.post_list(cands);
+      env.stream_all(ctx);
+      all = {all, cands};
+    end
+  endtask
+
+  // At high SNR every valid UCI must be found
+  function void expect_uci_found(ksc_tb_cand cands[$]);
+    foreach (cands[i]) begin
+      if (cands[i].uci == null || !cands[i].uci.valid()) continue;
+      if (cands[i].code != CODE_UCI_FOUND) begin
+        ksc_tb_log::error($sformatf("high-SNR UCI not found (%s): %s, %s", code_name(cands[i].code), cands[i].describe(),
+                                    cands[i].uci.describe()));
+      end
+    end
+  endfunction
+
+  function void expect_code(ksc_tb_cand cand, int code);
+    ksc_tb_log::check(cand.code == code, $sformatf("expected %s, seen %s: %s", code_name(code), code_name(cand.code),
+                                                   cand.describe()));
+  endfunction
+
+  // ==========================================================================
+  // Accuracy
+  // ==========================================================================
+
+  // Block errors of the block against the model's floating-point L = 8 decoder on the same
+  // soft bits, at one Eb/N0 of a class. The scoreboard also holds every record and payload
+  // slot to the bit-exact model.
+  task t_uci_accuracy();
+    string        name   = arg_str("UCI_CLASS", "mid");
+    real          eb_n0  = arg_str("EBN0", "2.5").atoreal();
+    int           count  = arg_int("FRAMES", 24);
+    uci_case_t    cases[$];
+    ksc_tb_cand   all[$];
+    int           float_errors = 0;
+    ksc_model_scl float_scl = new;
+    begin_test(4000000);
+    for (int i = 0; i < count; i++) begin
+      int a;
+      int e_uci;
+      uci_class_frame(name, i, a, e_uci);
+      cases.push_back(uci_case(a, e_uci, eb_n0));
+    end
+    uci_slots(cases, all, 60000);
+    env.finish();
+
+    foreach (all[i]) begin
+      uci_outcome_t outcome = all[i].uci.decode(float_scl, all[i].uci.llr, 0);
+      if (all[i].uci.block_error(outcome)) float_errors++;
+    end
+    ksc_tb_log::info($sformatf("UCI accuracy (class %s, Eb/N0 %.2f dB, %0d frames): block errors RTL %0d, model fixed point %0d, model floating-point L = 8 %0d",
+                               name, eb_n0, count, env.sb.uci_block_errors, env.sb.uci_model_errors, float_errors));
+    ksc_tb_log::check(env.sb.uci_sent == count, $sformatf("%0d UCIs decoded, expected %0d", env.sb.uci_sent, count));
+    ksc_tb_log::check(real'(env.sb.uci_block_errors) <= 1.25 * real'(float_errors) + 3.0,
+                      $sformatf("RTL block errors %0d above 1.25 x %0d + 3 of the floating-point L = 8 decoder",
+                                env.sb.uci_block_errors, float_errors));
+  endtask
+
+  // ==========================================================================
+  // Corner cases
+  // ==========================================================================
+
+  // A and E_UCI at the limits of segmentation, parity-check bits, code size, the coded-bit
+  // interleaver and de-repetition, at high SNR. PAY_BASE is rewritten between the two halves,
+  // with the block idle, and the result ring holds 8 entries, so payload slots are reused.
+  task t_uci_corners();
+    uci_case_t  cases[$];
+    uci_case_t  second[$];
+    ksc_tb_cand all[$];
+    bit [31:0]  value;
+    begin_test(6000000, -1, 3);
+
+    // PAY_BASE access rules
+    env.apb.read(A_PAY_BASE_LO, value);
+    ksc_tb_log::check(value == {env.pay_base[31:8], 8'h0}, $sformatf("PAY_BASE_LO reads %h", value));
+    env.apb.read(A_PAY_BASE_HI, value);
+    ksc_tb_log::check(value == {24'h0, env.pay_base[39:32]}, $sformatf("PAY_BASE_HI reads %h", value));
+
+    // payload size limits and segmentation
+    cases.push_back(uci_case(12, 200));
+    cases.push_back(uci_case(19, 200));
+    cases.push_back(uci_case(20, 200));
+    cases.push_back(uci_case(359, 800));
+    cases.push_back(uci_case(360, 1087));
+    cases.push_back(uci_case(360, 1088));
+    cases.push_back(uci_case(1012, 1087));
+    cases.push_back(uci_case(1012, 2100));
+    cases.push_back(uci_case(1013, 1087));
+    cases.push_back(uci_case(1013, 2100));
+    cases.push_back(uci_case(1706, 3600));
+
+    // n_PC^wm at E - K + 3 = 192 and 193
+    cases.push_back(uci_case(12, 207));
+    cases.push_back(uci_case(12, 208));
+    cases.push_back(uci_case(19, 214));
+    cases.push_back(uci_case(19, 215));
+
+    // K + n_PC against E_r: E_UCI = A + 8 retires as BAD_DESCRIPTOR, A + 9 decodes
+    for (int a = 12; a <= 19; a++) begin
+      cases.push_back(uci_case(a, a + 8));
+      cases.push_back(uci_case(a, a + 9));
+    end
+
+    // odd A with a filler bit
+    cases.push_back(uci_case(361, 1088));
+    cases.push_back(uci_case(1705, 3500));
+
+    // E_r at N
+    cases.push_back(uci_case(200, 512));
+    cases.push_back(uci_case(400, 1024));
+    cases.push_back(uci_case(1000, 2048));
+
+    // E_r at T(T + 1) / 2 and at 8,192, and an odd E_UCI whose last LLR no segment uses
+    second.push_back(uci_case(300, 4950));
+    second.push_back(uci_case(500, 10100));
+    second.push_back(uci_case(1706, 16256));
+    second.push_back(uci_case(20, 8192));
+    second.push_back(uci_case(300, 8192));
+    second.push_back(uci_case(1706, 16384));
+    second.push_back(uci_case(1706, 16385));
+
+    uci_slots(cases, all, 60000);
+    env.wait_drained("first UCI corner slots");
+    wait_idle();
+    env.pay_base = 40'h45_6800_1200;
+    env.host.setup_payload(env.pay_base);
+    uci_slots(second, all, 60000);
+    env.finish();
+    expect_uci_found(all);
+    foreach (all[i]) begin
+      if (!all[i].uci.valid()) expect_code(all[i], CODE_BAD_DESCRIPTOR);
+    end
+    ksc_tb_log::check(env.sb.uci_filler >= 3 && env.sb.uci_segmented >= 10,
+                      $sformatf("%0d UCIs with a filler and %0d of two segments decoded", env.sb.uci_filler,
+                                env.sb.uci_segmented));
+  endtask
+
+  task wait_idle();
+    bit [31:0] value;
+    int        polls = 0;
+    do begin
+      env.wait_cycles(16);
+      env.apb.read(A_STATUS, value);
+      polls++;
+    end while (!value[0] && polls < 10000);
+    ksc_tb_log::check(value[0] == 1, "STATUS.IDLE never read 1");
+  endtask
+
+  // ==========================================================================
+  // Descriptor checks of TYPE 2
+  // ==========================================================================
+
+  // Each BAD_DESCRIPTOR rule of a UCI, a UCI that ends exactly at its region's end beside one
+  // that passes it by one LLR, a UCI for a slot that is not open, one whose region is
+  // truncated below its last LLR and one whose soft bits never arrive
+  task t_uci_checks();
+    ksc_tb_ctx  ctx = env.new_ctx();
+    ksc_tb_cand cands[$];
+    ksc_tb_cand truncated;
+    ksc_tb_cand underrun;
+    ksc_tb_cand stale;
+    ksc_tb_cand fits;
+    ksc_tb_cand past;
+    ksc_tb_cand covered;
+    ksc_tb_packet cut;
+    int         bad[$][2];
+    begin_test(2000000);
+    for (int c = 0; c < 8; c++) begin
+      ctx.region_base[c] = 16 * c;
+      ctx.region_size[c] = 64;
+      ctx.deadline[c]    = 150000;
+    end
+    ctx.region_size[0] = 5;
+    ctx.deadline[3] = 40000;
+    env.alloc(ctx);
+
+    // A outside 12 .. 1,706, E_r above 8,192 with one and two segments, K + n_PC above E_r
+    bad = '{'{11, 200}, '{1707, 3600}, '{0, 200}, '{2047, 4200}, '{300, 8193}, '{1706, 16386},
+            '{12, 20}, '{300, 310}, '{1706, 1700}};
+    foreach (bad[i]) cands.push_back(env.make_uci(ctx, 1, 0, bad[i][0], bad[i][1]));
+
+    // region of 5 CCEs (540 LLRs): 16 x 10 + 380 = 540 fits, 381 does not
+    fits = env.make_uci(ctx, 0, 10, 100, 380);
+    past = env.make_uci(ctx, 0, 10, 100, 381);
+    env.place_uci(ctx, fits, rng, uci_es_n0(6.0, 100, 380));
+    cands.push_back(fits);
+    cands.push_back(past);
+
+    // truncation: carrier 2's packet ends after 100 rows, below the second UCI
+    covered   = env.make_uci(ctx, 2, 0, 40, 1200);
+    truncated = env.make_uci(ctx, 2, 90, 40, 400);
+    env.place_uci(ctx, covered, rng, uci_es_n0(6.0, 40, 1200));
+    cands.push_back(covered);
+    cands.push_back(truncated);
+
+    // carrier 3 streams nothing, so its UCI retires as UNDERRUN at its deadline
+    underrun = env.make_uci(ctx, 3, 0, 200, 600);
+    cands.push_back(underrun);
+
+    // a slot number no context holds
+    stale = env.make_uci(ctx, 4, 0, 200, 600);
+    stale.desc.slot = ctx.slot + 100;
+    cands.push_back(stale);
+
+    env.commit(ctx);
+    env.post_list(cands);
+    for (int c = 0; c < 8; c++) if (c != 2 && c != 3) env.stream(ctx, c);
+    cut = env.packet(ctx, 2);
+    cut.send_beats = 100;
+    env.demap.send(cut);
+    env.finish();
+    for (int i = 0; i < bad.size(); i++) expect_code(cands[i], CODE_BAD_DESCRIPTOR);
+    expect_code(fits, CODE_UCI_FOUND);
+    expect_code(past, CODE_BAD_DESCRIPTOR);
+    expect_code(covered, CODE_UCI_FOUND);
+    expect_code(truncated, CODE_TRUNCATED);
+    expect_code(underrun, CODE_UNDERRUN);
+    expect_code(stale, CODE_STALE_SLOT);
+  endtask
+
+  // ==========================================================================
+  // Cancels after segment 0
+  // ==========================================================================
+
+  // CNT_DECODE counts each segment that a core takes, so a count of two for a lone UCI shows
+  // that its segment 0 has finished. Round 0 aborts the carrier then, and round 1 sets the
+  // deadline to the cycle that round 0 measured plus a margin and checks that segment 1 had
+  // started before the expiry. A later UCI with A > 140 must then decode normally.
+  task t_uci_cancel();
+    int              offset = -1;
+    bit [31:0]       value;
+    begin_test(2000000);
+    env.wait_cycles(10);
+    for (int round = 0; round < 2; round++) begin
+      ksc_tb_ctx       ctx = env.new_ctx();
+      ksc_tb_cand      victim;
+      ksc_tb_cand      after;
+      int              base_count;
+      longint unsigned second_cycle = NEVER;
+      longint unsigned limit;
+      for (int c = 0; c < 8; c++) ctx.deadline[c] = 100000;
+      if (round == 1) ctx.deadline[1] = offset + 300;
+      env.alloc(ctx);
+      victim = env.make_uci(ctx, 1, 0, 1706, 3412);
+      env.place_uci(ctx, victim, rng, uci_es_n0(6.0, 1706, 3412));
+      env.wait_free_ctx();
+      env.apb.read(A_CNT + 12'(4 * 1), value);
+      base_count = int'(value);
+      env.commit(ctx);
+      env.post(victim);
+      env.publish_all();
+      env.stream(ctx, 1);
+
+      // second segment taken
+      limit = env.sys.cycle + 60000;
+      while (env.sys.cycle < limit) begin
+        env.apb.read(A_CNT + 12'(4 * 1), value);
+        if (int'(value) >= base_count + 2) begin
+          second_cycle = env.apb.last_access_cycle;
+          break;
+        end
+      end
+      ksc_tb_log::check(second_cycle != NEVER, "segment 1 of the UCI was never taken by a core");
+      if (round == 0) begin
+        offset = int'(second_cycle - ctx.commit_cycle);
+        env.host.abort(1);
+        env.wait_drained("UCI aborted after segment 0");
+        expect_code(victim, CODE_ABORTED);
+        ksc_tb_log::info($sformatf("abort %0d cycles after the commit, segment 1 taken", offset));
+      end else begin
+        env.wait_drained("UCI expired after segment 0");
+        ksc_tb_log::check(second_cycle < ctx.expiry(1),
+                          $sformatf("segment 1 was taken in cycle %0d, after the expiry in %0d", second_cycle,
+                                    ctx.expiry(1)));
+        expect_code(victim, CODE_DEADLINE);
+      end
+
+      // the core and its payload buffer are free again
+      after = env.make_uci(ctx, 2, 0, 1200, 2400);
+      env.place_uci(ctx, after, rng, uci_es_n0(6.0, 1200, 2400));
+      env.post(after);
+      env.publish_all();
+      env.stream(ctx, 2);
+      env.wait_drained("UCI after the cancel");
+      expect_code(after, CODE_UCI_FOUND);
+    end
+    env.finish();
+  endtask
+
+  // ==========================================================================
+  // DR-16 on one core
+  // ==========================================================================
+
+  // A DCI X decodes in full while UCI U, younger than UCI W, has its soft bits first. W's soft
+  // bits arrive from 200 to 6,200 cycles later over the rounds, so that W becomes ready around
+  // the dispatch and the decode of U's segment 0. Both UCIs carry payloads above 140 bits. A
+  // lost reservation of segment 1 hangs the core, which the watchdog reports.
+  task t_uci_dr16();
+    int         rounds = arg_int("DR16_ROUNDS", 8);
+    ksc_tb_cand all[$];
+    begin_test(4000000);
+    if (env.num_cores != 1) ksc_tb_log::info("DR-16 aims at the one-core build; this build has two cores");
+    for (int round = 0; round < rounds; round++) begin
+      ksc_tb_ctx  ctx = env.new_ctx();
+      ksc_tb_cand x;
+      ksc_tb_cand w;
+      ksc_tb_cand u;
+      ctx.et_en   = 0;
+      ctx.gate_en = 0;
+      for (int c = 0; c < 8; c++) ctx.deadline[c] = 60000;
+      env.alloc(ctx);
+      x = env.make_cand(ctx, 0, 0, 3, 140, 16'h000F);
+      w = env.make_uci(ctx, 1, 0, 1200, 2400);
+      u = env.make_uci(ctx, 2, 0, 1706, 3412);
+      env.place_uci(ctx, w, rng, uci_es_n0(6.0, 1200, 2400));
+      env.place_uci(ctx, u, rng, uci_es_n0(6.0, 1706, 3412));
+      env.wait_free_ctx();
+      env.commit(ctx);
+      env.post(x);
+      env.post(w);
+      env.post(u);
+      env.publish_all();
+      env.stream(ctx, 0);
+      env.stream(ctx, 2);
+      env.stream(ctx, 1, 200 + 6000 * round / ((rounds > 1) ? rounds - 1 : 1));
+      for (int c = 3; c < 8; c++) env.stream(ctx, c);
+      all.push_back(w);
+      all.push_back(u);
+    end
+    env.finish();
+    expect_uci_found(all);
+  endtask
+
+  // ==========================================================================
+  // Payload write errors
+  // ==========================================================================
+
+  // The payload writes of two UCI_FOUND records return SLVERR and DECERR. Each record is still
+  // written, as PAY_ERROR with the UCI_FOUND fields, ERR_STATUS.REC_WRITE is set and ERR_ADDR
+  // holds the last failed payload address. The next slot decodes.
+  task t_uci_pay_err();
+    uci_case_t  cases[$];
+    ksc_tb_cand all[$];
+    bit [31:0]  lo;
+    bit [31:0]  hi;
+    bit [39:0]  slots_end;
+    begin_test(2000000);
+    slots_end = env.pay_base + 40'(PAY_SLOT_BYTES << env.res_log) - 1;
+    env.mem.inject_write_error(env.pay_base, slots_end, 2'b10, 1, 1);
+    env.mem.inject_write_error(env.pay_base, slots_end, 2'b11, 1, 3);
+    for (int i = 0; i < 8; i++) cases.push_back(uci_case(150 + 200 * i, 3 * (150 + 200 * i)));
+    uci_slots(cases, all);
+    env.wait_drained("UCI slot with payload write errors");
+    ksc_tb_log::check(env.mem.pending_errors() == 0, "payload write errors left unused");
+    env.apb.read(A_ERR_ADDR_LO, lo);
+    env.apb.read(A_ERR_ADDR_HI, hi);
+    ksc_tb_log::check({hi[7:0], lo} == env.sb.last_failed_addr && env.sb.is_payload(env.sb.last_failed_addr),
+                      $sformatf("ERR_ADDR %h%h, expected the failed payload write at %h", hi[7:0], lo,
+                                env.sb.last_failed_addr));
+    cases.delete();
+    for (int i = 0; i < 4; i++) cases.push_back(uci_case(300 + 400 * i, 2 * (300 + 400 * i)));
+    uci_slots(cases, all);
+    env.finish();
+    ksc_tb_log::check(env.sb.code_count[CODE_PAY_ERROR] == 2,
+                      $sformatf("%0d PAY_ERROR records, expected 2", env.sb.code_count[CODE_PAY_ERROR]));
+    ksc_tb_log::check(env.host.lost == 0, $sformatf("host lost %0d records", env.host.lost));
+  endtask
+
+  // ==========================================================================
+  // Reset in mid-payload
+  // ==========================================================================
+
+  // W_READY is held low, so a payload burst is caught between its AW handshake and its last
+  // beat. The block and its bus partners are reset there, with an ID read in the first cycle
+  // after reset. No record of the old slot may follow, and a new slot of UCIs decodes.
+  task t_uci_reset();
+    uci_case_t  cases[$];
+    ksc_tb_cand all[$];
+    bit         caught = 0;
+    longint unsigned limit;
+    begin_test(2000000);
+    env.mem.w_ready_pct = 5;
+    for (int i = 0; i < 6; i++) cases.push_back(uci_case(1706 - 100 * i, 3412 - 200 * i));
+    uci_slots(cases, all);
+    limit = env.sys.cycle + 200000;
+    while (!caught && env.sys.cycle < limit) begin
+      @(posedge env.sys.clk);
+      // W beats follow the AW order, so the beats taken belong to the oldest AW
+      if (env.mem.aw_q.size() != 0 && env.sb.is_payload(env.mem.aw_q[0].addr) && env.mem.w_beats.size() > 0)
+        caught = 1;
+    end
+    ksc_tb_log::check(caught, "no payload burst was in flight");
+    ksc_tb_log::info("reset in the middle of a payload burst");
+    env.reset(5, 1);
+    env.mem.w_ready_pct = arg_int("W_READY", 70);
+    env.setup();
+    env.wait_cycles(200);
+    all.delete();
+    uci_slots(cases, all);
+    env.finish();
+    expect_uci_found(all);
+  endtask
+
+  // ==========================================================================
+  // Random high-SNR UCIs
+  // ==========================================================================
+
+  // UCIs of every class with random sizes and code rates over several slots, run by every
+  // build and with backpressure on the write channel
+  task t_uci_mix();
+    int         count = arg_int("FRAMES", 24);
+    uci_case_t  cases[$];
+    ksc_tb_cand all[$];
+    begin_test(4000000, -1, arg_int("RES_LOG", 4));
+    for (int i = 0; i < count; i++) begin
+      int a;
+      int e_uci;
+      case (rng.range(0, 2))
+        0:       a = rng.range(12, 19);
+        1:       a = rng.range(20, 359);
+        default: a = rng.range(360, 1706);
+      endcase
+      e_uci = a + 9 + rng.range(0, 3 * a);
+      if (e_uci < a + 12) e_uci = a + 12;
+      begin
+        ksc_tb_uci check = new(a, e_uci);
+        if (!check.valid()) e_uci = 3 * a;
+      end
+      cases.push_back(uci_case(a, e_uci));
+    end
+    uci_slots(cases, all);
+    env.finish();
+    expect_uci_found(all);
+  endtask
+
+  // ==========================================================================
+  // Latency
+  // ==========================================================================
+
+  // A UCI of A = 1,706 and E_UCI = 16,384 on an idle block must retire within 8,000 cycles of
+  // its dispatch. Dispatch and retirement are not seen at the ports, so the test measures from
+  // the earliest dispatch (soft bits covered and descriptor returned) to the AW handshake of the
+  // payload burst, which follows the hand-off.
+  task t_uci_latency();
+    uci_case_t       cases[$];
+    ksc_tb_cand      all[$];
+    longint unsigned cycles;
+    begin_test(400000);
+    cases.push_back(uci_case(1706, 16384));
+    uci_slots(cases, all);
+    env.finish();
+    expect_uci_found(all);
+    if (all[0].pay_seen && all[0].ready_cycle != NEVER) begin
+      cycles = all[0].pay_aw_cycle - all[0].ready_cycle;
+      ksc_tb_log::info($sformatf("UCI A = 1706, E_UCI = 16384: %0d cycles from ready to the payload AW", cycles));
+      ksc_tb_log::check(cycles <= 8000, $sformatf("UCI retired %0d cycles after its dispatch, above the specification's 8,000",
+                                                  cycles));
+    end else begin
+      ksc_tb_log::error("the UCI latency could not be measured");
+    end
+  endtask
+endclass
