@@ -23,6 +23,9 @@ covergroup ksc_tb_cg_record with function sample (int code, int al_log, int n_lo
     bins bad_descriptor = {13};
     bins stale_slot     = {14};
     bins unsupported    = {15};
+    bins uci_found      = {16};
+    bins uci_crc_fail   = {17};
+    bins pay_error      = {18};
   }
 
   cp_al: coverpoint al_log {
@@ -101,6 +104,9 @@ covergroup ksc_tb_cg_record with function sample (int code, int al_log, int n_lo
     bins stale_slot_abort     = {114};
     bins unsupported          = {120};
     bins unsupported_abort    = {122};
+    bins uci_found            = {128};
+    bins uci_crc_fail         = {136};
+    bins pay_error            = {144};
 
     // A decoded code under a deadline or an abort means that its record was handed off in the
     // cycles before the cancel reached it. The scoreboard accepts that race where it happens,
@@ -144,5 +150,11 @@ covergroup ksc_tb_cg_event with function sample (int kind);
     bins stream_overrun     = {12};
     bins stream_trunc       = {13};
     bins out_of_order_read  = {14};
+    bins uci_two_segments   = {15};
+    bins uci_filler         = {16};
+    bins payload_slot       = {17};
+    bins payload_error      = {18};
+    bins uci_cancel_after_0 = {19};
+    bins reset_mid_payload  = {20};
   }
 endgroup

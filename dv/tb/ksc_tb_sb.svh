@@ -591,6 +591,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     if (resp != 0) begin
       pay_errors++;
       err_expected[ERRB_REC_WRITE] = 1;
+      cg_event.sample(18);
     end
     entry.aw_cycle = aw_cycle;
     entry.b_cycle  = b_cycle;
@@ -1302,8 +1303,14 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     code     = expect_.pass ? CODE_UCI_FOUND : CODE_UCI_CRC_FAIL;
     slot_due = expect_.pass && a > 140;
     uci_records++;
-    if (uci.segments == 2) uci_segmented++;
-    if (uci.filler) uci_filler++;
+    if (uci.segments == 2) begin
+      uci_segmented++;
+      cg_event.sample(15);
+    end
+    if (uci.filler) begin
+      uci_filler++;
+      cg_event.sample(16);
+    end
     if (slot_due && cand.pay_seen && cand.pay_resp != 0) code = CODE_PAY_ERROR;
 
     // record fields
@@ -1383,6 +1390,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     end
     ksc_tb_log::check(slot_ok, $sformatf("payload slot in memory differs from the model's payload: %s", cand.describe()));
     uci_slots_checked++;
+    cg_event.sample(17);
   endfunction
 
   // ==========================================================================

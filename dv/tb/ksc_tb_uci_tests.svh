@@ -391,6 +391,7 @@ class ksc_tb_uci_tests extends ksc_tb_bounds;
         env.host.abort(1);
         env.wait_drained("UCI aborted after segment 0");
         expect_code(victim, CODE_ABORTED);
+        if (second_cycle != NEVER && victim.code == CODE_ABORTED) env.sb.cg_event.sample(19);
         ksc_tb_log::info($sformatf("abort %0d cycles after the commit, segment 1 taken", offset));
       end else begin
         env.wait_drained("UCI expired after segment 0");
@@ -398,6 +399,7 @@ class ksc_tb_uci_tests extends ksc_tb_bounds;
                           $sformatf("segment 1 was taken in cycle %0d, after the expiry in %0d", second_cycle,
                                     ctx.expiry(1)));
         expect_code(victim, CODE_DEADLINE);
+        if (second_cycle < ctx.expiry(1) && victim.code == CODE_DEADLINE) env.sb.cg_event.sample(19);
       end
 
       // the core and its payload buffer are free again
@@ -515,6 +517,7 @@ class ksc_tb_uci_tests extends ksc_tb_bounds;
         caught = 1;
     end
     ksc_tb_log::check(caught, "no payload burst was in flight");
+    if (caught) env.sb.cg_event.sample(20);
     ksc_tb_log::info("reset in the middle of a payload burst");
     env.reset(5, 1);
     env.mem.w_ready_pct = arg_int("W_READY", 70);
