@@ -19,9 +19,9 @@ class ksc_tb_uci_tests extends ksc_tb_bounds;
   task run(string name);
     case (name)
       "uci_accuracy", "uci_corners", "uci_checks", "uci_cancel", "uci_dr16", "uci_pay_err", "uci_reset", "uci_mix",
-          "uci_latency": begin
+          "uci_latency", "uci_sb_check": begin
         env.test = name;
-        env.uci  = 1;
+        env.uci  = (name != "uci_sb_check");
         ksc_tb_log::strict_reset = (name == "uci_reset");
         rng      = new(longint'(env.seed) * 7919 + 17);
         ksc_tb_log::info($sformatf("test %s, %0d cores, PBCH %0d, gate %0d", name, env.num_cores, env.pbch_en,
@@ -34,7 +34,8 @@ class ksc_tb_uci_tests extends ksc_tb_bounds;
         else if (name == "uci_pay_err") t_uci_pay_err();
         else if (name == "uci_reset") t_uci_reset();
         else if (name == "uci_mix") t_uci_mix();
-        else t_uci_latency();
+        else if (name == "uci_latency") t_uci_latency();
+        else t_uci_sb_check();
       end
       default: super.run(name);
     endcase
@@ -587,4 +588,116 @@ class ksc_tb_uci_tests extends ksc_tb_bounds;
       ksc_tb_log::error("the UCI latency could not be measured");
     end
   endtask
+
+  // ==========================================================================
+  // The scoreboard's UCI checks without the block
+  // ==========================================================================
+
+  // The block is reset and idle, and PAY_BASE is not written, so that the test depends on the
+  // testbench alone
+  // Writes that the block would make for a UCI are fed to a scoreboard of their own, once as
+  // the model gives them and then with one fault each. The correct writes must pass and every
+  // faulty set must raise at least one error, so that the checks of the UCI tests are known to
+  // act before the block decodes UCI. The errors of the faulty sets are expected and taken back.
+  task t_uci_sb_check();
+    int sizes[3][2] = '{'{1013, 2100}, '{100, 300}, '{1706, 3600}};
+    int faults = 10;
+    begin_test(100000);
+    foreach (sizes[s]) begin
+      for (int fault = 0; fault <= faults; fault++) begin
+        int errors_before = ksc_tb_log::errors;
+        int raised;
+        sb_case(sizes[s][0], sizes[s][1], fault);
+        raised = ksc_tb_log::errors - errors_before;
+        ksc_tb_log::errors = errors_before;
+        if (fault == 0) begin
+          ksc_tb_log::check(raised == 0, $sformatf("A = %0d: %0d errors on the correct writes", sizes[s][0], raised));
+        end else if (fault_applies(sizes[s][0], fault)) begin
+          ksc_tb_log::check(raised > 0, $sformatf("A = %0d: fault %0d raised no error", sizes[s][0], fault));
+          ksc_tb_log::info($sformatf("A = %0d: fault %0d raised %0d errors, taken back", sizes[s][0], fault, raised));
+        end
+      end
+    end
+  endtask
+
+  // Faults 1 to 3, 6 and 8 to 10 need a payload slot, and fault 5 an A of 256 or more
+  function bit fault_applies(int a, int fault);
+    if (fault == 5) return a >= 256;
+    return a > 140 || fault == 4 || fault == 7;
+  endfunction
+
+  // 0 none, 1 payload bit flipped, 2 record AWVALID before the payload's response, 3 no payload
+  // burst, 4 metric off by one, 5 A_HI cleared, 6 slot in memory not written, 7 UCI_CRC_FAIL in
+  // place of UCI_FOUND, 8 payload SLVERR with a UCI_FOUND record, 9 bit past A set in the last
+  // beat, 10 burst one beat long
+  function void sb_case(int a, int e_uci, int fault);
+    ksc_tb_sb       sb = new(env.sys, env.num_cores, env.pbch_en, env.gate_en);
+    ksc_tb_mem      mem = new(env.mem.vif, env.sys);
+    ksc_tb_ctx      ctx = env.new_ctx();
+    ksc_tb_cand     cand;
+    uci_outcome_t   expect_;
+    bit [127:0]     beats[$];
+    bit [127:0]     record[$];
+    bit [255:0]     bits = '0;
+    bit [39:0]      slot;
+    int             count = (a + 127) / 128;
+    bit             pay_error = (fault == 8);
+
+    sb.mem      = mem;
+    sb.res_base = 40'h34_5678_0000;
+    sb.res_log  = 4;
+    sb.pay_base = env.pay_base;
+    slot        = sb.pay_base;
+    env.alloc(ctx);
+    ctx.commit_cycle = 1;
+    ctx.hw_index     = 0;
+    ctx.id           = 0;
+    cand = env.make_uci(ctx, 0, 3, a, e_uci);
+    env.place_uci(ctx, cand, rng, uci_es_n0(6.0, a, e_uci));
+    for (int r = 0; r < ctx.rows(0); r++) ctx.row_cycle[0][r] = 10;
+    ctx.fill_rows[0] = ctx.rows(0);
+    ctx.complete[0]  = 1;
+    sb.ctxs.push_back(ctx);
+    cand.ring_idx = 0;
+    cand.bits     = cand.desc.pack();
+    sb.add_cand(cand);
+    cand.fetched     = 1;
+    cand.fetch_cycle = 100;
+    cand.fetch_resp  = 0;
+    expect_ = cand.uci.decode(sb.scl, cand.uci.llr, 1);
+    ksc_tb_log::check(expect_.pass, $sformatf("the model fails the high-SNR UCI %s", cand.uci.describe()));
+
+    // payload burst
+    if (a > 140 && fault != 3) begin
+      int beat_count = (fault == 10) ? count - 1 : count;
+      for (int b = 0; b < beat_count; b++) begin
+        bit [127:0] beat = '0;
+        for (int i = 0; i < 128; i++) if (128 * b + i < a) beat[i] = expect_.payload[128*b+i];
+        if (fault == 1 && b == 0) beat[5] = !beat[5];
+        if (fault == 9 && b == count - 1) beat[127] = 1;
+        beats.push_back(beat);
+        if (fault != 6 && !pay_error) mem.write_beat(slot + 40'(16 * b), beat);
+      end
+      sb.on_write(200, 201, 210, slot, beat_count - 1, beats, pay_error ? 2'b10 : 2'b00);
+    end
+
+    // record
+    bits[31:0]    = cand.desc.cand_id;
+    bits[47:32]   = 16'd0;
+    bits[52:48]   = 5'((fault == 7) ? CODE_UCI_CRC_FAIL : CODE_UCI_FOUND);
+    bits[55:53]   = 3'd0;
+    bits[63]      = 1'b1;
+    bits[79:64]   = 16'd0;
+    bits[87:80]   = 8'(ctx.slot);
+    bits[95:88]   = 8'(a);
+    bits[126:124] = (fault == 5) ? 3'd0 : 3'(a >> 8);
+    bits[111:96]  = 16'(expect_.metric + ((fault == 4) ? 1 : 0));
+    if (fault != 7) begin
+      for (int i = 0; i < 128 && i < a; i++) bits[128+i] = expect_.payload[i];
+      for (int i = 128; i < 140 && i < a; i++) bits[112+i-128] = expect_.payload[i];
+    end
+    record.push_back(bits[127:0]);
+    record.push_back(bits[255:128]);
+    sb.on_write((fault == 2) ? 205 : 220, 221, 230, sb.res_base, 1, record, 2'b00);
+  endfunction
 endclass
