@@ -1699,7 +1699,7 @@ bit i in record bit 128 + i, as listed below. PAYLOAD bits 32 and up and PAYLOAD
 
 A UCI descriptor (TYPE 2) decodes E_UCI LLRs of a carrier region into a payload of A = 12 to 1,706
 bits, coded as in 3GPP TS 38.212 section 6.3.1 with n_max = 10, I_IL = 0 and I_BIL = 1. A payload
-of more than 360 bits can be split into two segments, each with its own CRC and its own decode, and
+of 360 bits or more can be split into two segments, each with its own CRC and its own decode, and
 the block joins them into one record. The record holds the first 140 payload bits. A longer
 payload is also written into a payload slot in memory before its record. Code construction, the
 parity-check bits and the decode of a segment are specified in the Decoder Algorithm.
@@ -1741,8 +1741,9 @@ belongs to no segment and is ignored.
 
 The descriptor checks of section 7.3 retire a UCI as BAD_DESCRIPTOR when A lies outside 12 to
 1,706, when E_r exceeds 8,192, when K + n_PC exceeds E_r or when 16 x ROW + E_UCI exceeds the
-region's 108 x REGION.SIZE LLRs. The rule K + n_PC <= E_r is stricter than the standard's, because
-a code with fewer unfrozen positions than K + n_PC after puncturing or shortening cannot be built.
+region's 108 x REGION.SIZE LLRs. The standard does not state the rule K + n_PC <= E_r. It is
+needed because a code with fewer unfrozen positions than K + n_PC after puncturing or shortening
+cannot be built.
 For A = 12 to 19 it rejects E_UCI = A + 8 and accepts E_UCI = A + 9.
 
 15.2 Soft bits and readiness
@@ -1764,7 +1765,7 @@ Its C segments are decoded one after the other on one core, segment 0 first, and
 runs on that core between them. The reliability gate and early termination do not act on a UCI
 decode, whatever SLOT_CTRL holds. A UCI retires exactly once, with one record, in the hand-off of
 section 8.5, which follows the result of its last segment. Records of different groups still appear
-in completion order. CNT_DECODE counts each segment that a core takes.
+in completion order.
 
 15.4 Record
 -----------
@@ -1785,7 +1786,7 @@ A UCI record has the fields of section 9.1 with the values below.
      - UCI_A, bits 7:0 in A and bits 10:8 in A_HI, for every code except BUS_ERROR
    * - METRIC
      - For UCI_FOUND, UCI_CRC_FAIL and PAY_ERROR the larger of the segments' absolute path metrics,
-       each the metric of the segment's survivor (Decoder Algorithm). Else 0
+       each the metric of the segment's survivor (Decoder Algorithm, section 11.6). Else 0
    * - PAYLOAD and PAYLOAD_HI
      - For UCI_FOUND and PAY_ERROR the payload bits a_0 .. a_139, a_i in record bit 128 + i for
        i < 128 and in bit 112 + (i - 128) above. Bits past A are 0. Else 0
