@@ -1743,8 +1743,7 @@ The descriptor checks of section 7.3 retire a UCI as BAD_DESCRIPTOR when A lies 
 1,706, when E_r exceeds 8,192, when K + n_PC exceeds E_r or when 16 x ROW + E_UCI exceeds the
 region's 108 x REGION.SIZE LLRs. The standard does not state the rule K + n_PC <= E_r. It is
 needed because a code with fewer unfrozen positions than K + n_PC after puncturing or shortening
-cannot be built.
-For A = 12 to 19 it rejects E_UCI = A + 8 and accepts E_UCI = A + 9.
+cannot be built. For A = 12 to 19 the rule rejects E_UCI = A + 8 and accepts E_UCI = A + 9.
 
 15.2 Soft bits and readiness
 ----------------------------
