@@ -351,7 +351,8 @@ class ksc_tb_uci_tests extends ksc_tb_bounds;
   // CNT_DECODE counts each segment that a core takes, so a count of two for a lone UCI shows
   // that its segment 0 has finished. Round 0 aborts the carrier then, and round 1 sets the
   // deadline to the cycle that round 0 measured plus a margin and checks that segment 1 had
-  // started before the expiry. A later UCI with A > 140 must then decode normally.
+  // started before the expiry. Segment 1 (K = 864, N = 1,024) decodes for far longer than the
+  // 800-cycle margin. A later UCI with A > 140 must then decode normally.
   task t_uci_cancel();
     int              offset = -1;
     bit [31:0]       value;
@@ -365,7 +366,7 @@ class ksc_tb_uci_tests extends ksc_tb_bounds;
       longint unsigned second_cycle = NEVER;
       longint unsigned limit;
       for (int c = 0; c < 8; c++) ctx.deadline[c] = 100000;
-      if (round == 1) ctx.deadline[1] = offset + 300;
+      if (round == 1) ctx.deadline[1] = offset + 800;
       env.alloc(ctx);
       victim = env.make_uci(ctx, 1, 0, 1706, 3412);
       env.place_uci(ctx, victim, rng, uci_es_n0(6.0, 1706, 3412));
@@ -444,8 +445,12 @@ class ksc_tb_uci_tests extends ksc_tb_bounds;
       env.place_uci(ctx, u, rng, uci_es_n0(6.0, 1706, 3412));
       env.wait_free_ctx();
       env.commit(ctx);
+
+      // W's descriptor returns before U's, so W is the older entry
       env.post(x);
       env.post(w);
+      env.publish_all();
+      while (!w.fetched) @(posedge env.sys.clk);
       env.post(u);
       env.publish_all();
       env.stream(ctx, 0);
