@@ -120,7 +120,7 @@ class ksc_tb_tests;
     // read-only and unmapped
     env.apb.write(A_ID, 32'h0);
     check_reset(A_ID, ID_VALUE, "ID after a write");
-    env.apb.read(12'h05C, value, 1);
+    env.apb.read(12'h064, value, 1);
     env.apb.read(12'h002, value, 1);
     env.apb.write(A_CARRIER_CAP + 12'd1, 32'd2, 1);
     check_reset(A_CARRIER_CAP, 8, "CARRIER_CAP after an unaligned write");
