@@ -21,15 +21,20 @@ interface ksc_sched_core_if #(
   // dispatched groups, oldest first per core
   logic         [NUM_CORES-1:0]                           head_valid;
   entry_vec_t   [NUM_CORES-1:0]                           head_members;
+  // Segment 0 of a two-segment UCI, whose result gives no record
+  logic         [NUM_CORES-1:0]                           head_partial;
   logic         [NUM_CORES-1:0]                           pop;
 
   modport top(
       output start, drop, busy, res_valid, res_status, res_rnti, res_payload,
       input res_ready
   );
-  modport dispatch(input start, drop, busy, res_valid, pop, output head_valid, head_members);
+  modport dispatch(
+      input start, drop, busy, res_valid, pop,
+      output head_valid, head_members, head_partial
+  );
   modport retire(
-      input res_valid, res_status, res_rnti, res_payload, head_valid, head_members,
+      input res_valid, res_status, res_rnti, res_payload, head_valid, head_members, head_partial,
       output res_ready, pop
   );
 endinterface

@@ -15,13 +15,15 @@ interface ksc_sched_disp_if;
   entry_vec_t grp_members;
   entry_vec_t cancel;
   entry_vec_t drop;
+  logic       seg1_load;
+  entry_idx_t seg1_group;
 
   modport store(
       output pick_valid, grp_valid, grp_leader, grp_cand, grp_members, cancel,
-      input take, drop
+      input take, drop, seg1_load, seg1_group
   );
   modport dispatch(
       input pick_valid, grp_valid, grp_leader, grp_cand, grp_members, cancel,
-      output take, drop
+      output take, drop, seg1_load, seg1_group
   );
 endinterface

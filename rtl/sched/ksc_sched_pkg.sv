@@ -61,6 +61,11 @@ package ksc_sched_pkg;
     logic [NUM_RNTI-1:0]   rnti_mask;
     logic [CELL_ID_W-1:0]  cell_id;
     logic [LMAX_W-1:0]     lmax;
+    logic                  uci;
+    logic                  two_segments;
+    logic [UCI_A_W-1:0]    uci_a;
+    logic [UCI_ROW_W-1:0]  uci_row;
+    logic [UCI_E_W-1:0]    uci_e;
   } cand_t;
 
   // Candidate fields that reach the record
@@ -70,7 +75,7 @@ package ksc_sched_pkg;
     logic [SLOT_W-1:0]     slot;
     logic [CARRIER_W-1:0]  carrier;
     logic [CTX_W-1:0]      ctx;
-    logic [A_W-1:0]        a;
+    logic [UCI_A_W-1:0]    a;
   } rec_base_t;
 
   // Dedup key of a candidate
@@ -78,6 +83,7 @@ package ksc_sched_pkg;
     logic [CTX_W-1:0]     ctx;
     logic [CARRIER_W-1:0] carrier;
     logic                 pbch;
+    logic                 uci;
     logic [CCE_W-1:0]     cce;
     logic [AL_LOG_W-1:0]  al_log;
     logic [A_W-1:0]       a;
@@ -90,12 +96,39 @@ package ksc_sched_pkg;
     k.ctx     = c.ctx;
     k.carrier = c.carrier;
     k.pbch    = c.pbch;
+    k.uci     = c.uci;
     k.cce     = c.cce;
     k.al_log  = c.al_log;
     k.a       = c.a;
     return k;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
+
+  // ==========================================================================
+  // UCI segmentation
+  // ==========================================================================
+
+  localparam int UCI_SEG_A_LIMIT = 1013;
+  localparam int UCI_SEG_A_MIN = 360;
+  localparam int UCI_SEG_E_MIN = 1088;
+  localparam int UCI_L_SHORT = 9;
+  localparam int UCI_L_LONG = 11;
+
+  // Two segments (38.212 section 6.3.1.2.1)
+  function automatic logic uci_split(input logic [UCI_A_W-1:0] a, input logic [UCI_E_W-1:0] e);
+    return (a >= UCI_A_W'(UCI_SEG_A_LIMIT)) ||
+        ((a >= UCI_A_W'(UCI_SEG_A_MIN)) && (e >= UCI_E_W'(UCI_SEG_E_MIN)));
+  endfunction
+
+  // Payload bits per segment, ceil(A / C)
+  function automatic logic [UCI_A_W-1:0] uci_seg_a(input logic [UCI_A_W-1:0] a, input logic two);
+    return two ? (a >> 1) + UCI_A_W'(a[0]) : a;
+  endfunction
+
+  // LLRs per segment, floor(E_UCI / C)
+  function automatic logic [UCI_E_W-1:0] uci_seg_e(input logic [UCI_E_W-1:0] e, input logic two);
+    return two ? (e >> 1) : e;
+  endfunction
 
   // ==========================================================================
   // Region coverage

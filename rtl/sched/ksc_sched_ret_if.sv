@@ -20,6 +20,16 @@ interface ksc_sched_ret_if;
   logic                       sel_pbch;
   logic                       sel_hit;
   logic                       sel_abort;
+  logic                       sel_uci;
+  logic                       sel_two;
+  logic                       sel_seg0_done;
+  logic       [   CORE_W-1:0] sel_pay_core;
+
+  // Segment 0 result of a two-segment UCI taken from its core
+  logic                       absorb;
+  entry_idx_t                 absorb_idx;
+  logic                       absorb_done;
+  logic       [   CORE_W-1:0] absorb_core;
 
   // Read by the MIB unit only, which a build without the PBCH path leaves out
   // verilator lint_off UNUSEDSIGNAL
@@ -28,13 +38,13 @@ interface ksc_sched_ret_if;
   // verilator lint_on UNUSEDSIGNAL
 
   modport store(
-      input advance, members,
+      input advance, members, absorb, absorb_idx, absorb_done, absorb_core,
       output sel_valid, sel_idx, sel_base, sel_mask, sel_code, sel_cancel, sel_decoded, sel_pbch,
-      sel_hit, sel_abort, sel_cell_id, sel_lmax
+      sel_hit, sel_abort, sel_cell_id, sel_lmax, sel_uci, sel_two, sel_seg0_done, sel_pay_core
   );
   modport retire(
-      output advance, members,
+      output advance, members, absorb, absorb_idx, absorb_done, absorb_core,
       input sel_valid, sel_idx, sel_base, sel_mask, sel_code, sel_cancel, sel_decoded, sel_pbch,
-      sel_hit, sel_abort, sel_cell_id, sel_lmax
+      sel_hit, sel_abort, sel_cell_id, sel_lmax, sel_uci, sel_two, sel_seg0_done, sel_pay_core
   );
 endinterface

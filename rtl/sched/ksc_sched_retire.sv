@@ -52,16 +52,27 @@ module ksc_sched_retire
   entry_vec_t                  fire_vec;
   logic                        last_fire;
 
-  // Core 0 first on a tie
+  logic        [NUM_CORES-1:0] offer_full;
+  logic        [NUM_CORES-1:0] offer_partial;
+  logic                        absorb;
+  logic        [   CORE_W-1:0] absorb_core;
+
+  // Core 0 first on a tie. A partial result is taken at once, without the record pipeline,
+  // and goes ahead of a full one.
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
-      offer[c] = core.res_valid[c] && !res_ready_q[c] && core.head_valid[c];
+      offer[c]         = core.res_valid[c] && !res_ready_q[c] && core.head_valid[c];
+      offer_partial[c] = offer[c] && core.head_partial[c];
+      offer_full[c]    = offer[c] && !core.head_partial[c];
     end
     accept_core = '0;
+    absorb_core = '0;
     for (int c = NUM_CORES - 1; c >= 0; c--) begin
-      if (offer[c]) accept_core = CORE_W'(c);
+      if (offer_full[c]) accept_core = CORE_W'(c);
+      if (offer_partial[c]) absorb_core = CORE_W'(c);
     end
-    accept = !act_q && (offer != '0);
+    absorb = offer_partial != '0;
+    accept = !act_q && !absorb && (offer_full != '0);
   end
 
   // A hand-off clears its member from rem_q one cycle later, through rem_now, to keep the
@@ -78,6 +89,7 @@ module ksc_sched_retire
       res_ready_q <= '0;
     end else begin
       res_ready_q <= '0;
+      if (absorb) res_ready_q[absorb_core] <= 1'b1;
       if (accept) begin
         act_q      <= 1'b1;
         act_core_q <= accept_core;
@@ -87,6 +99,43 @@ module ksc_sched_retire
       end
     end
   end
+
+  // ==========================================================================
+  // Segment 0 of a two-segment UCI
+  // ==========================================================================
+
+  // Held per core until segment 1's result, which is the next one from that core
+  logic        [NUM_CORES-1:0] held_found_q;
+  metric_abs_t [NUM_CORES-1:0] held_metric_q;
+  logic                        absorb_q;
+  entry_idx_t                  absorb_idx_q;
+  logic                        absorb_done_q;
+  logic        [   CORE_W-1:0] absorb_core_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_found_q  <= '0;
+      held_metric_q <= '0;
+      absorb_q      <= 1'b0;
+      absorb_idx_q  <= '0;
+      absorb_done_q <= 1'b0;
+      absorb_core_q <= '0;
+    end else begin
+      absorb_q <= absorb;
+      if (absorb) begin
+        held_found_q[absorb_core]  <= core.res_rnti[absorb_core][0].found;
+        held_metric_q[absorb_core] <= core.res_rnti[absorb_core][0].metric;
+        absorb_idx_q               <= onehot_index(core.head_members[absorb_core]);
+        absorb_done_q              <= core.res_status[absorb_core] == DEC_DONE;
+        absorb_core_q              <= absorb_core;
+      end
+    end
+  end
+
+  assign ret.absorb      = absorb_q;
+  assign ret.absorb_idx  = absorb_idx_q;
+  assign ret.absorb_done = absorb_done_q;
+  assign ret.absorb_core = absorb_core_q;
 
   always_ff @(posedge clk) begin
     if (accept) begin
@@ -142,6 +191,10 @@ module ksc_sched_retire
   logic                      p1_cancel_q;
   logic                      p1_decoded_q;
   logic                      p1_pbch_q;
+  logic                      p1_uci_q;
+  logic                      p1_two_q;
+  logic                      p1_seg0_done_q;
+  logic       [  CORE_W-1:0] p1_pay_core_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -177,6 +230,10 @@ module ksc_sched_retire
       p1_code_q       <= ret.sel_code;
       p1_late_q       <= ret.sel_hit;
       p1_late_abort_q <= ret.sel_abort;
+      p1_uci_q        <= ret.sel_uci;
+      p1_two_q        <= ret.sel_two;
+      p1_seg0_done_q  <= ret.sel_seg0_done;
+      p1_pay_core_q   <= ret.sel_pay_core;
     end else begin
       p1_late_q   <= 1'b0;
       p1_cancel_q <= p1_cancel || p1_hit;
@@ -200,6 +257,27 @@ module ksc_sched_retire
     end
   end
 
+  // UCI outcome of the joined segments
+  logic                    uci_found;
+  logic [METRIC_ABS_W-1:0] uci_metric;
+  logic [             1:0] uci_streams;
+  logic [      CORE_W-1:0] uci_core;
+
+  always_comb begin
+    uci_found  = res[0].found;
+    uci_metric = res[0].metric;
+    if (p1_two_q) begin
+      uci_found = uci_found && held_found_q[act_core_q];
+      if (held_metric_q[act_core_q] > uci_metric) uci_metric = held_metric_q[act_core_q];
+    end
+    uci_streams = 2'(p1_seg0_done_q);
+    uci_core    = p1_pay_core_q;
+    if (p1_decoded_q) begin
+      uci_streams = uci_streams + 2'(status_q == DEC_DONE);
+      uci_core    = act_core_q;
+    end
+  end
+
   logic                          p2_valid_q;
   entry_idx_t                    p2_idx_q;
   rec_base_t                     p2_cand_q;
@@ -211,6 +289,10 @@ module ksc_sched_retire
   logic       [METRIC_ABS_W-1:0] p2_metric_q;
   logic       [      PATH_W-1:0] p2_path_q;
   logic                          p2_pbch_q;
+  logic                          p2_uci_q;
+  logic                          p2_two_q;
+  logic       [             1:0] p2_streams_q;
+  logic       [      CORE_W-1:0] p2_pay_core_q;
 
   // P2 stage
   assign p2_hit = cancel_hit(
@@ -238,10 +320,14 @@ module ksc_sched_retire
       p2_pbch_q <= p1_pbch_q;
       p2_cancel_q <= p1_cancel || p1_hit;
       p2_code_q <= p1_hit ? cancel_code(cancel.abort_evt[p1_cand_q.carrier], 1'b1, 1'b1) : p1_code;
-      p2_found_q <= eligible != '0;
+      p2_found_q <= p1_uci_q ? uci_found : (eligible != '0);
       p2_rnti_q <= choice_idx;
-      p2_metric_q <= res[choice_idx].metric;
+      p2_metric_q <= p1_uci_q ? uci_metric : res[choice_idx].metric;
       p2_path_q <= res[choice_idx].path;
+      p2_uci_q <= p1_uci_q;
+      p2_two_q <= p1_two_q;
+      p2_streams_q <= uci_streams;
+      p2_pay_core_q <= uci_core;
     end else if (p2_hit) begin
       p2_cancel_q <= 1'b1;
       p2_code_q   <= cancel_code(cancel.abort_evt[p2_cand_q.carrier], 1'b1, 1'b1);
@@ -302,6 +388,7 @@ module ksc_sched_retire
   logic    [A_MAX-1:0] a_mask;
   logic                p2_payload;
   logic                p2_mib;
+  logic                p2_uci_code;
 
   // A cancel in the load cycle applies to the loaded record. PBCH has no early-stop or gate code.
   always_comb begin
@@ -311,6 +398,8 @@ module ksc_sched_retire
       p2_result = cancel_code(cancel.abort_evt[p2_cand_q.carrier], 1'b1, 1'b1);
     end else if (p2_pbch_q) begin
       p2_result = p2_found_q ? RES_MIB_FOUND : RES_MIB_CRC_FAIL;
+    end else if (p2_uci_q) begin
+      p2_result = p2_found_q ? RES_UCI_FOUND : RES_UCI_CRC_FAIL;
     end else begin
       unique case (status_q)
         DEC_EARLY: p2_result = RES_CRC_EARLY_STOP;
@@ -318,10 +407,11 @@ module ksc_sched_retire
         default:   p2_result = p2_found_q ? RES_DCI_FOUND : RES_NO_DCI;
       endcase
     end
-    p2_payload = p2_result == RES_DCI_FOUND;
-    p2_mib     = p2_result == RES_MIB_FOUND;
+    p2_payload  = p2_result == RES_DCI_FOUND;
+    p2_mib      = p2_result == RES_MIB_FOUND;
+    p2_uci_code = (p2_result == RES_UCI_FOUND) || (p2_result == RES_UCI_CRC_FAIL);
     for (int i = 0; i < A_MAX; i++) begin
-      a_mask[i] = A_W'(i) < p2_cand_q.a;
+      a_mask[i] = UCI_A_W'(i) < p2_cand_q.a;
     end
   end
 
@@ -347,25 +437,26 @@ module ksc_sched_retire
       out_q.ring_idx <= p2_cand_q.ring_idx;
       out_q.carrier  <= p2_cand_q.carrier;
       out_q.slot     <= p2_cand_q.slot;
-      out_q.a        <= UCI_A_W'(p2_cand_q.a);
+      out_q.a        <= p2_cand_q.a;
       out_q.code     <= p2_result;
       out_q.rnti_idx <= p2_payload ? p2_rnti_q : '0;
-      out_q.metric   <= (p2_payload || p2_mib) ? p2_metric_q : '0;
+      out_q.metric   <= (p2_payload || p2_mib || p2_uci_code) ? p2_metric_q : '0;
       if (p2_payload) out_q.payload <= core.res_payload[act_core_q][p2_path_q] & a_mask;
       else if (p2_mib) out_q.payload <= A_MAX'(mib_now);
       else out_q.payload <= '0;
-      out_q.uci          <= 1'b0;
-      out_q.two_segments <= 1'b0;
-      out_q.pay_core     <= '0;
-      out_q.pay_streams  <= '0;
-      out_q.pay_write    <= 1'b0;
+      out_q.uci          <= p2_uci_q;
+      out_q.two_segments <= p2_uci_q && p2_two_q;
+      out_q.pay_core     <= p2_uci_q ? p2_pay_core_q : '0;
+      out_q.pay_streams  <= p2_uci_q ? p2_streams_q : '0;
+      out_q.pay_write    <= (p2_result == RES_UCI_FOUND) && (p2_cand_q.a > UCI_A_W'(A_MAX));
     end else if (out_decoded_q && (cancel.abort_evt[out_q.carrier] ||
                                    cancel.expire_evt[out_ctx_q][out_q.carrier])) begin
-      out_decoded_q  <= 1'b0;
-      out_q.code     <= cancel_code(cancel.abort_evt[out_q.carrier], 1'b1, 1'b1);
-      out_q.rnti_idx <= '0;
-      out_q.metric   <= '0;
-      out_q.payload  <= '0;
+      out_decoded_q   <= 1'b0;
+      out_q.code      <= cancel_code(cancel.abort_evt[out_q.carrier], 1'b1, 1'b1);
+      out_q.rnti_idx  <= '0;
+      out_q.metric    <= '0;
+      out_q.payload   <= '0;
+      out_q.pay_write <= 1'b0;
     end
   end
 
@@ -425,6 +516,6 @@ module ksc_sched_retire
   assign event_out.errcode = errcode_q;
 
   assign stat.retire_busy = act_q || p1_valid_q || p2_valid_q || out_valid_q ||
-      (core.res_valid != '0) || (res_ready_q != '0);
+      (core.res_valid != '0) || (res_ready_q != '0) || absorb_q;
 
 endmodule

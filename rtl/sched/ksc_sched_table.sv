@@ -34,6 +34,14 @@ module ksc_sched_table
   entry_vec_t                                        covered_q;
   entry_vec_t                                        trunc_q;
 
+  // UCI segments in flight
+  entry_vec_t                                        seg0_out_q;
+  entry_vec_t                                        seg1_wait_q;
+  entry_vec_t                                        seg1_out_q;
+  entry_vec_t                                        seg0_done_q;
+  logic         [TABLE_DEPTH-1:0][       CORE_W-1:0] pay_core_q;
+  entry_vec_t                                        uci_idle;
+
   entry_vec_t                                        is_free;
   entry_vec_t                                        is_wait;
   entry_vec_t                                        is_disp;
@@ -100,13 +108,15 @@ module ksc_sched_table
   entry_vec_t                     key_match;
   logic                           fwd_match;
 
-  // The candidate one stage ahead is not in the table yet, so its group is forwarded. PBCH
-  // candidates never join.
+  // The candidate one stage ahead is not in the table yet, so its group is forwarded. PBCH and
+  // UCI candidates never join, and the key keeps others out of their groups.
   always_comb begin
     for (int e = 0; e < TABLE_DEPTH; e++) begin
-      key_match[e] = open_vec[e] && !ins.cand.pbch && (cand_key(cand_q[e]) == cand_key(ins.cand));
+      key_match[e] = open_vec[e] && !ins.cand.pbch && !ins.cand.uci &&
+          (cand_key(cand_q[e]) == cand_key(ins.cand));
     end
-    fwd_match = i_valid_q && i_wait && !ins.cand.pbch && (cand_key(i_cand_q) == cand_key(ins.cand));
+    fwd_match = i_valid_q && i_wait && !ins.cand.pbch && !ins.cand.uci &&
+        (cand_key(i_cand_q) == cand_key(ins.cand));
   end
 
   // Insert stage valid
@@ -280,14 +290,18 @@ module ksc_sched_table
   // AND-OR pick, rpick_q one-hot or zero
   always_comb begin
     logic [$bits(result_e)-1:0] code;
-    code            = '0;
-    ret.sel_base    = '0;
-    ret.sel_mask    = '0;
-    ret.sel_cancel  = 1'b0;
-    ret.sel_decoded = 1'b0;
-    ret.sel_pbch    = 1'b0;
-    ret.sel_cell_id = '0;
-    ret.sel_lmax    = '0;
+    code              = '0;
+    ret.sel_base      = '0;
+    ret.sel_mask      = '0;
+    ret.sel_cancel    = 1'b0;
+    ret.sel_decoded   = 1'b0;
+    ret.sel_pbch      = 1'b0;
+    ret.sel_cell_id   = '0;
+    ret.sel_lmax      = '0;
+    ret.sel_uci       = 1'b0;
+    ret.sel_two       = 1'b0;
+    ret.sel_seg0_done = 1'b0;
+    ret.sel_pay_core  = '0;
     for (int e = 0; e < TABLE_DEPTH; e++) begin
       rec_base_t base;
       base = '{
@@ -296,8 +310,12 @@ module ksc_sched_table
           slot: cand_q[e].slot,
           carrier: cand_q[e].carrier,
           ctx: cand_q[e].ctx,
-          a: cand_q[e].a
+          a: cand_q[e].uci ? cand_q[e].uci_a : UCI_A_W'(cand_q[e].a)
       };
+      ret.sel_uci = ret.sel_uci || (rpick_q[e] && cand_q[e].uci);
+      ret.sel_two = ret.sel_two || (rpick_q[e] && cand_q[e].two_segments);
+      ret.sel_seg0_done = ret.sel_seg0_done || (rpick_q[e] && seg0_done_q[e]);
+      ret.sel_pay_core = ret.sel_pay_core | (rpick_q[e] ? pay_core_q[e] : '0);
       ret.sel_base = ret.sel_base | (rpick_q[e] ? base : '0);
       ret.sel_mask = ret.sel_mask | (rpick_q[e] ? cand_q[e].rnti_mask : '0);
       code = code | (rpick_q[e] ? code_q[e] : '0);
@@ -345,12 +363,54 @@ module ksc_sched_table
   );
 
   // ==========================================================================
-  // Entry state
+  // UCI segments
   // ==========================================================================
 
+  entry_vec_t seg1_loaded;
+  entry_vec_t absorbed;
   entry_vec_t freed;
 
   assign freed = free.valid ? (entry_vec_t'(1) << free.idx) : '0;
+  assign seg1_loaded = disp.seg1_load ? (entry_vec_t'(1) << disp.seg1_group) : '0;
+  assign absorbed    = ret.absorb ? (entry_vec_t'(1) << ret.absorb_idx) : '0;
+
+  // A drop takes segment 1 once it is loaded, because segment 0 started before that
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seg0_out_q  <= '0;
+      seg1_wait_q <= '0;
+      seg1_out_q  <= '0;
+      seg0_done_q <= '0;
+      pay_core_q  <= '0;
+    end else begin
+      for (int e = 0; e < TABLE_DEPTH; e++) begin
+        if ((i_alloc && alloc_vec_q[e]) || freed[e]) begin
+          seg0_out_q[e]  <= 1'b0;
+          seg1_wait_q[e] <= 1'b0;
+          seg1_out_q[e]  <= 1'b0;
+          seg0_done_q[e] <= 1'b0;
+        end else if (commit_members[e] && cand_q[e].uci) begin
+          seg0_out_q[e]  <= 1'b1;
+          seg1_wait_q[e] <= cand_q[e].two_segments;
+        end else begin
+          if (absorbed[e] || (disp.drop[e] && !seg1_out_q[e])) seg0_out_q[e] <= 1'b0;
+          if (seg1_loaded[e] || cancel_q[e]) seg1_wait_q[e] <= 1'b0;
+          if (seg1_loaded[e]) seg1_out_q[e] <= 1'b1;
+          else if (disp.drop[e]) seg1_out_q[e] <= 1'b0;
+          if (absorbed[e]) begin
+            seg0_done_q[e] <= ret.absorb_done;
+            pay_core_q[e]  <= ret.absorb_core;
+          end
+        end
+      end
+    end
+  end
+
+  assign uci_idle = ~seg0_out_q & ~seg1_wait_q & ~seg1_out_q;
+
+  // ==========================================================================
+  // Entry state
+  // ==========================================================================
 
   // Control state
   always_ff @(posedge clk) begin
@@ -396,8 +456,16 @@ module ksc_sched_table
             end
             ENT_DISP: begin
               if (hit) cancel_q[e] <= 1'b1;
-              // Dropped group to DONE
-              if (disp.drop[e]) begin
+              // Dropped group to DONE. A UCI goes there once no segment is left in flight
+              // or to dispatch, which only a cancel brings about without a final result.
+              if (cand_q[e].uci) begin
+                if (uci_idle[e]) begin
+                  state_q[e]   <= ENT_DONE;
+                  decoded_q[e] <= 1'b0;
+                end else if (rpick_now[e]) begin
+                  state_q[e] <= ENT_RET;
+                end
+              end else if (disp.drop[e]) begin
                 state_q[e]   <= ENT_DONE;
                 decoded_q[e] <= 1'b0;
               end else if (rpick_now[e]) begin
