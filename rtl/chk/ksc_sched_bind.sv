@@ -62,6 +62,16 @@ bind ksc_sched ksc_sched_chk #(
     .head_valid(core.head_valid),
     .cancel_unexplained(u_retire.p2_valid_q && u_retire.p2_decoded_q && !u_retire.p2_cancel_q &&
                         (u_retire.status_q == ksc_pkg::DEC_CANCELLED)),
+    .job_core(job.core),
+    .job_uci(job.uci),
+    .job_seg(job.uci_seg),
+    .seg0_out(u_table.seg0_out_q),
+    .seg1_wait(u_table.seg1_wait_q),
+    .seg1_out(u_table.seg1_out_q),
+    .seg1_load(disp.seg1_load),
+    .seg1_group(disp.seg1_group),
+    .absorb(ret.absorb),
+    .absorb_idx(ret.absorb_idx),
     .mib_in(ret.advance && ret.sel_valid && ret.sel_decoded && ret.sel_pbch &&
             core.res_rnti[u_retire.act_core_q][0].found),
     .mib_out(u_retire.mib_out_valid),

@@ -79,6 +79,18 @@ module ksc_sched_chk
     input logic       [NUM_CORES-1:0] head_valid,
     input logic                       cancel_unexplained,
 
+    // UCI segments
+    input logic       [CORE_W-1:0] job_core,
+    input logic                    job_uci,
+    input logic                    job_seg,
+    input entry_vec_t              seg0_out,
+    input entry_vec_t              seg1_wait,
+    input entry_vec_t              seg1_out,
+    input logic                    seg1_load,
+    input entry_idx_t              seg1_group,
+    input logic                    absorb,
+    input entry_idx_t              absorb_idx,
+
     // MIB unit of the retire stage
     input logic mib_in,
     input logic mib_out,
@@ -162,6 +174,20 @@ module ksc_sched_chk
     a_pbch_alone :
     assert property (@(posedge clk) !rst_n || (state[e] != ENT_WAIT) || leader[e] ||
                      (!cand[e].pbch && !cand[gid[e]].pbch));
+
+    // Nor are UCI candidates, and their segment flags belong to dispatched UCI entries
+    a_uci_alone :
+    assert property (@(posedge clk) !rst_n || (state[e] != ENT_WAIT) || leader[e] ||
+                     (!cand[e].uci && !cand[gid[e]].uci));
+
+    a_uci_segments_dispatched :
+    assert property (@(posedge clk) !rst_n ||
+                     (!seg0_out[e] && !seg1_wait[e] && !seg1_out[e]) ||
+                     (cand[e].uci && (state[e] != ENT_FREE) && (state[e] != ENT_WAIT)));
+
+    a_uci_one_segment :
+    assert property (@(posedge clk) !rst_n || cand[e].two_segments ||
+                     (!seg1_wait[e] && !seg1_out[e]));
   end
 
   // ==========================================================================
@@ -299,10 +325,12 @@ module ksc_sched_chk
 
   logic rec_mib_code;
   logic rec_dci_code;
+  logic rec_uci_code;
 
   assign rec_mib_code = (rec.code == RES_MIB_FOUND) || (rec.code == RES_MIB_CRC_FAIL);
   assign rec_dci_code = (rec.code == RES_DCI_FOUND) || (rec.code == RES_NO_DCI) ||
       (rec.code == RES_CRC_EARLY_STOP) || (rec.code == RES_GATE_REJECT);
+  assign rec_uci_code = (rec.code == RES_UCI_FOUND) || (rec.code == RES_UCI_CRC_FAIL);
 
   a_rec_code :
   assert property (@(posedge clk) !rst_n || !rec_valid ||
@@ -317,11 +345,12 @@ module ksc_sched_chk
 
   a_rec_decoded :
   assert property (@(posedge clk) !rst_n || !rec_valid || !rec_decoded || rec_dci_code ||
-                   rec_mib_code);
+                   rec_mib_code || rec_uci_code);
 
   a_rec_type :
   assert property (@(posedge clk) !rst_n || !rec_valid ||
-                   (cand[free_idx].pbch ? !rec_dci_code : !rec_mib_code));
+                   (cand[free_idx].uci ? !rec_dci_code && !rec_mib_code :
+                    !rec_uci_code && (cand[free_idx].pbch ? !rec_dci_code : !rec_mib_code)));
 
   a_rec_mib_fields :
   assert property (@(posedge clk) !rst_n || !rec_valid || (rec.code != RES_MIB_FOUND) ||
@@ -377,6 +406,65 @@ module ksc_sched_chk
     assert property (@(posedge clk) !rst_n || !res_ready[c] || res_valid[c]);
   end
 
+
+  // ==========================================================================
+  // UCI segments on one core
+  // ==========================================================================
+
+  // From the job of segment 0 of a two-segment UCI, the next job of that core is its segment 1
+  // unless the UCI is cancelled, and segment 1 follows its own segment 0 on the same core.
+  // The input buffers take jobs in order, so no other decode starts between the two.
+  logic       [NUM_CORES-1:0] owe_q;
+  entry_idx_t [NUM_CORES-1:0] owe_group_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owe_q       <= '0;
+      owe_group_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (job_move && (job_core == CORE_W'(c))) begin
+          owe_q[c]       <= job_uci && !job_seg && cand[job_group].two_segments;
+          owe_group_q[c] <= job_group;
+        end
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_owe
+    a_uci_back_to_back :
+    assert property (@(posedge clk) !rst_n || !job_move || (job_core != CORE_W'(c)) ||
+                     !owe_q[c] || cancelled[owe_group_q[c]] ||
+                     (job_uci && job_seg && (job_group == owe_group_q[c])));
+  end
+
+  a_uci_seg1_follows :
+  assert property (@(posedge clk) !rst_n || !job_move || !job_uci || !job_seg ||
+                   (owe_q[job_core] && (owe_group_q[job_core] == job_group)));
+
+  // Segment 1 is never loaded for a cancelled UCI
+  a_uci_seg1_live :
+  assert property (@(posedge clk) !rst_n || !seg1_load ||
+                   (!cancelled[seg1_group] && seg1_wait[seg1_group]));
+
+  // Segment 0's result is taken only from a dispatched two-segment UCI
+  a_uci_absorb :
+  assert property (@(posedge clk) !rst_n || !absorb ||
+                   ((state[absorb_idx] == ENT_DISP) && cand[absorb_idx].two_segments &&
+                    seg0_out[absorb_idx]));
+
+  // One record per UCI, handed off once no segment is left to dispatch, after segment 0's
+  // result when there are two, and with no more payload streams than segments
+  a_uci_record :
+  assert property (@(posedge clk) !rst_n || !(rec_valid && rec_ready) || !cand[free_idx].uci ||
+                   (!seg1_wait[free_idx] && rec.uci &&
+                    (rec.two_segments == cand[free_idx].two_segments) &&
+                    (!cand[free_idx].two_segments || !seg0_out[free_idx]) &&
+                    (rec.pay_streams <= (cand[free_idx].two_segments ? 2'd2 : 2'd1))));
+
+  a_uci_record_type :
+  assert property (@(posedge clk) !rst_n || !(rec_valid && rec_ready) || cand[free_idx].uci ||
+                   (!rec.uci && (rec.pay_streams == '0) && !rec.pay_write));
 
   // A dropped group leaves DISP with every member cancelled
   entry_vec_t disp_vec;
