@@ -3,7 +3,8 @@
 // ----------------------------------------------------------------------------
 
 module tb_ksc_sched #(
-    parameter bit PBCH_EN = 1'b1
+    parameter bit PBCH_EN   = 1'b1,
+    parameter int NUM_CORES = 2
 );
   import ksc_pkg::*;
   import ksc_unit_tb_pkg::*;
@@ -13,7 +14,6 @@ module tb_ksc_sched #(
   // Constants
   // ==========================================================================
 
-  localparam int NUM_CORES = 2;
   localparam int TIMEOUT = 40_000;
   localparam longint WATCHDOG_CYCLES = 50_000;
   localparam longint RING_REGION = 64'h10_0000;
@@ -275,6 +275,10 @@ module tb_ksc_sched #(
     longint              retired_at;
     longint              ready_mark;
     result_e             code;
+    bit                  uci;
+    int                  uci_e;
+    int                  uci_row;
+    rec_t                rec;
   } exp_t;
 
   // Cycles with rec.ready high, and their count before each cancel event
@@ -308,11 +312,14 @@ module tb_ksc_sched #(
     mem[addr>>4]       = beat;
     e.retired          = 1'b0;
     e.pbch             = d.dtype == DESC_PBCH;
+    e.uci              = d.dtype == DESC_UCI;
+    e.uci_e            = d.uci_e;
+    e.uci_row          = d.uci_row;
     e.cell_id          = d.cell_id;
     e.lmax             = d.lmax;
     e.cand             = d.cand_id;
     e.slot             = d.slot;
-    e.a                = d.a;
+    e.a                = e.uci ? int'(d.uci_a) : int'(d.a);
     e.ctx              = x;
     e.cce              = d.cce;
     e.al               = d.al_log;
@@ -321,7 +328,9 @@ module tb_ksc_sched #(
     e.retired_at       = 0;
     e.ready_mark       = 0;
     e.code             = RES_NONE;
+    e.rec              = '0;
     sb[sb_key(c, idx)] = e;
+    if (e.uci) uci_post(x, c, d);
     posted++;
     @(posedge clk);
     ring.prod[c] = RING_IDX_W'(idx + 1);
@@ -374,6 +383,7 @@ module tb_ksc_sched #(
     e.retired_at = now;
     e.ready_mark = ready_total;
     e.code       = result_e'(r.code);
+    e.rec        = r;
     sb[k]        = e;
     rec_order.push_back(k);
     retired++;
@@ -402,7 +412,20 @@ module tb_ksc_sched #(
            exp_a
            ));
     end
-    if ((e.pbch && DECODED[r.code]) || (!e.pbch && PBCH_DECODED[r.code])) begin
+    if (e.uci) begin
+      check_uci_record(r, e);
+    end else if (r.uci || r.two_segments || (r.pay_streams != 0) || r.pay_write) begin
+      fail($sformatf(
+           "ring %0d index %0d: UCI fields set in a %s record",
+           r.carrier,
+           r.ring_idx,
+           e.pbch ? "PBCH" : "DCI"
+           ));
+    end
+    if (e.uci) begin
+      // checked above
+    end else if ((e.pbch && DECODED[r.code]) || (!e.pbch && PBCH_DECODED[r.code]) ||
+                 UCI_DECODED[r.code]) begin
       fail($sformatf(
            "ring %0d index %0d: code %s for a %s candidate",
            r.carrier,
@@ -474,5 +497,6 @@ module tb_ksc_sched #(
   `include "tb_sched_axi.svh"
   `include "tb_sched_cores.svh"
   `include "tb_sched_tests.svh"
+  `include "tb_sched_uci.svh"
 
 endmodule

@@ -9,6 +9,8 @@
 typedef struct {
   int                  group;
   bit                  pbch;
+  bit                  uci;
+  int                  seg;
   int unsigned         key;
   logic [NUM_RNTI-1:0] mask;
   longint              ready_at;
@@ -34,17 +36,33 @@ always @(posedge clk) begin
     if (job.valid && job.rr_ready && job.cb_ready) begin
       buf_t b;
       b.group = job.group;
-      b.pbch = job.dtype == DESC_PBCH;
-      b.key = b.pbch ? pbch_key_of(job.ctx, job.carrier, job.cce) :
-          key_of(job.ctx, job.carrier, job.cce, job.al_log, job.a);
+      b.pbch  = job.dtype == DESC_PBCH;
+      b.uci   = job.dtype == DESC_UCI;
+      b.seg   = job.uci_seg;
+      if (b.uci)
+        b.key = uci_job(
+          job.core,
+          job.group,
+          job.ctx,
+          job.carrier,
+          job.uci_seg,
+          job.uci_a,
+          job.uci_e,
+          job.uci_offset,
+          job.rnti_mask
+        );
+      else if (b.pbch) b.key = pbch_key_of(job.ctx, job.carrier, job.cce);
+      else b.key = key_of(job.ctx, job.carrier, job.cce, job.al_log, job.a);
       b.mask = job.rnti_mask;
       b.ready_at = now + $urandom_range(prep_min, prep_max);
       if (b.pbch) begin
         pbch_jobs++;
         if (!PBCH_EN) fail("PBCH job in a build without the PBCH path");
         if (job.rnti_mask != 16'h0001) fail($sformatf("PBCH job with RNTI mask %h", job.rnti_mask));
-      end else if (job.dtype != DESC_DCI) begin
+      end else if ((job.dtype != DESC_DCI) && !b.uci) begin
         fail($sformatf("job of type %0d", job.dtype));
+      end else if (!b.uci) begin
+        uci_other_job(job.core);
       end
       if (prep[job.core].size() != 0)
         fail($sformatf("core %0d given a second next buffer", job.core));
@@ -65,9 +83,16 @@ end
 // A cancel flag on its group ends a running decode within three cycles. A prepared buffer whose
 // group is cancelled is dropped without a decode, also while the core runs or holds a result.
 logic [NUM_CORES-1:0] core_res_valid;
+logic [NUM_CORES-1:0] core_busy;
+
+// Buffers prepared for core c, zero for a core the build does not have
+function automatic int prepared(input int c);
+  return (c < NUM_CORES) ? prep[c].size() : 0;
+endfunction
 
 for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
   assign core_res_valid[c] = dec[c].res_valid;
+  assign core_busy[c]      = dec[c].busy;
 
   bit   running;
   bit   finished;
@@ -103,15 +128,23 @@ for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
       end
 
       if (finished && !(dec[c].res_valid && !dec[c].res_ready)) begin
-        dec[c].res_valid  <= 1'b1;
-        dec[c].res_group  <= GROUP_W'(cur_buf.group);
-        // A PBCH decode may also end early or at the gate here, which the scheduler ignores
-        dec[c].res_status <= cancelled ? DEC_CANCELLED : rule_status(cur_buf.key);
+        dec[c].res_valid <= 1'b1;
+        dec[c].res_group <= GROUP_W'(cur_buf.group);
+        // A PBCH decode may also end early or at the gate here, which the scheduler ignores.
+        // A UCI segment reports at RNTI index 0 and the other indices carry noise.
+        if (cur_buf.uci) begin
+          dec[c].res_status <= cancelled ? DEC_CANCELLED : DEC_DONE;
+          if (!cancelled) uci_seg_done(cur_buf.key, c);
+        end else begin
+          dec[c].res_status <= cancelled ? DEC_CANCELLED : rule_status(cur_buf.key);
+        end
         dec[c].res_cycles <= 16'd0;
         for (int r = 0; r < NUM_RNTI; r++) begin
           rnti_result_t rr;
           rr = rule_rnti(cur_buf.key, r);
-          if (!cur_buf.pbch) rr.found = rr.found && cur_buf.mask[r];
+          if (cur_buf.uci) begin
+            if (r == 0) rr = uci_result(cur_buf.key, cur_buf.seg);
+          end else if (!cur_buf.pbch) rr.found = rr.found && cur_buf.mask[r];
           else if (r == 0) rr = rule_pbch(cur_buf.key);
           dec[c].res_rnti[r] <= rr;
         end
@@ -143,6 +176,7 @@ for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
         dec[c].start       <= 1'b1;
         dec[c].start_group <= GROUP_W'(cur_buf.group);
         starts++;
+        if (cur_buf.uci) uci_started(cur_buf.key);
       end
       dec[c].busy <= running || finished;
     end

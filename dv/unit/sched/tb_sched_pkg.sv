@@ -84,6 +84,70 @@ package tb_sched_pkg;
   } pbch_vec_t;
 
   // ==========================================================================
+  // UCI rules
+  // ==========================================================================
+
+  // A UCI key names the descriptor by context, carrier and row offset, which the tests keep
+  // distinct among the UCI descriptors in flight. The core sees the same three in a job.
+  function automatic int unsigned uci_key(input int ctx, input int carrier, input int row);
+    return 32'h8000_0000 | (ctx << 24) | (carrier << 16) | row;
+  endfunction
+
+  // Segment result when the test has not chosen one
+  function automatic rnti_result_t rule_uci(input int unsigned key, input int seg);
+    rnti_result_t res;
+    int unsigned  h;
+    h          = mix(key ^ (32'h0C1A_0000 + seg));
+    res.found  = (h % 3) != 0;
+    res.path   = PATH_W'(h >> 4);
+    res.metric = METRIC_ABS_W'((h >> 8) % 5000);
+    return res;
+  endfunction
+
+  // Segmentation of 38.212 section 6.3.1.2.1
+  function automatic int uci_segments(input int a, input int e);
+    return ((a >= 1013) || ((a >= 360) && (e >= 1088))) ? 2 : 1;
+  endfunction
+
+  function automatic int uci_seg_bits(input int a, input int e);
+    int c;
+    c = uci_segments(a, e);
+    return (a + c - 1) / c;
+  endfunction
+
+  function automatic int uci_seg_llrs(input int a, input int e);
+    return e / uci_segments(a, e);
+  endfunction
+
+  // Descriptor checks of a TYPE 2 descriptor other than slot and carrier
+  function automatic bit uci_bad(input int a, input int e, input int row, input int region_cces);
+    int k_pc;
+    int er;
+    if ((a < 12) || (a > 1706)) return 1'b1;
+    er   = uci_seg_llrs(a, e);
+    k_pc = uci_seg_bits(a, e) + ((a <= 19) ? 6 + 3 : 11);
+    if (er > 8192) return 1'b1;
+    if (k_pc > er) return 1'b1;
+    if (16 * row + e > 108 * region_cces) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic logic [AXI_DATA_W-1:0] uci_desc(input int cand_id, input int slot,
+                                                     input int carrier, input int a, input int row,
+                                                     input int e);
+    logic [AXI_DATA_W-1:0] b;
+    b                              = '0;
+    b[DESC_CAND_ID_LSB+:CAND_ID_W] = CAND_ID_W'(cand_id);
+    b[DESC_SLOT_LSB+:SLOT_W]       = SLOT_W'(slot);
+    b[DESC_CARRIER_LSB+:CARRIER_W] = CARRIER_W'(carrier);
+    b[DESC_TYPE_LSB+:2]            = 2'(DESC_UCI);
+    b[DESC_UCI_A_LSB+:UCI_A_W]     = UCI_A_W'(a);
+    b[DESC_UCI_ROW_LSB+:UCI_ROW_W] = UCI_ROW_W'(row);
+    b[DESC_UCI_E_LSB+:UCI_E_W]     = UCI_E_W'(e);
+    return b;
+  endfunction
+
+  // ==========================================================================
   // Expected record of one member
   // ==========================================================================
 
@@ -182,5 +246,8 @@ package tb_sched_pkg;
 
   localparam code_set_t PBCH_DECODED = (code_set_t'(1) << RES_MIB_FOUND) |
       (code_set_t'(1) << RES_MIB_CRC_FAIL);
+
+  localparam code_set_t UCI_DECODED = (code_set_t'(1) << RES_UCI_FOUND) |
+      (code_set_t'(1) << RES_UCI_CRC_FAIL);
 
 endpackage

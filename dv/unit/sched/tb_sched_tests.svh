@@ -74,6 +74,7 @@ task automatic clear_model();
     deadline_of[c]    = 24'hFF_FFFF;
   end
   for (int x = 0; x < NUM_CTX; x++) close_cnt[x] = 0;
+  uci_clear();
 endtask
 
 task automatic reset_dut();
@@ -543,7 +544,7 @@ task automatic t_codes();
   truncate_region(0, 4, 20);
   wait_cycles(10);
   next_cand = 1000;
-  post(0, desc_pack(1, 60, 0, 2, 40, 2, 0, 16'h1), 0, code_bit(RES_BAD_DESCRIPTOR));
+  post(0, desc_pack(1, 60, 0, 3, 40, 2, 0, 16'h1), 0, code_bit(RES_BAD_DESCRIPTOR));
   post(0, desc_pack(2, 60, 1, 0, 40, 2, 0, 16'h1), 0, code_bit(RES_BAD_DESCRIPTOR));
   post(0, desc_pack(3, 60, 0, 0, 11, 2, 0, 16'h1), 0, code_bit(RES_BAD_DESCRIPTOR));
   post(0, desc_pack(4, 60, 0, 0, 141, 4, 0, 16'h1), 0, code_bit(RES_BAD_DESCRIPTOR));
@@ -996,8 +997,8 @@ task automatic t_cancel_buffered();
     expiry = (round % 3) == 2;
     x      = expiry ? 1 : 0;
     delay  = (round * 23) % 90;
-    while ((retired < posted) || dec[0].busy || dec[1].busy || (prep[0].size() != 0) ||
-           (prep[1].size() != 0)) begin
+    while ((retired < posted) || (core_busy != '0) || (prepared(0) != 0) ||
+           (prepared(1) != 0)) begin
       @(posedge clk);
     end
     if (expiry) begin
@@ -1014,7 +1015,7 @@ task automatic t_cancel_buffered();
       post(LONG, desc_pack(next_cand, expiry ? slot - 1 : 80, LONG, 0, 40, 0, 2 * round + i,
                            NUM_RNTI'(16'h0003)), x, DECODED);
     end
-    while (!(dec[0].busy && dec[1].busy)) @(posedge clk);
+    while (core_busy != '1) @(posedge clk);
 
     // Groups of carrier 5, two DCI groups of three members and a PBCH group, of which the two
     // oldest take the input buffers
@@ -1046,7 +1047,7 @@ task automatic t_cancel_buffered();
       wait_cycles(1);
       base = expire_ready_base[x][SHORT];
     end else begin
-      while (!((prep[0].size() != 0) && (prep[1].size() != 0))) @(posedge clk);
+      while (!((prepared(0) != 0) && (prepared(1) != 0))) @(posedge clk);
       wait_cycles(delay);
       aborts = abort_done_cnt[SHORT];
       abort(SHORT);
@@ -1111,7 +1112,7 @@ task automatic t_abort_disabled_quiet();
     next_cand++;
     post(LONG, desc_pack(next_cand, 43, LONG, 0, 40, 0, i, NUM_RNTI'(16'h0003)), 0, DECODED);
   end
-  while (!(dec[0].busy && dec[1].busy)) @(posedge clk);
+  while (core_busy != '1) @(posedge clk);
 
   // Two groups for the input buffers, a PBCH group and three waiting candidates
   first = ring.prod[RING];
@@ -1123,7 +1124,7 @@ task automatic t_abort_disabled_quiet();
          code_bit(RES_ABORTED));
   end
   for (int i = 0; i < 3; i++) post(RING, rand_dci(RING, 44), 1, code_bit(RES_ABORTED));
-  while (!((prep[0].size() != 0) && (prep[1].size() != 0))) @(posedge clk);
+  while (!((prepared(0) != 0) && (prepared(1) != 0))) @(posedge clk);
   while (ev_cnt[CNT_DESC] < posted) @(posedge clk);
   wait_cycles(40);
 
@@ -1424,6 +1425,11 @@ initial begin
     "cancel_arrival": t_cancel_arrival();
     "cancel_buffered": t_cancel_buffered();
     "abort_disabled_quiet": t_abort_disabled_quiet();
+    "uci_checks":     t_uci_checks();
+    "uci_segments":   t_uci_segments();
+    "uci_reserve":    t_uci_reserve();
+    "uci_cancel":     t_uci_cancel();
+    "uci_mixed":      t_uci_mixed();
     default:          fail($sformatf("unknown test %s", name));
   endcase
   final_checks();
