@@ -444,11 +444,12 @@ module ksc_sched_retire
       if (p2_payload) out_q.payload <= core.res_payload[act_core_q][p2_path_q] & a_mask;
       else if (p2_mib) out_q.payload <= A_MAX'(mib_now);
       else out_q.payload <= '0;
-      out_q.uci          <= p2_uci_q;
+      out_q.uci <= p2_uci_q;
       out_q.two_segments <= p2_uci_q && p2_two_q;
-      out_q.pay_core     <= p2_uci_q ? p2_pay_core_q : '0;
-      out_q.pay_streams  <= p2_uci_q ? p2_streams_q : '0;
-      out_q.pay_write    <= (p2_result == RES_UCI_FOUND) && (p2_cand_q.a > UCI_A_W'(A_MAX));
+      out_q.pay_core <= p2_uci_q ? p2_pay_core_q : '0;
+      out_q.pay_streams <= p2_uci_q ? p2_streams_q : '0;
+      out_q.pay_write    <= p2_uci_q && (p2_result == RES_UCI_FOUND) &&
+          (p2_cand_q.a > UCI_A_W'(A_MAX));
     end else if (out_decoded_q && (cancel.abort_evt[out_q.carrier] ||
                                    cancel.expire_evt[out_ctx_q][out_q.carrier])) begin
       out_decoded_q   <= 1'b0;
