@@ -296,9 +296,12 @@ module ksc_sched_chk
                    (job_valid && (job_group == job_group_q) && (job_mask == job_mask_q)));
 
   // A new job is offered two cycles after its dispatch, which needs ENABLE high. ENABLE may fall
-  // in between, so the check looks two cycles back.
+  // in between, so the check looks two cycles back. Segment 1 of a UCI belongs to a group that
+  // was dispatched with its segment 0 and is loaded whatever ENABLE, so that the block can
+  // become idle.
   a_no_dispatch_disabled :
-  assert property (@(posedge clk) !rst_n || !job_valid || job_wait_q || enable_qq);
+  assert property (@(posedge clk) !rst_n || !job_valid || job_wait_q || enable_qq ||
+                   (job_uci && job_seg));
 
   // A waiting record changes only in the cycle after a cancel event of its carrier (and context),
   // only while it holds a decode result, and then to the code of that event
@@ -412,7 +415,8 @@ module ksc_sched_chk
   // ==========================================================================
 
   // From the job of segment 0 of a two-segment UCI, the next job of that core is its segment 1
-  // unless the UCI is cancelled, and segment 1 follows its own segment 0 on the same core.
+  // unless the UCI is cancelled, and segment 1 follows its own segment 0 on the same core. The
+  // claim ends when the entry is freed, so a cancelled UCI's entry can be used again.
   // The input buffers take jobs in order, so no other decode starts between the two.
   logic       [NUM_CORES-1:0] owe_q;
   entry_idx_t [NUM_CORES-1:0] owe_group_q;
@@ -426,6 +430,8 @@ module ksc_sched_chk
         if (job_move && (job_core == CORE_W'(c))) begin
           owe_q[c]       <= job_uci && !job_seg && cand[job_group].two_segments;
           owe_group_q[c] <= job_group;
+        end else if (free_valid && (free_idx == owe_group_q[c])) begin
+          owe_q[c] <= 1'b0;
         end
       end
     end
