@@ -13,7 +13,8 @@ module ksc_sched_formal
     parameter int RINGS_ON = 2,
     parameter int RING_LOG = 2,
     parameter int RESET_CYCLES = 1,
-    parameter bit INVARIANTS = 1'b0
+    parameter bit INVARIANTS = 1'b0,
+    parameter bit UCI_ON = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -313,6 +314,11 @@ module ksc_sched_formal
       q_cnt  <= cnt;
       q_beat <= beat;
     end
+  end
+
+  // Without UCI the read data never carries a TYPE 2 descriptor
+  always_comb begin
+    if (!UCI_ON) assume (rdata_in[DESC_TYPE_LSB+:DTYPE_W] != DESC_UCI);
   end
 
   always_comb begin
@@ -1109,6 +1115,36 @@ module ksc_sched_formal
       end
     end
 
+    // ==========================================================================
+    // No UCI
+    // ==========================================================================
+
+    // The induction proof runs without TYPE 2 descriptors, so no UCI state is ever set
+    if (!UCI_ON) begin : g_no_uci
+      logic uci_seen;
+
+      always_comb begin
+        uci_seen = (u_dut.u_check.b1_valid_q && u_dut.u_check.b1_cand_q.uci) ||
+            (u_dut.u_table.i_valid_q && u_dut.u_table.i_cand_q.uci) || (job.valid && job.uci) ||
+            (u_dut.u_dispatch.pend_q != '0) || (u_dut.u_dispatch.qpart_q != '0) ||
+            (u_dut.u_table.seg0_out_q != '0) || (u_dut.u_table.seg1_wait_q != '0) ||
+            (u_dut.u_table.seg1_out_q != '0) || (u_dut.u_table.seg0_done_q != '0) ||
+            u_dut.u_retire.absorb_q || (u_dut.u_retire.p1_valid_q && u_dut.u_retire.p1_uci_q) ||
+            (u_dut.u_retire.p2_valid_q && u_dut.u_retire.p2_uci_q) ||
+            (u_dut.u_retire.out_valid_q &&
+             (u_dut.u_retire.out_q.uci || u_dut.u_retire.out_q.pay_write ||
+              (u_dut.u_retire.out_q.pay_streams != '0))) ||
+            (u_dut.u_chk.owe_q != '0);
+        for (int e = 0; e < TABLE_DEPTH; e++) begin
+          uci_seen |= (table_state[e] != ENT_FREE) && u_dut.u_table.cand_q[e].uci;
+        end
+      end
+
+      always_comb begin
+        if (rst_n) a_inv_no_uci : assert (!uci_seen);
+      end
+    end
+
     for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_id_inv
       always_comb begin
         if (rst_n) begin
@@ -1167,6 +1203,13 @@ module ksc_sched_formal
       c_aborted_disabled : cover (handoff && (rec.rec.code == RES_ABORTED) && !enable_seen_q);
 
       c_abort_done_disabled : cover (ring.abort_done[0] && !enable_seen_q && (ring.cons[0] != '0));
+
+      // both segments of a UCI decoded on one core and joined into one record
+      c_uci_segment1 : cover (job_move && job.uci && job.uci_seg);
+
+      c_uci_record :
+      cover (handoff && rec.rec.two_segments && (rec.rec.code == RES_UCI_FOUND) &&
+             (rec.rec.pay_streams == 2'd2));
     end
   end
 

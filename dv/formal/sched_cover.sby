@@ -20,7 +20,7 @@ read_slang -D FORMAL --unroll-limit 100000 -f dv/formal/ksc_sched_formal.f --top
 opt_clean
 prep -top ksc_sched_formal
 chformal -assert -remove
-chformal -cover -remove c:*c_drop_retired*
+chformal -cover -remove c:*c_drop_retired* c:*c_uci_*
 
 [files]
 rtl rtl
