@@ -28,25 +28,25 @@ interface ksc_job_if;
   logic [ TABLE_DEPTH-1:0] cancel;
 
   modport sched(
-      output valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, uci, uci_seg, uci_a, uci_e,
-      uci_offset, cancel,
+      output valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, uci, uci_seg, uci_a,
+      uci_e, uci_offset, cancel,
       input rr_ready, cb_ready
   );
   modport rr(
-      input valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, uci, uci_seg, uci_a, uci_e,
-      uci_offset, cancel,
+      input valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, uci, uci_seg, uci_a,
+      uci_e, uci_offset, cancel,
       input cb_ready,
       output rr_ready
   );
   modport cb(
-      input valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, uci, uci_seg, uci_a, uci_e,
-      uci_offset, cancel,
+      input valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, uci, uci_seg, uci_a,
+      uci_e, uci_offset, cancel,
       input rr_ready,
       output cb_ready
   );
   modport observer(
-      input valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, uci, uci_seg, uci_a, uci_e,
-      uci_offset, cancel,
+      input valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, uci, uci_seg, uci_a,
+      uci_e, uci_offset, cancel,
                    rr_ready, cb_ready
   );
 endinterface
