@@ -815,7 +815,8 @@ beats up to cycle n - 3, the record writes up to n - 2 and the dropped beats up 
      - Decodes ended by the gate
    * - 0x318
      - CNT_ERRCODE
-     - Records with an error code (section 10) handed to the writer
+     - Records with an error code (section 10) handed to the writer. A PAY_ERROR record is not
+       counted, because its code is set by the writer after the hand-off
    * - 0x31C
      - CNT_DROPPED
      - Stream beats dropped

@@ -536,7 +536,7 @@ module ksc_sched_retire
       early_q   <= accept && (core.res_status[accept_core] == DEC_EARLY);
       gate_q    <= accept && (core.res_status[accept_core] == DEC_GATE);
       dci_q     <= fire && (out_q.code == RES_DCI_FOUND);
-      errcode_q <= fire && (out_q.code >= RES_DEADLINE);
+      errcode_q <= fire && (out_q.code >= RES_DEADLINE) && (out_q.code <= RES_UNSUPPORTED);
     end
   end
 
