@@ -11,7 +11,8 @@ mid-operation) and by recomputing its budgets. A second reading of the plan and 
 added the cases R2-1 to R2-4, and a review of the reliability gate's rule before its RTL added
 G-1 to G-6. A later review of the interface specification against the requirements added IR-1 to
 IR-9, and the fixes of IR-1 to IR-3 changed the scheduler, the register block and rate recovery.
-Reviews of the RTL against the interface specification added RR-1 to RR-13. Each finding below
+Reviews of the RTL against the interface specification added RR-1 to RR-13, and the review of
+the UCI addition to the architecture added DR-14 to DR-18. Each finding below
 gives the failing case, its severity, the fix or
 the reason for none, and the test or run that covers it. Test names are those of dv/tests.txt,
 where a name without its seed suffix stands for every seed of that test.
@@ -108,6 +109,49 @@ The findings and their coverage are listed below.
      - Minor
      - CI runs reduced frame counts. The full runs are a separate make target
      - top_uc1, top_uc3 and top_noise_et in make test, and make full for the full runs
+   * - DR-14
+     - E_r = 8,192 (T = 128). The last write group of the coded-bit deinterleaver crosses three
+       column ends near the tip of the triangle, and with the (i + j) mod 8 skew every column
+       ends in the same bank, so one bank is hit four times in a group and LLRs are lost. The
+       read side fails the same way at E_r = T(T + 1)/2.
+     - Serious
+     - A write group ends at its column's end and a read group at its row's end. A segment of
+       8,192 LLRs holds rate recovery for 2,308 cycles
+     - front_rate_recovery (E_r at N, at 820, 5,050 and 8,128 and at 8,192), the rate recovery
+       checker (every triangle cell written once and read once after its write), top_uci_corners
+   * - DR-15
+     - The plan required use case 1 within 150,000 cycles in every build, which the one-core
+       build meets only for payloads up to about 50 bits.
+     - Serious
+     - The one-core build keeps the release figure, and N = 512 decodes may not slow down with
+       the UCI changes
+     - top_uc1, top_one_core_uc1, core_tb_s1 (cycles per decode unchanged)
+   * - DR-16
+     - One core. Segment 0 of UCI U is in the input buffer behind decode X. An older UCI W
+       becomes ready and takes the buffer that X frees, W's payload cannot enter the payload
+       buffer that holds U's segment 0, W's result holds the core, and segment 1 never starts. A
+       cancel after segment 0 leaves a partial payload with the same effect.
+     - Serious
+     - From segment 0's dispatch the core's next free input buffer is reserved for segment 1
+       ahead of every group. A cancel clears the reservation, and the writer empties the payload
+       buffer of a cancelled UCI without writing a slot
+     - sched_uci_reserve, sched_uci_reserve_one_core, sched_uci_cancel,
+       sched_uci_cancel_one_core, writer_uci_cancel, top_one_core_uci_dr16, top_uci_cancel
+   * - DR-17
+     - A = 12, E_UCI = 20. K = 18 <= E_r passes the check, N = 32 and shortening freezes 12
+       positions, which leaves 20 free positions for the 21 of Q_I, so the code cannot be built.
+     - Serious
+     - The descriptor check is K + n_PC <= E_r in the scheduler, the model and the stimulus
+       generator, and the code construction checker asserts |Q_I| = K + n_PC for every code it
+       builds
+     - sched_uci_checks (E_UCI = A + 8 and A + 9 for A = 12 to 19), top_uci_corners,
+       top_uci_checks, codebuild, model_self
+   * - DR-18
+     - The skew fills the banks unevenly (976 + 16b cells in bank b at T = 128), so equal banks
+       of 1,032 entries overflow at E_r = 8,192.
+     - Minor
+     - Eight banks of 1,088 entries
+     - front_rate_recovery (E_r = 8,192), the rate recovery checker
    * - R2-1
      - Slots n and n+1 are committed. Carriers 0 to 3 finish slot n and their rings move on to
        slot n+1, whose soft bits have not arrived. With a cap of 16 they take all 64 entries, and
