@@ -145,7 +145,10 @@ The findings and their coverage are listed below.
        generator, and the code construction checker asserts |Q_I| = K + n_PC for every code it
        builds
      - sched_uci_checks (E_UCI = A + 8 and A + 9 for A = 12 to 19), top_uci_corners,
-       top_uci_checks, codebuild, model_self
+       top_uci_checks, codebuild, model_self, and the core's decodes of every construction in
+       core_tb_uci_n, core_tb_uci_pc, core_tb_uci_sizes, core_tb_uci_modes, core_tb_uci_awgn,
+       core_tb_uci_noise, core_tb_uci_random, core_tb_uci_mix, core_tb_uci_cancel and
+       core_tb_uci_cycles
    * - DR-18
      - The skew fills the banks unevenly (976 + 16b cells in bank b at T = 128), so equal banks
        of 1,032 entries overflow at E_r = 8,192.
