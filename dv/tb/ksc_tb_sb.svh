@@ -632,7 +632,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     ksc_tb_log::debug($sformatf("record %s", rec.describe()));
     if (rec.code < 32) code_count[rec.code]++;
     if (rec.code == CODE_DCI_FOUND) cnt_dci++;
-    if (is_error_code(rec.code)) cnt_errcode++;
+    // The writer sets PAY_ERROR after the hand-off, which CNT_ERRCODE counts
+    if (is_error_code(rec.code) && rec.code != CODE_PAY_ERROR) cnt_errcode++;
     if (rec.code == CODE_BAD_DESCRIPTOR || rec.code == CODE_STALE_SLOT || rec.code == CODE_UNSUPPORTED)
       err_expected[ERRB_DESC_INVALID] = 1;
     take_payload(rec, p, aw_rise);

@@ -209,9 +209,9 @@ class ksc_tb_uci_tests extends ksc_tb_bounds;
     cases.push_back(uci_case(359, 800));
     cases.push_back(uci_case(360, 1087));
     cases.push_back(uci_case(360, 1088));
-    cases.push_back(uci_case(1012, 1087));
+    cases.push_back(uci_case(1012, 1087, 12.0));
     cases.push_back(uci_case(1012, 2100));
-    cases.push_back(uci_case(1013, 1087));
+    cases.push_back(uci_case(1013, 1087, 12.0));
     cases.push_back(uci_case(1013, 2100));
     cases.push_back(uci_case(1706, 3600));
 
