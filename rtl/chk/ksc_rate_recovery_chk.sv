@@ -51,9 +51,9 @@ module ksc_rate_recovery_chk
     input logic                                         flush
 );
 
-  // Cycles from a cancel to the release of the cancelled buffer (interface specification,
-  // section 8.5)
-  localparam int DROP_LIMIT = 96;
+  // Cycles from a cancel to the zero row of the cancelled buffer, when no earlier job of the
+  // same core holds the drain (interface specification, section 8.3)
+  localparam int CUT_LIMIT = 16;
 
   // One bit above the largest legal count, so that an excess shows instead of wrapping
   localparam int IN_FLIGHT_W = $clog2(NUM_BUFS + 2) + 1;
@@ -62,6 +62,19 @@ module ksc_rate_recovery_chk
   logic                   req_fire;
   logic [IN_FLIGHT_W-1:0] in_flight;
   logic [ CHAN_ROW_W-1:0] expect_row;
+
+  // Code length and cancel of the row now on the channel port
+  logic [N_LOG_W-1:0] row_n_log_d1;
+  logic [N_LOG_W-1:0] row_n_log_d2;
+  logic               row_drop_d2;
+
+  always_ff @(posedge clk) begin
+    if (drain_active) row_n_log_d1 <= drain_n_log;
+    if (drain_d1_valid) begin
+      row_n_log_d2 <= row_n_log_d1;
+      row_drop_d2  <= drain_d1_drop;
+    end
+  end
 
   assign accept   = job_valid && rr_ready && cb_ready;
   assign req_fire = req_valid && req_ready;
@@ -72,7 +85,9 @@ module ksc_rate_recovery_chk
       expect_row <= '0;
     end else begin
       in_flight <= in_flight + IN_FLIGHT_W'(accept) - IN_FLIGHT_W'(chan_valid && chan_last);
-      if (chan_valid) expect_row <= chan_last ? '0 : chan_row + 1'b1;
+      if (chan_valid && !(row_drop_d2 && (chan_row != expect_row))) begin
+        expect_row <= chan_last ? '0 : chan_row + 1'b1;
+      end
     end
   end
 
@@ -123,8 +138,9 @@ module ksc_rate_recovery_chk
   logic drain_clash;
 
   assign stage_write = stage_wr_en != '0;
+  // A zero row of a cancelled job reads nothing that it uses
   assign drain_clash = (drain_active && (drain_buf == stage_wr_buf)) ||
-                       (drain_d1_valid && (drain_d1_buf == stage_wr_buf));
+                       (drain_d1_valid && !drain_d1_drop && (drain_d1_buf == stage_wr_buf));
 
   a_stage_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) stage_write |-> !drain_clash);
@@ -142,32 +158,28 @@ module ksc_rate_recovery_chk
   a_flush_idle :
   assert property (@(posedge clk) disable iff (!rst_n) flush |-> fifo_count == '0 && !rsp_valid);
 
+  // A buffer of a cancelled job sends its zero row without waiting for the drain of the other
+  // buffer. The row may only wait for an earlier job of the same core, which the scheduler
+  // never leaves in rate recovery, and the unit testbench checks that case from its rows.
   for (genvar b = 0; b < NUM_BUFS; b++) begin : g_drop
-    a_drop_release :
+    a_drop_cut :
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
         drop[b]
-    ) |-> ##[0:DROP_LIMIT] !buf_busy[b]);
+    ) && !(buf_busy[!b] && (params[0].core == params[1].core)) |-> ##[0:CUT_LIMIT]
+        (drain_d1_valid && drain_d1_drop && (drain_d1_buf == 1'(b))) || !buf_busy[b]);
   end
 
   // ==========================================================================
   // Channel rows
   // ==========================================================================
 
+  // A zero row of a cancelled job may come between the rows of another core's job
   a_chan_row_order :
-  assert property (@(posedge clk) disable iff (!rst_n) chan_valid |-> chan_row == expect_row);
-
-  // Code length and cancel of the row now on the channel port
-  logic [N_LOG_W-1:0] row_n_log_d1;
-  logic [N_LOG_W-1:0] row_n_log_d2;
-  logic               row_drop_d2;
-
-  always_ff @(posedge clk) begin
-    if (drain_active) row_n_log_d1 <= drain_n_log;
-    if (drain_d1_valid) begin
-      row_n_log_d2 <= row_n_log_d1;
-      row_drop_d2  <= drain_d1_drop;
-    end
-  end
+  assert property (@(posedge clk) disable iff (!rst_n) chan_valid && !row_drop_d2 |->
+      chan_row == expect_row);
+  a_chan_cut_row :
+  assert property (@(posedge clk) disable iff (!rst_n) chan_valid && row_drop_d2 |->
+      chan_last && (chan_row == expect_row || chan_row == '0));
 
   // Exactly N LLRs, unless the job was cancelled
   a_chan_exact_n :

@@ -44,9 +44,10 @@ module ksc_rate_recovery
   logic                   take_skip;
 
   // An offered job whose group is cancelled is taken without a buffer, so it does not wait for
-  // the reads of the job ahead.
+  // the reads of the job ahead. No job is taken into a buffer while its row is pending, so the
+  // row never waits for a later job.
   assign buf_ready    = !j0_valid && !j1_valid && !j2_valid && !req_active && !flush_pend &&
-                        !buf_busy[alloc_buf];
+                        !buf_busy[alloc_buf] && !skip_pend;
   assign job.rr_ready = rst_n && (buf_ready || (offer_drop && !skip_pend));
   assign take = job.valid && job.rr_ready && job.cb_ready;
   assign take_skip = take && offer_drop && !skip_pend;
@@ -75,9 +76,12 @@ module ksc_rate_recovery
   // ==========================================================================
 
   // The cancel flag of each buffer's group is registered to keep the 64-to-1 select off the
-  // request and drain paths. A flag stays set until its buffer has drained.
+  // request and drain paths. The drop is held until the buffer is released, because the group
+  // can retire and its flag clear once the zero row has gone, while the intake still discards
+  // the buffer's rows.
   logic [NUM_BUFS-1:0][GROUP_W-1:0] buf_group;
   logic [NUM_BUFS-1:0]              drop;
+  logic [NUM_BUFS-1:0]              staged;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -120,7 +124,7 @@ module ksc_rate_recovery
     end else begin
       for (int b = 0; b < NUM_BUFS; b++) begin
         drop[b] <= buf_busy[b] && !(drain_done && (drain_done_buf == 1'(b))) &&
-                   job.cancel[buf_group[b]];
+                   (drop[b] || job.cancel[buf_group[b]]);
       end
     end
   end
@@ -329,6 +333,21 @@ module ksc_rate_recovery
     end
   end
 
+  // Parameters in place
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      staged <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BUFS; b++) begin
+        if (j2_valid && (j2_buf == 1'(b))) begin
+          staged[b] <= 1'b1;
+        end else if (drain_done && (drain_done_buf == 1'(b))) begin
+          staged[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // ==========================================================================
   // Row requests
   // ==========================================================================
@@ -507,6 +526,8 @@ module ksc_rate_recovery
       .params    (params),
       .full      (buf_full),
       .drop      (drop),
+      .staged    (staged),
+      .busy      (buf_busy),
       .skip      (skip_pend),
       .skip_core (skip_core),
       .skip_sent (skip_sent),

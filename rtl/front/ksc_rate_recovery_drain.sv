@@ -11,6 +11,8 @@ module ksc_rate_recovery_drain
     input  rr_job_t    [     NUM_BUFS-1:0]                   params,
     input  logic       [     NUM_BUFS-1:0]                   full,
     input  logic       [     NUM_BUFS-1:0]                   drop,
+    input  logic       [     NUM_BUFS-1:0]                   staged,
+    input  logic       [     NUM_BUFS-1:0]                   busy,
     input  logic                                             skip,
     input  logic       [       CORE_W-1:0]                   skip_core,
     output logic                                             skip_sent,
@@ -63,31 +65,84 @@ module ksc_rate_recovery_drain
   /* verilator lint_on UNUSEDSIGNAL */
   logic                     last_row;
   logic                     end_row;
+  logic    [  NUM_BUFS-1:0] sent;
+  logic    [  NUM_BUFS-1:0] cut_want;
+  logic                     cut;
+  logic                     cut_buf;
+  logic                     same_core_ahead;
+  logic                     skip_blocked;
+  logic                     emit;
+  logic                     release_only;
 
   // A cancelled buffer ends on the current row, which is sent as zeros and marked last, so the
   // core takes the buffer and drops its group.
-  assign job       = params[drain_buf];
-  assign last_row  = row == CHAN_ROW_W'((1 << (job.n_log - N_LOG_W'(CHAN_ROW_LOG))) - 1);
-  assign end_row   = last_row || drop[drain_buf];
-  assign start     = !active && full[drain_buf];
-  assign start_buf = drain_buf;
+  assign job      = params[drain_buf];
+  assign last_row = row == CHAN_ROW_W'((1 << (job.n_log - N_LOG_W'(CHAN_ROW_LOG))) - 1);
+  assign end_row  = last_row || drop[drain_buf];
 
-  // Row of a skipped job
-  assign skip_sent = skip && !active && !start;
+  // Cut rows
+  // A cancelled buffer that is not being drained sends its zero row at once, also between the
+  // rows of another core's drain, so that it never waits for a deinterleaver or a drain ahead.
+  // Its buffer is released later, in order, without rows. A core's rows never pass an earlier
+  // job of the same core.
+  assign same_core_ahead = busy[drain_buf] && !sent[drain_buf] &&
+                           (params[drain_buf].core == params[!drain_buf].core);
+
+  always_comb begin
+    for (int b = 0; b < NUM_BUFS; b++) begin
+      cut_want[b] = drop[b] && staged[b] && !sent[b] && !(active && (drain_buf == 1'(b)));
+    end
+    if (same_core_ahead) cut_want[!drain_buf] = 1'b0;
+    cut     = cut_want != '0;
+    cut_buf = cut_want[drain_buf] ? drain_buf : !drain_buf;
+  end
+
+  // Row of a skipped job, behind every buffered job of its core
+  always_comb begin
+    skip_blocked = 1'b0;
+    for (int b = 0; b < NUM_BUFS; b++) begin
+      if (busy[b] && !sent[b] && (!staged[b] || (params[b].core == skip_core))) begin
+        skip_blocked = 1'b1;
+      end
+    end
+  end
+
+  assign skip_sent    = skip && !cut && !skip_blocked;
+  assign emit         = active && !cut && !skip_sent;
+  assign start        = !active && full[drain_buf] && !cut && !skip_sent;
+  assign start_buf    = drain_buf;
+  assign release_only = start && sent[drain_buf];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       drain_buf <= 1'b0;
       active    <= 1'b0;
       row       <= '0;
+    end else if (release_only) begin
+      drain_buf <= !drain_buf;
     end else if (start) begin
       active <= 1'b1;
       row    <= '0;
-    end else if (active) begin
+    end else if (emit) begin
       row <= row + 1'b1;
       if (end_row) begin
         active    <= 1'b0;
         drain_buf <= !drain_buf;
+      end
+    end
+  end
+
+  // A buffer is sent once its last row has gone and until it is released
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BUFS; b++) begin
+        if (done && (done_buf == 1'(b))) begin
+          sent[b] <= 1'b0;
+        end else if ((cut && (cut_buf == 1'(b))) || (emit && end_row && (drain_buf == 1'(b)))) begin
+          sent[b] <= 1'b1;
+        end
       end
     end
   end
@@ -135,7 +190,8 @@ module ksc_rate_recovery_drain
   logic       [   CHAN_ROW_W-1:0]                   d1_row;
   logic                                             d1_last;
   logic                                             d1_drop;
-  logic                                             d1_skip;
+  logic                                             d1_emit;
+  logic                                             d1_release;
   logic                                             d1_small;
   stage_row_t                                       d1_stage_row;
   logic       [   GROUP_LLRS-1:0][STAGE_BANK_W-1:0] d1_small_bank;
@@ -154,31 +210,48 @@ module ksc_rate_recovery_drain
     if (!rst_n) begin
       d1_valid <= 1'b0;
     end else begin
-      d1_valid <= active || skip_sent;
+      d1_valid <= emit || cut || skip_sent || release_only;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      d1_buf  <= 1'b0;
-      d1_core <= '0;
-      d1_row  <= '0;
-      d1_last <= 1'b0;
-      d1_drop <= 1'b0;
-      d1_skip <= 1'b0;
-    end else if (active) begin
-      d1_buf  <= drain_buf;
-      d1_core <= job.core;
-      d1_row  <= row;
-      d1_last <= end_row;
-      d1_drop <= drop[drain_buf];
-      d1_skip <= 1'b0;
+      d1_buf     <= 1'b0;
+      d1_core    <= '0;
+      d1_row     <= '0;
+      d1_last    <= 1'b0;
+      d1_drop    <= 1'b0;
+      d1_emit    <= 1'b0;
+      d1_release <= 1'b0;
+    end else if (cut) begin
+      d1_buf     <= cut_buf;
+      d1_core    <= params[cut_buf].core;
+      d1_row     <= '0;
+      d1_last    <= 1'b1;
+      d1_drop    <= 1'b1;
+      d1_emit    <= 1'b1;
+      d1_release <= 1'b0;
     end else if (skip_sent) begin
-      d1_core <= skip_core;
-      d1_row  <= '0;
-      d1_last <= 1'b1;
-      d1_drop <= 1'b1;
-      d1_skip <= 1'b1;
+      d1_core    <= skip_core;
+      d1_row     <= '0;
+      d1_last    <= 1'b1;
+      d1_drop    <= 1'b1;
+      d1_emit    <= 1'b1;
+      d1_release <= 1'b0;
+    end else if (release_only) begin
+      d1_buf     <= drain_buf;
+      d1_last    <= 1'b1;
+      d1_drop    <= 1'b1;
+      d1_emit    <= 1'b0;
+      d1_release <= 1'b1;
+    end else if (emit) begin
+      d1_buf     <= drain_buf;
+      d1_core    <= job.core;
+      d1_row     <= row;
+      d1_last    <= end_row;
+      d1_drop    <= drop[drain_buf];
+      d1_emit    <= 1'b1;
+      d1_release <= end_row;
     end
   end
 
@@ -211,7 +284,7 @@ module ksc_rate_recovery_drain
   assign rd_row     = d1_stage_row;
   assign small_bank = d1_small_bank;
   assign small_row  = d1_small_row;
-  assign done       = d1_valid && d1_last && !d1_skip;
+  assign done       = d1_valid && d1_release;
   assign done_buf   = d1_buf;
 
   // ==========================================================================
@@ -239,8 +312,8 @@ module ksc_rate_recovery_drain
       chan_row   <= '0;
       chan_last  <= 1'b0;
     end else begin
-      chan_valid <= d1_valid;
-      if (d1_valid) begin
+      chan_valid <= d1_valid && d1_emit;
+      if (d1_valid && d1_emit) begin
         chan_core <= d1_core;
         chan_row  <= d1_row;
         chan_last <= d1_last;
@@ -249,7 +322,7 @@ module ksc_rate_recovery_drain
   end
 
   always_ff @(posedge clk) begin
-    if (d1_valid) begin
+    if (d1_valid && d1_emit) begin
       chan_data <= row_data;
     end
   end

@@ -46,7 +46,7 @@ module tb_ksc_rate_recovery;
 
   // Cancel flags per table entry. Jobs of the normal tests use groups 0 to 31, whose flags stay
   // clear, while the flags of entries 32 to 63 change at random.
-  localparam int CANCEL_LIMIT = 96;
+  localparam int CANCEL_LIMIT = 16;
 
   logic   [TABLE_DEPTH-1:0] cancel_flags;
   longint                   cancel_cycle      [TABLE_DEPTH];
@@ -207,75 +207,85 @@ module tb_ksc_rate_recovery;
   // Channel monitor
   // ==========================================================================
 
-  // Rows of one job are contiguous. A cancelled job taken without a buffer may send its row
-  // ahead of an earlier job of the other core.
-  int     out_row;
-  int     current;
-  int     last_cycles[$];
+  // Rows of one job are contiguous per core. The zero row of a cancelled job may come between
+  // the rows of the other core's job, or ahead of an earlier job of the other core, but never
+  // ahead of an earlier job of its own core.
+  int     out_row       [2];
+  int     current_group [2];
+  longint core_last_row [2];
+  int     last_cycles   [$];
   longint job_cycles;
-  int     uci_count  [3];
+  int     uci_count     [3];
 
   always @(negedge clk) begin
     if (!rst_n) begin
       expect_queue.delete();
       expect_group.delete();
       expect_accept.delete();
-      out_row = 0;
+      out_row       = '{0, 0};
+      core_last_row = '{0, 0};
     end else if (chan.valid) begin
-      if (expect_queue.size() == 0) begin
-        fail("channel row without an accepted job");
+      int core;
+      int current;
+      core    = int'(chan.core);
+      current = -1;
+      if (out_row[core] == 0) begin
+        foreach (expect_queue[i])
+        if (current < 0 && expect_queue[i].core == core) current = i;
+        if (current >= 0) current_group[core] = expect_group[current];
+      end else begin
+        foreach (expect_group[i]) if (current < 0 && expect_group[i] == current_group[core]) current = i;
+      end
+      if (current < 0) begin
+        fail("channel row without an accepted job of its core");
       end else begin
         codeword_t word;
         int        group;
         bit        cancelled;
         bit        zero_row;
-        if (out_row == 0) begin
-          current = -1;
-          foreach (expect_queue[i])
-          if (current < 0 && expect_queue[i].core == int'(chan.core)) current = i;
-          if (current < 0) current = 0;
-        end
         word      = expect_queue[current];
         group     = expect_group[current];
         cancelled = cancel_flags[group];
-        if (out_row == 0 && current != 0 && !cancelled) begin
+        if (out_row[core] == 0 && current != 0 && !cancelled) begin
           fail($sformatf("job of group %0d sent ahead of %0d earlier jobs", group, current));
         end
         zero_row = 1'b1;
         for (int i = 0; i < CHAN_ROW_LLRS; i++) zero_row &= chan.data[i] == '0;
-        if (int'(chan.row) != out_row)
-          fail($sformatf("channel row %0d, expected %0d", chan.row, out_row));
-        if (int'(chan.core) != word.core)
-          fail($sformatf("channel core %0d, expected %0d", chan.core, word.core));
+        if (int'(chan.row) != out_row[core])
+          fail($sformatf("channel row %0d, expected %0d", chan.row, out_row[core]));
         // A cancelled job may end on any row, and that row carries zeros
         if (!(cancelled && chan.last && zero_row))
           for (int i = 0; i < CHAN_ROW_LLRS; i++) begin
-            check(chan.data[i] === LLR_W'(word.llr[out_row*CHAN_ROW_LLRS+i]), $sformatf(
+            check(chan.data[i] === LLR_W'(word.llr[out_row[core]*CHAN_ROW_LLRS+i]), $sformatf(
                   "N %0d mode %0d position %0d: %0d, expected %0d",
                   word.n,
                   word.mode,
-                  out_row * CHAN_ROW_LLRS + i,
+                  out_row[core] * CHAN_ROW_LLRS + i,
                   $signed(
                       chan.data[i]
                   ),
-                  word.llr[out_row*CHAN_ROW_LLRS+i]
+                  word.llr[out_row[core]*CHAN_ROW_LLRS+i]
                   ));
           end
-        if (chan.last != (out_row == word.n / CHAN_ROW_LLRS - 1) && !(cancelled && chan.last)) begin
-          fail($sformatf("last %0b on row %0d of N %0d", chan.last, out_row, word.n));
+        if (chan.last != (out_row[core] == word.n / CHAN_ROW_LLRS - 1) && !(cancelled && chan.last)) begin
+          fail($sformatf("last %0b on row %0d of N %0d", chan.last, out_row[core], word.n));
         end
-        if (chan.last || out_row == word.n / CHAN_ROW_LLRS - 1) begin
+        if (chan.last || out_row[core] == word.n / CHAN_ROW_LLRS - 1) begin
           if (cancelled) begin
-            int latency;
-            // a job cancelled before rate recovery took it is measured from its acceptance
-            latency = int'(cycle - ((taken_cycle[group] > cancel_cycle[group]) ? taken_cycle[group] :
-                                    cancel_cycle[group]));
-            if (out_row < word.n / CHAN_ROW_LLRS - 1) cancel_cut++;
-            if (out_row > 0 && out_row < word.n / CHAN_ROW_LLRS - 1) cancel_mid_drain++;
+            longint from;
+            int     latency;
+            // Counted from the later of the cancel and the taking of the job, and from the
+            // last row of an earlier job of the same core, which the scheduler never leaves in
+            // rate recovery beside a later one
+            from = (taken_cycle[group] > cancel_cycle[group]) ? taken_cycle[group] : cancel_cycle[group];
+            if (core_last_row[core] > from) from = core_last_row[core];
+            latency = int'(cycle - from);
+            if (out_row[core] < word.n / CHAN_ROW_LLRS - 1) cancel_cut++;
+            if (out_row[core] > 0 && out_row[core] < word.n / CHAN_ROW_LLRS - 1) cancel_mid_drain++;
             cancel_done++;
             if (latency > cancel_worst) begin
               cancel_worst = latency;
-              cancel_worst_rows = out_row + 1;
+              cancel_worst_rows = out_row[core] + 1;
             end
             check(latency <= CANCEL_LIMIT, $sformatf(
                   "cancelled job's last row %0d cycles after the cancel, above %0d",
@@ -289,7 +299,8 @@ module tb_ksc_rate_recovery;
           expect_group.delete(current);
           expect_queue.delete(current);
           expect_accept.delete(current);
-          out_row = 0;
+          out_row[core] = 0;
+          core_last_row[core] = cycle;
           codewords_done++;
           mode_count[word.mode]++;
           n_count[word.n]++;
@@ -297,7 +308,7 @@ module tb_ksc_rate_recovery;
           else uci_count[word.mode]++;
           last_cycles.push_back(cycle);
         end else begin
-          out_row++;
+          out_row[core]++;
         end
       end
     end
