@@ -11,6 +11,8 @@ module ksc_code_build_chk
     input logic                         job_rr_ready,
     input logic                         job_cb_ready,
     input logic       [     CORE_W-1:0] job_core,
+    input logic       [    GROUP_W-1:0] job_group,
+    input logic       [TABLE_DEPTH-1:0] job_cancel,
     input logic       [            1:0] job_dtype,
     input logic       [   AL_LOG_W-1:0] job_al_log,
     input logic       [        A_W-1:0] job_a,
@@ -32,6 +34,8 @@ module ksc_code_build_chk
   // A UCI code of N = 1,024 streams 128 beats and writes 16 words after the parameter word
   localparam int LATENCY_MAX = 100;
   localparam int LATENCY_UCI_MAX = 160;
+  // A cancelled job ends within this many cycles of its acceptance or its cancel
+  localparam int CUT_LIMIT = 8;
   localparam int COUNT_W = 8;
   localparam int WORD_LOG = $clog2(CODE_DATA_W);
   localparam int INFO_ADDR_W = $clog2(INFO_WORDS);
@@ -69,9 +73,30 @@ module ksc_code_build_chk
   logic        [              K_W-1:0] uci_k_q;
   logic                                uci_crc11_q;
   logic        [              K_W-1:0] uci_pc_q;
+  logic        [          GROUP_W-1:0] group_q;
+  logic                                cancel_seen_q;
+  logic                                cancelled;
+  logic        [          COUNT_W-1:0] cancel_age_q;
 
   assign accept = job_valid && job_rr_ready && job_cb_ready;
   assign ending = code_valid && code_last;
+
+  // A cancelled job may end early with any last word, so the table checks below hold only for
+  // a job whose cancel was never seen
+  assign cancelled = busy_q && (cancel_seen_q || job_cancel[group_q]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cancel_seen_q <= 1'b0;
+      cancel_age_q  <= '0;
+    end else if (accept) begin
+      cancel_seen_q <= 1'b0;
+      cancel_age_q  <= '0;
+    end else if (cancelled) begin
+      cancel_seen_q <= 1'b1;
+      cancel_age_q  <= cancel_age_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -114,6 +139,7 @@ module ksc_code_build_chk
   always_ff @(posedge clk) begin
     if (accept) begin
       core_q      <= job_core;
+      group_q     <= job_group;
       uci_q       <= job_uci;
       uci_crc11_q <= job_crc11;
       uci_k_q     <= K_W'(job_uci_a) + (job_crc11 ? K_W'(CRC11_W) : K_W'(CRC6_W));
@@ -214,6 +240,10 @@ module ksc_code_build_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    busy_q |-> age_q < COUNT_W'(uci_q ? LATENCY_UCI_MAX : LATENCY_MAX));
 
+  a_cut_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cancelled |-> cancel_age_q < COUNT_W'(CUT_LIMIT));
+
   // ==========================================================================
   // Job legality
   // ==========================================================================
@@ -278,7 +308,7 @@ module ksc_code_build_chk
 
   a_end_info_indices :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ending && !uci_q |->
+                   ending && !cancelled && !uci_q |->
                    index_seen_now == K_MAX'((K_MAX + 1)'(1) << param_now.k) - K_MAX'(1));
 
   // ==========================================================================
@@ -291,7 +321,7 @@ module ksc_code_build_chk
 
   a_frozen_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   code_valid && code_kind == CODE_FROZEN |->
+                   code_valid && code_kind == CODE_FROZEN && !cancelled |->
                    code_addr < 8'(CODE_FROZEN_WORDS) &&
                    !frozen_seen_q[code_addr[FROZEN_ADDR_W-1:0]]);
 
@@ -329,16 +359,17 @@ module ksc_code_build_chk
 
   a_end_frozen_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ending |-> frozen_seen_now == CODE_FROZEN_WORDS'((1 << frozen_words) - 1));
+                   ending && !cancelled |->
+                   frozen_seen_now == CODE_FROZEN_WORDS'((1 << frozen_words) - 1));
 
   a_end_pc_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ending |-> pc_seen_now == (uci_q ?
+                   ending && !cancelled |-> pc_seen_now == (uci_q ?
                    CODE_FROZEN_WORDS'((1 << frozen_words) - 1) : '0));
 
   a_end_info_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ending |-> info_seen_now == (uci_q ? '0 : info_expected));
+                   ending && !cancelled |-> info_seen_now == (uci_q ? '0 : info_expected));
 
   // ==========================================================================
   // Frozen set
@@ -347,15 +378,15 @@ module ksc_code_build_chk
   // |Q_I| = K + n_PC, with n_PC = 0 outside UCI
   a_end_info_positions :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ending |-> info_positions == POSITION_W'(param_now.k) +
+                   ending && !cancelled |-> info_positions == POSITION_W'(param_now.k) +
                    (uci_q ? POSITION_W'(uci_pc_q) : '0));
 
   a_end_high_frozen :
-  assert property (@(posedge clk) disable iff (!rst_n) ending |-> high_frozen);
+  assert property (@(posedge clk) disable iff (!rst_n) ending && !cancelled |-> high_frozen);
 
   a_param_k :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ending && !uci_q |-> param_now.k == param_now.a + K_W'(CRC_W) &&
+                   ending && !cancelled && !uci_q |-> param_now.k == param_now.a + K_W'(CRC_W) &&
                    !param_now.uci && !param_now.crc11 &&
                    param_now.n_log >= N_LOG_W'(N_LOG_MIN) &&
                    param_now.n_log <= N_LOG_W'(N_LOG_DCI_MAX));
@@ -366,7 +397,7 @@ module ksc_code_build_chk
 
   a_uci_param :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ending && uci_q |-> param_now.uci && param_now.dtype == DESC_UCI &&
+                   ending && !cancelled && uci_q |-> param_now.uci && param_now.dtype == DESC_UCI &&
                    param_now.crc11 == uci_crc11_q && param_now.k == uci_k_q &&
                    param_now.a == '0 && param_now.rnti_mask == '0 && param_now.crc_seed == '0 &&
                    param_now.al_log == '0 && param_now.n_log >= N_LOG_W'(N_LOG_MIN) &&
@@ -374,10 +405,10 @@ module ksc_code_build_chk
 
   a_uci_pc_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ending && uci_q |-> pc_positions == POSITION_W'(uci_pc_q) &&
+                   ending && !cancelled && uci_q |-> pc_positions == POSITION_W'(uci_pc_q) &&
                    pc_written == POSITION_W'(uci_pc_q));
 
   a_uci_pc_not_frozen :
-  assert property (@(posedge clk) disable iff (!rst_n) ending && uci_q |-> !pc_frozen);
+  assert property (@(posedge clk) disable iff (!rst_n) ending && !cancelled && uci_q |-> !pc_frozen);
 
 endmodule

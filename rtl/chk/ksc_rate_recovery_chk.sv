@@ -64,9 +64,9 @@ module ksc_rate_recovery_chk
   logic [ CHAN_ROW_W-1:0] expect_row;
 
   // Code length and cancel of the row now on the channel port
-  logic [N_LOG_W-1:0] row_n_log_d1;
-  logic [N_LOG_W-1:0] row_n_log_d2;
-  logic               row_drop_d2;
+  logic [    N_LOG_W-1:0] row_n_log_d1;
+  logic [    N_LOG_W-1:0] row_n_log_d2;
+  logic                   row_drop_d2;
 
   always_ff @(posedge clk) begin
     if (drain_active) row_n_log_d1 <= drain_n_log;
@@ -161,12 +161,22 @@ module ksc_rate_recovery_chk
   // A buffer of a cancelled job sends its zero row without waiting for the drain of the other
   // buffer. The row may only wait for an earlier job of the same core, which the scheduler
   // never leaves in rate recovery, and the unit testbench checks that case from its rows.
+  logic                same_core;
+  logic [NUM_BUFS-1:0] cut_seen;
+
+  assign same_core = params[0].core == params[1].core;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BUFS; b++) begin
+      cut_seen[b] = (drain_d1_valid && drain_d1_drop && (drain_d1_buf == 1'(b))) || !buf_busy[b];
+    end
+  end
+
   for (genvar b = 0; b < NUM_BUFS; b++) begin : g_drop
     a_drop_cut :
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
         drop[b]
-    ) && !(buf_busy[!b] && (params[0].core == params[1].core)) |-> ##[0:CUT_LIMIT]
-        (drain_d1_valid && drain_d1_drop && (drain_d1_buf == 1'(b))) || !buf_busy[b]);
+    ) && !(buf_busy[!b] && same_core) |-> ##[0:CUT_LIMIT] cut_seen[b]);
   end
 
   // ==========================================================================

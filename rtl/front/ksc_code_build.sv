@@ -21,6 +21,8 @@ module ksc_code_build
   localparam int STREAM_LANES = 8;
   localparam int SELECT_W = UCI_ER_W + 4;
   localparam logic [NUM_RNTI-1:0] PBCH_RNTI_MASK = NUM_RNTI'(1);
+  localparam int CUT_CYCLES = 3;
+  localparam int CUT_W = $clog2(CUT_CYCLES);
 
   // DCI seeds, the CRC of 24 ones followed by A zeros. Entries above A_MAX are zero, so every
   // a_q reads a defined value.
@@ -46,7 +48,8 @@ module ksc_code_build
     ST_SETUP  = 3'd1,
     ST_STREAM = 3'd2,
     ST_FROZEN = 3'd3,
-    ST_PC     = 3'd4
+    ST_PC     = 3'd4,
+    ST_CUT    = 3'd5
   } state_e;
 
   // ==========================================================================
@@ -99,6 +102,10 @@ module ksc_code_build
   logic                  word_last;
   logic                  pbch;
   logic                  short_crc;
+  logic                  cancel_q;
+  logic                  cut;
+  logic                  finish;
+  logic   [   CUT_W-1:0] cut_count_q;
 
   logic   [  CORE_W-1:0] core_q;
   logic   [ GROUP_W-1:0] group_q;
@@ -214,6 +221,7 @@ module ksc_code_build
       .clk       (clk),
       .rst_n     (rst_n),
       .start     (start_q),
+      .stop      (cut),
       .count     (count_q),
       .e         (e_q),
       .n_log     (n_log_q),
@@ -250,6 +258,7 @@ module ksc_code_build
       .clk       (clk),
       .rst_n     (rst_n),
       .start     (start_q && !uci_q),
+      .stop      (cut),
       .a         (a_q),
       .word_valid(info_valid),
       .word_addr (info_addr),
@@ -270,6 +279,21 @@ module ksc_code_build
       FROZEN_WORD_W'((1 << (n_log_q - N_LOG_W'(WORD_LOG))) - 1) : '0;
   assign word_last = word_q == word_final;
 
+  // Cancelled job
+  // A job whose group is cancelled stops its streams and ends with one frozen word marked last,
+  // so the core can drop the group without waiting for the build. The word waits until the
+  // beats still in flight have settled, because the next start must not meet them.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cancel_q <= 1'b0;
+    end else begin
+      cancel_q <= job.cancel[group_q];
+    end
+  end
+
+  assign finish = word_last && (((state_q == ST_FROZEN) && !uci_q) || (state_q == ST_PC));
+  assign cut = cancel_q && !start_q && !finish && (state_q inside {ST_STREAM, ST_FROZEN, ST_PC});
+
   always_comb begin
     state_next = state_q;
     unique case (state_q)
@@ -278,24 +302,32 @@ module ksc_code_build
       ST_STREAM: if (stream_done) state_next = ST_FROZEN;
       ST_FROZEN: if (word_last) state_next = uci_q ? ST_PC : ST_IDLE;
       ST_PC:     if (word_last) state_next = ST_IDLE;
+      ST_CUT:    if (cut_count_q == '0) state_next = ST_IDLE;
       default:   state_next = ST_IDLE;
     endcase
+    if (cut) state_next = ST_CUT;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q <= ST_IDLE;
-      ready_q <= 1'b0;
-      start_q <= 1'b0;
-      word_q  <= '0;
+      state_q     <= ST_IDLE;
+      ready_q     <= 1'b0;
+      start_q     <= 1'b0;
+      word_q      <= '0;
+      cut_count_q <= '0;
     end else begin
       state_q <= state_next;
       ready_q <= state_next == ST_IDLE;
       start_q <= state_q == ST_SETUP;
-      if ((state_q == ST_FROZEN || state_q == ST_PC) && !word_last) begin
+      if ((state_q == ST_FROZEN || state_q == ST_PC) && !word_last && !cut) begin
         word_q <= word_q + 1'b1;
       end else begin
         word_q <= '0;
+      end
+      if (cut) begin
+        cut_count_q <= CUT_W'(CUT_CYCLES - 1);
+      end else if (cut_count_q != '0) begin
+        cut_count_q <= cut_count_q - 1'b1;
       end
     end
   end
@@ -341,9 +373,10 @@ module ksc_code_build
       out_valid_q <= 1'b0;
       out_last_q  <= 1'b0;
     end else begin
-      out_valid_q <= start_q || info_valid || (state_q == ST_FROZEN) || (state_q == ST_PC);
-      out_last_q  <= ((state_q == ST_FROZEN) && word_last && !uci_q) ||
-          ((state_q == ST_PC) && word_last);
+      out_valid_q <= start_q || (info_valid && (state_q == ST_STREAM) && !cut) ||
+          (((state_q == ST_FROZEN) || (state_q == ST_PC)) && !cut) ||
+          ((state_q == ST_CUT) && (cut_count_q == '0));
+      out_last_q <= finish || ((state_q == ST_CUT) && (cut_count_q == '0));
     end
   end
 
@@ -353,6 +386,10 @@ module ksc_code_build
       out_kind_q <= CODE_PARAM;
       out_addr_q <= '0;
       out_data_q <= CODE_DATA_W'(param);
+    end else if (state_q == ST_CUT) begin
+      out_kind_q <= CODE_FROZEN;
+      out_addr_q <= '0;
+      out_data_q <= '1;
     end else if (info_valid) begin
       out_kind_q <= CODE_INFO;
       out_addr_q <= info_addr;

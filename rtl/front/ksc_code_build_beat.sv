@@ -9,6 +9,7 @@ module ksc_code_build_beat #(
     input  logic              clk,
     input  logic              rst_n,
     input  logic              start,
+    input  logic              stop,
     input  logic              half,
     output logic              issue,
     output logic [BEAT_W-1:0] beat,
@@ -28,6 +29,8 @@ module ksc_code_build_beat #(
       issue_q <= 1'b1;
       half_q  <= half;
       beat_q  <= '0;
+    end else if (stop) begin
+      issue_q <= 1'b0;
     end else if (issue_q) begin
       beat_q <= beat_q + 1'b1;
       if (beat_q == BEAT_W'(BEATS - 1)) begin

@@ -76,9 +76,9 @@ module ksc_rate_recovery_drain
 
   // A cancelled buffer ends on the current row, which is sent as zeros and marked last, so the
   // core takes the buffer and drops its group.
-  assign job      = params[drain_buf];
+  assign job = params[drain_buf];
   assign last_row = row == CHAN_ROW_W'((1 << (job.n_log - N_LOG_W'(CHAN_ROW_LOG))) - 1);
-  assign end_row  = last_row || drop[drain_buf];
+  assign end_row = last_row || drop[drain_buf];
 
   // Cut rows
   // A cancelled buffer that is not being drained sends its zero row at once, also between the

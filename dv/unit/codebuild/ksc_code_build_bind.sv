@@ -9,6 +9,8 @@ bind ksc_code_build ksc_code_build_chk u_chk (
     .job_rr_ready(job.rr_ready),
     .job_cb_ready(job.cb_ready),
     .job_core    (job.core),
+    .job_group   (job.group),
+    .job_cancel  (job.cancel),
     .job_dtype   (job.dtype),
     .job_al_log  (job.al_log),
     .job_a       (job.a),

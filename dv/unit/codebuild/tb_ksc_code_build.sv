@@ -13,6 +13,9 @@ module tb_ksc_code_build;
   localparam int LATENCY_LIMIT = 100;
   // 128 beats of the N = 1,024 sequence, the pipeline and 16 table words
   localparam int LATENCY_UCI_LIMIT = 160;
+  // A cancelled job's last word, from the later of its cancel and its acceptance
+  localparam int CUT_LIMIT = 8;
+  localparam int CANCEL_ROUNDS = 240;
   localparam int RESET_RUNS = 16;
   localparam int STALL_LIMIT = 1000;
   localparam int ERROR_PRINTS = 20;
@@ -87,18 +90,30 @@ module tb_ksc_code_build;
     logic       [   CTX_W-1:0] ctx;
     logic       [NUM_RNTI-1:0] rnti_mask;
     longint                    accept_cycle;
+    longint                    cancel_cycle  = -1;
+    bit                        finished;
   endclass
 
-  code_expect expected       [      $];
-  job_record  inflight       [      $];
-  int         errors;
-  int         checked;
-  int         resets_mid_job;
-  int         latency_max;
-  int         latency_uci_max[ N_LOGS];
-  bit         covered        [AL_LOGS] [A_MAX+1];
-  bit         pbch_covered;
-  bit         job_covered    [      $];
+  code_expect                   expected       [      $];
+  job_record                    inflight       [      $];
+  int                           errors;
+  int                           checked;
+  int                           resets_mid_job;
+  int                           latency_max;
+  int                           latency_uci_max[ N_LOGS];
+  bit                           covered        [AL_LOGS] [A_MAX+1];
+  bit                           pbch_covered;
+  bit                           job_covered    [      $];
+
+  // Cancel flags. The test's own cancels stay set until their job's last word, and the flags
+  // of other entries change at random, but never those of a job that is offered or building.
+  logic       [TABLE_DEPTH-1:0] cancel_mask;
+  logic       [TABLE_DEPTH-1:0] cancel_drive;
+  int                           cancels_done;
+  int                           cancels_cut;
+  int                           cancels_behind;
+  int                           cut_worst;
+  int                           behind_worst;
 
   // Errors are counted and the run ends with $fatal, so one run reports them all
   function automatic void fail(string message);
@@ -232,8 +247,12 @@ module tb_ksc_code_build;
     int          frozen_words;
     int          info_words;
     int          latency;
-    x            = record.expect_code;
-    tag          = x.name();
+    x   = record.expect_code;
+    tag = x.name();
+    if (record.cancel_cycle >= 0) begin
+      compare_cancelled(record, last_cycle);
+      return;
+    end
     frozen_words = (x.n_log > 7) ? 1 << (x.n_log - 7) : 1;
     info_words   = x.uci ? 0 : (x.k + INFO_PER_WORD - 1) / INFO_PER_WORD;
     latency      = int'(last_cycle - record.accept_cycle);
@@ -349,6 +368,49 @@ module tb_ksc_code_build;
     else covered[x.al_log][x.a] = 1'b1;
   endfunction
 
+  // A cancelled job writes its parameter word first and ends within CUT_LIMIT cycles of the
+  // later of its cancel and its acceptance. Its table words are not compared.
+  function automatic void compare_cancelled(job_record record, longint last_cycle);
+    code_param_t param;
+    string       tag;
+    longint      from;
+    int          latency;
+    int          writes;
+    int          full_writes;
+    code_expect  x;
+    x = record.expect_code;
+    tag = {x.name(), " cancelled"};
+    from = (record.cancel_cycle > record.accept_cycle) ? record.cancel_cycle : record.accept_cycle;
+    latency = int'(last_cycle - from);
+    cancels_done++;
+    if (latency > cut_worst) cut_worst = latency;
+    if (latency > CUT_LIMIT)
+      fail($sformatf("%s: last write %0d cycles after the cancel or accept", tag, latency));
+    // Writes of the whole table, parameter word included
+    full_writes = 1 + ((x.n_log > 7) ? 1 << (x.n_log - 7) : 1);
+    full_writes += x.uci ? full_writes - 1 : (x.k + INFO_PER_WORD - 1) / INFO_PER_WORD;
+    writes = param_writes + frozen_total + other_writes;
+    foreach (pc_writes[w]) writes += pc_writes[w];
+    foreach (info_writes[w]) writes += info_writes[w];
+    if (writes < full_writes) cancels_cut++;
+    if (record.cancel_cycle < record.accept_cycle) begin
+      cancels_behind++;
+      if (int'(last_cycle - record.cancel_cycle) > behind_worst)
+        behind_worst = int'(last_cycle - record.cancel_cycle);
+    end
+    if (wrong_core != 0) fail($sformatf("%s: %0d writes to the wrong core", tag, wrong_core));
+    if (out_of_order != 0)
+      fail($sformatf("%s: %0d writes before the parameter word", tag, out_of_order));
+    if (param_writes != 1) begin
+      fail($sformatf("%s: %0d CODE_PARAM writes", tag, param_writes));
+    end else begin
+      param = code_param_t'(param_data[$bits(code_param_t)-1:0]);
+      if (param.group != record.group)
+        fail($sformatf("%s: group %0d, expected %0d", tag, param.group, record.group));
+    end
+    cancel_mask[record.group] = 1'b0;
+  endfunction
+
   // Samples at the falling edge what the rising edge before it produced
   initial begin
     capture_clear();
@@ -402,6 +464,7 @@ module tb_ksc_code_build;
           default: other_writes++;
         endcase
         if (code.last && inflight.size() != 0) begin
+          inflight[0].finished = 1'b1;
           compare(inflight.pop_front(), cycle);
           capture_clear();
         end
@@ -427,7 +490,11 @@ module tb_ksc_code_build;
     job.rr_ready <= random_rr_ready();
     job.carrier  <= CARRIER_W'($urandom);
     job.cce      <= CCE_W'($urandom);
-    job.cancel   <= {$urandom, $urandom};
+    cancel_drive = {$urandom, $urandom};
+    foreach (inflight[i]) cancel_drive[inflight[i].group] = 1'b0;
+    if (record != null) cancel_drive[record.group] = 1'b0;
+    cancel_drive = cancel_drive | cancel_mask;
+    job.cancel <= cancel_drive;
     if (record == null) begin
       job.group     <= GROUP_W'($urandom);
       job.core      <= CORE_W'($urandom);
@@ -467,14 +534,24 @@ module tb_ksc_code_build;
   endtask
 
   // Presents one job from this falling edge and returns at the falling edge after its accept
-  task automatic drive_job(code_expect x, output job_record record);
-    bit fire;
+  task automatic drive_job(code_expect x, output job_record record, input int group = -1);
+    record = new_record(x, group);
+    offer_job(record);
+  endtask
+
+  function automatic job_record new_record(code_expect x, int group = -1);
+    job_record record;
     record             = new();
     record.expect_code = x;
     record.core        = CORE_W'($urandom);
-    record.group       = GROUP_W'($urandom);
+    record.group       = (group < 0) ? GROUP_W'($urandom) : GROUP_W'(group);
     record.ctx         = CTX_W'($urandom);
     record.rnti_mask   = NUM_RNTI'($urandom);
+    return record;
+  endfunction
+
+  task automatic offer_job(job_record record);
+    bit fire;
     present(1'b1, record);
     forever begin
       // cb_ready now is what the next rising edge sees
@@ -507,6 +584,66 @@ module tb_ksc_code_build;
   endtask
 
   // ==========================================================================
+  // Cancels
+  // ==========================================================================
+
+  // Sets the flag of one group from this falling edge
+  task automatic cancel_group(job_record record);
+    if (record.finished) return;
+    cancel_mask[record.group]  = 1'b1;
+    cancel_drive[record.group] = 1'b1;
+    job.cancel <= cancel_drive;
+    record.cancel_cycle = cycle + 1;
+  endtask
+
+  // Offers a UCI job of N = 1,024 and then a random job behind it, and cancels the first, the
+  // second before or after its acceptance, or both, at a random point. A job stays offered
+  // after its acceptance until the next offer or idle call, so the waits below are idle calls. A third job follows
+  // without a cancel and must build its full table, so no beat of a stopped job leaks into it.
+  task automatic test_cancel(int rounds);
+    int long_uci[$];
+    foreach (expected[i])
+      if (expected[i].uci && expected[i].n_log == N_LOG_MAX) long_uci.push_back(i);
+    if (long_uci.size() == 0) begin
+      fail("no UCI job of N = 1,024 in the expected file");
+      return;
+    end
+    for (int r = 0; r < rounds; r++) begin
+      job_record first;
+      job_record second;
+      job_record third;
+      int        pick;
+      int        delay;
+      pick          = $urandom_range(0, 3);
+      delay         = $urandom_range(1, 150);
+      rr_ready_bias = 1'b1;
+      drive_job(expected[long_uci[$urandom_range(0, long_uci.size()-1)]], first, 3 * (r % 20));
+      second = new_record(expected[$urandom_range(0, expected.size()-1)], 3 * (r % 20) + 1);
+      if (pick == 1) begin
+        // Cancel the second job while it waits behind the first
+        fork
+          begin
+            repeat ($urandom_range(1, 120)) @(negedge clk);
+            cancel_group(second);
+          end
+        join_none
+        offer_job(second);
+      end else begin
+        if (pick != 2) begin
+          idle_cycles(delay);
+          cancel_group(first);
+        end
+        offer_job(second);
+        if (pick >= 2) begin
+          idle_cycles($urandom_range(1, 80));
+          cancel_group(second);
+        end
+      end
+      drive_job(expected[$urandom_range(0, expected.size()-1)], third, 3 * (r % 20) + 2);
+    end
+  endtask
+
+  // ==========================================================================
   // Test sequence
   // ==========================================================================
 
@@ -528,6 +665,12 @@ module tb_ksc_code_build;
     checked        = 0;
     resets_mid_job = 0;
     latency_max    = 0;
+    cancel_mask    = '0;
+    cancels_done   = 0;
+    cancels_cut    = 0;
+    cancels_behind = 0;
+    cut_worst      = 0;
+    behind_worst   = 0;
     rst_n          = 1'b0;
     present(1'b0, null);
 
@@ -566,6 +709,8 @@ module tb_ksc_code_build;
       end
     end
 
+    test_cancel(CANCEL_ROUNDS);
+
     wait_start = cycle;
     while (inflight.size() != 0 && cycle - wait_start < longint'(STALL_LIMIT)) idle_cycles(1);
     if (inflight.size() != 0) fail("last job never finished");
@@ -588,6 +733,12 @@ module tb_ksc_code_build;
       $display("codebuild: UCI N = %0d, longest %0d cycles from accept to the last word",
                1 << n_log, latency_uci_max[n_log]);
     end
+    $display(
+        "codebuild: %0d cancelled jobs, %0d ended short, %0d cancelled behind a job, worst %0d cycles to the last word (limit %0d), %0d from a cancel behind a job",
+        cancels_done, cancels_cut, cancels_behind, cut_worst, CUT_LIMIT, behind_worst);
+    if (cancels_done < CANCEL_ROUNDS || cancels_cut < CANCEL_ROUNDS / 4 ||
+        cancels_behind < CANCEL_ROUNDS / 8)
+      fail("cancel test covered too few cancelled jobs");
     if (errors != 0) $fatal(1, "codebuild: FAIL, %0d errors", errors);
     $display("codebuild: every comparison matched");
     $display("TEST PASSED");

@@ -210,12 +210,12 @@ module tb_ksc_rate_recovery;
   // Rows of one job are contiguous per core. The zero row of a cancelled job may come between
   // the rows of the other core's job, or ahead of an earlier job of the other core, but never
   // ahead of an earlier job of its own core.
-  int     out_row       [2];
-  int     current_group [2];
-  longint core_last_row [2];
-  int     last_cycles   [$];
+  int     out_row      [2];
+  int     current_group[2];
+  longint core_last_row[2];
+  int     last_cycles  [$];
   longint job_cycles;
-  int     uci_count     [3];
+  int     uci_count    [3];
 
   always @(negedge clk) begin
     if (!rst_n) begin
@@ -230,11 +230,11 @@ module tb_ksc_rate_recovery;
       core    = int'(chan.core);
       current = -1;
       if (out_row[core] == 0) begin
-        foreach (expect_queue[i])
-        if (current < 0 && expect_queue[i].core == core) current = i;
+        foreach (expect_queue[i]) if (current < 0 && expect_queue[i].core == core) current = i;
         if (current >= 0) current_group[core] = expect_group[current];
       end else begin
-        foreach (expect_group[i]) if (current < 0 && expect_group[i] == current_group[core]) current = i;
+        foreach (expect_group[i])
+        if (current < 0 && expect_group[i] == current_group[core]) current = i;
       end
       if (current < 0) begin
         fail("channel row without an accepted job of its core");
