@@ -1032,12 +1032,19 @@ as UNDERRUN if its region did not cover it in the cycle before the expiry and as
 A dispatched member retires as DEADLINE. Its decode is dropped or stopped within the core's cancel
 latency (Decoder Algorithm, section 8), and a finished result that has not been handed to the result
 writer is replaced. Rate recovery stops the job of a cancelled group. It presents no new soft-bit
-read, takes the rows already read, releases the partly filled buffer and writes one row of zeros
-marked as the last to the group's core, which then drops the group without decoding. A dispatched
-group that is cancelled before rate recovery has taken its job is taken without a buffer, so it does
-not wait for the reads of the job ahead, and gets the same row. Code construction is not stopped. A
-candidate that has passed the descriptor checks but is not yet in the table when the expiry or an
-abort occurs is cancelled as a table entry. A descriptor that arrives later for an expired context
+read and writes one row of zeros marked as the last to the group's core, which then drops the group
+without decoding. The row is written within 16 cycles of the later of the cancel and the taking of
+the job. It does not wait for the reads, the coded-bit deinterleaver or the drain of another job,
+and it can come between two rows of a job for the other core. Rate recovery never holds two jobs
+for one core, because a group is dispatched only to a core whose input buffer is free (section
+8.2). The rows already read are discarded, and the buffer is released after the buffers taken
+before it. A
+dispatched group that is cancelled before rate recovery has taken its job is taken without a
+buffer, so it does not wait for the reads of the job ahead, and gets the same row. Code
+construction stops the tables of a cancelled group and writes one last word within 8 cycles of the
+later of the cancel and the taking of the job, so the core can drop the group. A candidate that
+has passed the descriptor checks but is not yet in the table when the expiry or an abort occurs is
+cancelled as a table entry. A descriptor that arrives later for an expired context
 and carrier retires at once by the same rule.
 
 8.4 Host abort
@@ -1112,12 +1119,12 @@ cancel acts. Each case ends with the hand-off of its members within 68 cycles on
      - 0
      - 68
    * - Dispatched, its job or its input buffer not yet complete
-     - Up to 200 until the buffer is complete, then 3 until the drop. Code construction takes one
-       job at a time and is not stopped by a cancel, so the group can wait for the job ahead and
-       then for its own, each of which writes its last code-table word fewer than 100 cycles after
-       it is taken. Rate recovery writes the last row within 96 cycles of the later of the cancel
-       and the taking of the job (section 8.3)
-     - 271
+     - Up to 170 until the buffer is complete, then 3 until the drop. Code construction takes one
+       job at a time, so the job can wait until the job ahead has written its last code-table
+       word, at most 151 cycles after that job was taken (a UCI segment at N = 1,024, 79 for DCI
+       and PBCH), and is then taken within 2 cycles. Its own tables and its last row then follow
+       within 8 and 16 cycles of the later of the cancel and its taking (section 8.3)
+     - 241
    * - Complete in the core's input buffer
      - 3 until the drop
      - 71
