@@ -61,6 +61,7 @@ module tb_ksc_rate_recovery;
   int                       cancel_done;
   int                       cancel_cut;
   int                       cancel_mid_drain;
+  int                       cancel_between;
   int                       cancel_worst;
   int                       cancel_worst_rows;
 
@@ -282,6 +283,7 @@ module tb_ksc_rate_recovery;
             latency = int'(cycle - from);
             if (out_row[core] < word.n / CHAN_ROW_LLRS - 1) cancel_cut++;
             if (out_row[core] > 0 && out_row[core] < word.n / CHAN_ROW_LLRS - 1) cancel_mid_drain++;
+            if (out_row[1-core] != 0) cancel_between++;
             cancel_done++;
             if (latency > cancel_worst) begin
               cancel_worst = latency;
@@ -834,6 +836,7 @@ module tb_ksc_rate_recovery;
     cancel_done       = 0;
     cancel_cut        = 0;
     cancel_mid_drain  = 0;
+    cancel_between    = 0;
     offered_cancelled = 0;
     offered_worst     = -1;
     cancel_worst      = -1;
@@ -856,10 +859,11 @@ module tb_ksc_rate_recovery;
       else test_vectors(vector_path, -1);
       test_cancel(120, 1'b1);
       $display(
-          "rate recovery: %0d cancel pairs with UCI segments, %0d cancelled jobs, %0d ended short, %0d of them in their drain, worst %0d cycles from cancel to last row (%0d rows sent, limit %0d)",
-          uci_pairs, cancel_done, cancel_cut, cancel_mid_drain, cancel_worst, cancel_worst_rows,
-          CANCEL_LIMIT);
-      if (uci_pairs < 60 || cancel_done < 80) fail("UCI cancel test covered too few jobs");
+          "rate recovery: %0d cancel pairs with UCI segments, %0d cancelled jobs, %0d ended short, %0d of them in their drain, %0d between the rows of the other core, worst %0d cycles from cancel to last row (%0d rows sent, limit %0d)",
+          uci_pairs, cancel_done, cancel_cut, cancel_mid_drain, cancel_between, cancel_worst,
+          cancel_worst_rows, CANCEL_LIMIT);
+      if (uci_pairs < 60 || cancel_done < 80 || cancel_between == 0)
+        fail("UCI cancel test covered too few jobs");
       report.finish();
     end
 
