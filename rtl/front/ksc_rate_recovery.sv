@@ -44,8 +44,7 @@ module ksc_rate_recovery
   logic                   take_skip;
 
   // An offered job whose group is cancelled is taken without a buffer, so it does not wait for
-  // the reads of the job ahead. No job is taken into a buffer while its row is pending, so the
-  // row never waits for a later job.
+  // the reads of the job ahead, and no job takes a buffer until that job's row has gone.
   assign buf_ready    = !j0_valid && !j1_valid && !j2_valid && !req_active && !flush_pend &&
                         !buf_busy[alloc_buf] && !skip_pend;
   assign job.rr_ready = rst_n && (buf_ready || (offer_drop && !skip_pend));
@@ -76,12 +75,9 @@ module ksc_rate_recovery
   // ==========================================================================
 
   // The cancel flag of each buffer's group is registered to keep the 64-to-1 select off the
-  // request and drain paths. The drop is held until the buffer is released, because the group
-  // can retire and its flag clear once the zero row has gone, while the intake still discards
-  // the buffer's rows.
+  // paths, and held to the release, as the group can retire once its zero row has gone.
   logic [NUM_BUFS-1:0][GROUP_W-1:0] buf_group;
   logic [NUM_BUFS-1:0]              drop;
-  logic [NUM_BUFS-1:0]              staged;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -334,6 +330,8 @@ module ksc_rate_recovery
   end
 
   // Parameters in place
+  logic [NUM_BUFS-1:0] staged;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       staged <= '0;

@@ -165,6 +165,7 @@ module tb_ksc_code_build;
       if (tag == "U") begin
         entry.uci = 1'b1;
         entry.dtype = int'(DESC_UCI);
+        entry.seed = '0;
         got = $fscanf(
             fd,
             "%d %d %d %d %d %d %d",

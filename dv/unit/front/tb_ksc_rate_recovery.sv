@@ -629,18 +629,16 @@ module tb_ksc_rate_recovery;
         e     = pbch ? PBCH_E : CCE_LLRS << al_log;
         first = (base * 4 + cce) * CCE_LLRS;
       end
-      kept = '{
-          bank: bank,
-          carrier: carrier,
-          base: base,
-          offset: cce,
-          a: a,
-          e: e,
-          n: n,
-          mode: MODE_REPEAT,
-          llr: {},
-          expected: {}
-      };
+      kept.bank    = bank;
+      kept.carrier = carrier;
+      kept.base    = base;
+      kept.offset  = cce;
+      kept.a       = a;
+      kept.e       = e;
+      kept.n       = n;
+      kept.mode    = MODE_REPEAT;
+      kept.llr.delete();
+      kept.expected.delete();
       void'($fscanf(fd, "%s", tag));
       for (int m = 0; m < e; m++) begin
         void'($fscanf(fd, "%d", value));
