@@ -8,7 +8,7 @@ module ksc_core_node_stat
 (
     input  logic                                     clk,
     input  logic                                     load,
-    input  llr_abs_t [ PE_COUNT-1:0]                 magnitude,
+    input  llr_abs_t [NODE_BITS-1:0]                 magnitude,
     input  logic     [ PE_COUNT-1:0]                 negative,
     input  llr_abs_t [ PE_COUNT-1:0]                 neg_magnitude,
     input  llr_abs_t [ PE_COUNT-1:0]                 pos_magnitude,

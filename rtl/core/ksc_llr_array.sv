@@ -83,17 +83,21 @@ module ksc_llr_array
   // ==========================================================================
 
   // PE stage registers
-  logic                                           pe_valid_q;
-  logic                                           pe_gstep_q;
-  logic [    N_LOG_W-1:0]                         pe_stage_q;
-  logic [STEP_BEAT_W-1:0]                         pe_beat_q;
-  logic                                           pe_first_q;
-  llr_t [  LIST_SIZE-1:0][ PE_COUNT-1:0]          pe_a_q;
-  llr_t [  LIST_SIZE-1:0][ PE_COUNT-1:0]          pe_b_q;
-  llr_t [  LIST_SIZE-1:0][ PE_COUNT-1:0]          pe_out;
+  logic                                               pe_valid_q;
+  logic                                               pe_gstep_q;
+  logic     [    N_LOG_W-1:0]                         pe_stage_q;
+  logic     [STEP_BEAT_W-1:0]                         pe_beat_q;
+  logic                                               pe_first_q;
+  llr_t     [  LIST_SIZE-1:0][ PE_COUNT-1:0]          pe_a_q;
+  llr_t     [  LIST_SIZE-1:0][ PE_COUNT-1:0]          pe_b_q;
+  llr_t     [  LIST_SIZE-1:0][ PE_COUNT-1:0]          pe_out;
+
+  // Operand magnitudes of the ordered lanes
+  llr_abs_t [  LIST_SIZE-1:0][NODE_BITS-1:0]          pe_a_abs_q;
+  llr_abs_t [  LIST_SIZE-1:0][NODE_BITS-1:0]          pe_b_abs_q;
 
   // Stage 0 is never a parent, so leaf LLRs are kept only in the PE output register
-  llr_t [     STAGES-1:0][LIST_SIZE-1:0][WIN-1:0] win;
+  llr_t     [     STAGES-1:0][LIST_SIZE-1:0][WIN-1:0] win;
 
   assign win[0] = '0;
 
@@ -213,6 +217,10 @@ module ksc_llr_array
       for (int l = 0; l < LIST_SIZE; l++) begin
         pe_a_q[l] <= path_win[l][PE_COUNT-1:0];
         pe_b_q[l] <= path_win[l][WIN-1:PE_COUNT];
+        for (int i = 0; i < NODE_BITS; i++) begin
+          pe_a_abs_q[l][i] <= llr_abs(path_win[l][i]);
+          pe_b_abs_q[l][i] <= llr_abs(path_win[l][PE_COUNT+i]);
+        end
       end
     end
   end
@@ -291,6 +299,50 @@ module ksc_llr_array
     end
   end
 
+  // The ordered lanes take a g magnitude from the operand magnitudes, as their saturated sum when
+  // the signs agree after beta and as their difference otherwise, so the reliability order does
+  // not wait for the g carry chain and its absolute value. This equals pe_mag because no internal
+  // LLR is -128.
+  llr_abs_t [LIST_SIZE-1:0][NODE_BITS-1:0] order_mag;
+
+  always_comb begin
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      for (int i = 0; i < NODE_BITS; i++) begin
+        llr_abs_t           a_abs;
+        llr_abs_t           b_abs;
+        logic               sign_differs;
+        logic     [ABS_W:0] total;
+        logic     [ABS_W:0] a_minus_b;
+        llr_abs_t           b_minus_a;
+        logic               b_larger;
+        llr_abs_t           sum_abs;
+        llr_abs_t           diff_abs;
+        llr_abs_t           low_abs;
+        llr_abs_t [    1:0] mag;
+        a_abs        = pe_a_abs_q[l][i];
+        b_abs        = pe_b_abs_q[l][i];
+        sign_differs = pe_a_q[l][i][LLR_W-1] ^ pe_b_q[l][i][LLR_W-1];
+
+        // Magnitude sum and difference
+        total        = {1'b0, a_abs} + {1'b0, b_abs};
+        a_minus_b    = {1'b0, a_abs} - {1'b0, b_abs};
+        b_minus_a    = b_abs - a_abs;
+        b_larger     = a_minus_b[ABS_W];
+        sum_abs      = total[ABS_W] ? llr_abs_t'(LLR_MAX) : total[ABS_W-1:0];
+        diff_abs     = b_larger ? b_minus_a : a_minus_b[ABS_W-1:0];
+        low_abs      = b_larger ? a_abs : b_abs;
+
+        // beta 0 adds a, beta 1 subtracts it
+        for (int beta = 0; beta < 2; beta++) begin
+          if (!pe_gstep_q) mag[beta] = low_abs;
+          else if (sign_differs == beta[0]) mag[beta] = sum_abs;
+          else mag[beta] = diff_abs;
+        end
+        order_mag[l][i] = mag[path.beta[l][i]];
+      end
+    end
+  end
+
   assign path.step_valid = step.valid;
   assign path.step_stage = step.stage;
   assign path.step_beat  = step.beat;
@@ -307,7 +359,7 @@ module ksc_llr_array
     ksc_core_node_stat u_stat (
         .clk          (clk),
         .load         (pe_valid_q),
-        .magnitude    (pe_mag[l]),
+        .magnitude    (order_mag[l]),
         .negative     (pe_neg[l]),
         .neg_magnitude(pe_neg_mag[l]),
         .pos_magnitude(pe_pos_mag[l]),
