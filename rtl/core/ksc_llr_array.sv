@@ -82,9 +82,9 @@ module ksc_llr_array
   // Stage banks and read windows
   // ==========================================================================
 
-  // PE stage registers
+  // PE stage registers. pe_gstep_q is kept once per path to split its fan-out over the PEs.
   logic                                               pe_valid_q;
-  logic                                               pe_gstep_q;
+  logic     [  LIST_SIZE-1:0]                         pe_gstep_q;
   logic     [    N_LOG_W-1:0]                         pe_stage_q;
   logic     [STEP_BEAT_W-1:0]                         pe_beat_q;
   logic                                               pe_first_q;
@@ -199,13 +199,13 @@ module ksc_llr_array
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pe_valid_q <= 1'b0;
-      pe_gstep_q <= 1'b0;
+      pe_gstep_q <= '0;
       pe_stage_q <= '0;
       pe_beat_q  <= '0;
       pe_first_q <= 1'b0;
     end else begin
       pe_valid_q <= step.valid;
-      pe_gstep_q <= step.gstep;
+      pe_gstep_q <= {LIST_SIZE{step.gstep}};
       pe_stage_q <= step.stage;
       pe_beat_q  <= step.beat;
       pe_first_q <= step.first;
@@ -275,7 +275,7 @@ module ksc_llr_array
 
         pe_sign[l][i] = a[LLR_W-1] ^ b[LLR_W-1];
         for (int beta = 0; beta < 2; beta++) begin
-          if (pe_gstep_q) begin
+          if (pe_gstep_q[l]) begin
             neg[beta] = sum[beta][WIDE_W-1];
             pos_mag[beta] = neg[beta] ? '0 : sat_abs(sum[beta]);
             neg_mag[beta] = neg[beta] ? sat_abs(sum_inv[beta]) : '0;
@@ -334,7 +334,7 @@ module ksc_llr_array
 
         // beta 0 adds a, beta 1 subtracts it
         for (int beta = 0; beta < 2; beta++) begin
-          if (!pe_gstep_q) mag[beta] = low_abs;
+          if (!pe_gstep_q[l]) mag[beta] = low_abs;
           else if (sign_differs == beta[0]) mag[beta] = sum_abs;
           else mag[beta] = diff_abs;
         end
@@ -347,7 +347,7 @@ module ksc_llr_array
   assign path.step_stage = step.stage;
   assign path.step_beat  = step.beat;
   assign path.pe_valid   = pe_valid_q;
-  assign path.pe_gstep   = pe_gstep_q;
+  assign path.pe_gstep   = pe_gstep_q[0];
   assign path.pe_stage   = pe_stage_q;
 
   // ==========================================================================
