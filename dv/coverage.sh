@@ -3,9 +3,10 @@
 # coverage.sh : line, branch and cover-point coverage in Verilator
 # ----------------------------------------------------------------------------
 # Usage: coverage.sh [LIST] [FILTER]. LIST defaults to dv/tests.txt. Figures are computed as
-# dv/coverage.rst describes. Exits 1 on a build or run failure of a test that the README does not
-# list as failing, an unparsed data line, a bad waiver, or a figure below its target. Builds and
-# tests run JOBS at a time (default: the number of processors).
+# dv/coverage.rst describes. Exits 1 on a testbench that does not build, a failed test that the
+# README does not list as failing, an unparsed data line, a bad waiver, an unhit cover point, or a
+# figure below its target. Builds and tests run JOBS at a time (default: the number of
+# processors).
 set -u
 script=$(realpath "$0")
 out=${COVERAGE_OUT:-$(realpath "$(dirname "$0")/..")/build/coverage}
@@ -173,6 +174,13 @@ while read -r name _; do
   fi
 done <"$list"
 echo "passed $pass, failed $fail, known failing $kfail, $(($(date +%s) - start_all))s for builds and runs"
+
+# A testbench that does not build fails the run, also when the README lists all of its tests
+for marker in "$out"/obj/*.failed; do
+  [[ -e $marker ]] || continue
+  fail=$((fail + 1))
+  echo "not built: $(basename "$marker" .failed), which fails the run"
+done
 ((pass + fail + kfail > 0)) || { echo "no test ran"; exit 1; }
 
 # ============================================================================
