@@ -134,7 +134,7 @@ task automatic final_checks();
   foreach (sb[k])
     if (!sb[k].retired) fail($sformatf("ring %0d index %0d never retired", k >> 16, k & 16'hFFFF));
   errcodes = 0;
-  for (int i = int'(RES_DEADLINE); i < 32; i++) errcodes += code_cnt[i];
+  for (int i = int'(RES_DEADLINE); i <= int'(RES_UNSUPPORTED); i++) errcodes += code_cnt[i];
   invalid = code_cnt[RES_BAD_DESCRIPTOR] + code_cnt[RES_STALE_SLOT] + code_cnt[RES_UNSUPPORTED];
   if (ev_cnt[CNT_DESC] != posted)
     fail($sformatf("CNT_DESC %0d, expected %0d", ev_cnt[CNT_DESC], posted));
