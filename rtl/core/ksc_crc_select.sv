@@ -107,8 +107,33 @@ module ksc_crc_select
   // The decided bits run in payload order, so a plain CRC6 or CRC11 register per path takes the
   // node's bits in one step. Both registers are formed and one is picked at the end.
   logic [LIST_SIZE-1:0][CRC11_W-1:0] rem_q;
+  logic [LIST_SIZE-1:0][CRC11_W-1:0] rem_shift;
+  logic [LIST_SIZE-1:0][CRC11_W-1:0] rem_data;
   logic [LIST_SIZE-1:0][CRC11_W-1:0] rem_next;
   logic [LIST_SIZE-1:0]              rem_zero;
+
+  // The remainder update is linear, so the old remainder is shifted on every path with zero
+  // input and the node's bits are divided from zero per child. The parent select then sits
+  // just ahead of the final XOR, away from the high fanout parent and count nets.
+  always_comb begin
+    logic [ CRC6_W-1:0] short_rem;
+    logic [CRC11_W-1:0] long_rem;
+    logic               feedback;
+    feedback = 1'b0;
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      short_rem = rem_q[l][CRC6_W-1:0];
+      long_rem  = rem_q[l];
+      for (int e = 0; e < NODE_BITS; e++) begin
+        if (bits.node_end && (e < int'(bits.count))) begin
+          feedback  = short_rem[CRC6_W-1];
+          short_rem = {short_rem[CRC6_W-2:0], 1'b0} ^ (feedback ? ksc_tables_pkg::CRC6_POLY : '0);
+          feedback  = long_rem[CRC11_W-1];
+          long_rem  = {long_rem[CRC11_W-2:0], 1'b0} ^ (feedback ? ksc_tables_pkg::CRC11_POLY : '0);
+        end
+      end
+      rem_shift[l] = ctl.crc11 ? long_rem : CRC11_W'(short_rem);
+    end
+  end
 
   always_comb begin
     logic [ CRC6_W-1:0] short_rem;
@@ -116,8 +141,8 @@ module ksc_crc_select
     logic               feedback;
     feedback = 1'b0;
     for (int t = 0; t < LIST_SIZE; t++) begin
-      short_rem = rem_q[bits.parent[t]][CRC6_W-1:0];
-      long_rem  = rem_q[bits.parent[t]];
+      short_rem = '0;
+      long_rem  = '0;
       for (int e = 0; e < NODE_BITS; e++) begin
         if (bits.node_end && (e < int'(bits.count))) begin
           feedback  = short_rem[CRC6_W-1] ^ bits.dbits[t][e];
@@ -126,8 +151,13 @@ module ksc_crc_select
           long_rem  = {long_rem[CRC11_W-2:0], 1'b0} ^ (feedback ? ksc_tables_pkg::CRC11_POLY : '0);
         end
       end
-      rem_next[t] = ctl.crc11 ? long_rem : CRC11_W'(short_rem);
+      rem_data[t] = ctl.crc11 ? long_rem : CRC11_W'(short_rem);
     end
+  end
+
+  // Parent select
+  always_comb begin
+    for (int t = 0; t < LIST_SIZE; t++) rem_next[t] = rem_shift[bits.parent[t]] ^ rem_data[t];
   end
 
   always_comb begin
