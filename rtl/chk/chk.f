@@ -10,6 +10,7 @@ rtl/chk/ksc_softbuf_chk.sv
 rtl/chk/ksc_rate_recovery_chk.sv
 rtl/chk/ksc_front_bind.sv
 rtl/chk/ksc_code_build_chk.sv
+rtl/chk/ksc_code_build_pc_chk.sv
 dv/unit/codebuild/ksc_code_build_bind.sv
 rtl/chk/ksc_sched_chk.sv
 rtl/chk/ksc_sched_bind.sv

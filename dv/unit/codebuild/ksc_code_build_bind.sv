@@ -24,3 +24,13 @@ bind ksc_code_build ksc_code_build_chk u_chk (
     .code_data   (code.data),
     .code_last   (code.last)
 );
+
+bind ksc_code_build_pc ksc_code_build_pc_chk u_pc_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .start       (start),
+    .lane_valid_q(lane_valid_q),
+    .beat_valid_q(beat_valid_q),
+    .beat_last_q (beat_last_q),
+    .done        (done)
+);
