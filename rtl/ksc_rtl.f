@@ -8,6 +8,7 @@ rtl/if/ksc_chan_if.sv
 rtl/if/ksc_code_if.sv
 rtl/if/ksc_ctx_if.sv
 rtl/if/ksc_dec_if.sv
+rtl/if/ksc_pay_if.sv
 rtl/if/ksc_evt_if.sv
 rtl/if/ksc_fill_if.sv
 rtl/if/ksc_job_if.sv
@@ -29,6 +30,7 @@ rtl/core/ksc_gate.sv
 rtl/core/ksc_core_node_stat.sv
 rtl/core/ksc_core_select.sv
 rtl/core/ksc_core_psum.sv
+rtl/core/ksc_core_uci_path.sv
 rtl/core/ksc_tree_ctrl.sv
 rtl/core/ksc_llr_array.sv
 rtl/core/ksc_path_mgr.sv
@@ -38,10 +40,12 @@ rtl/front/ksc_softbuf.sv
 rtl/front/ksc_rate_recovery_pkg.sv
 rtl/front/ksc_rate_recovery_stage.sv
 rtl/front/ksc_rate_recovery_intake.sv
+rtl/front/ksc_rate_recovery_bil.sv
 rtl/front/ksc_rate_recovery_drain.sv
 rtl/front/ksc_rate_recovery.sv
 rtl/front/ksc_code_build_beat.sv
 rtl/front/ksc_code_build_frozen.sv
+rtl/front/ksc_code_build_pc.sv
 rtl/front/ksc_code_build_info.sv
 rtl/front/ksc_code_build.sv
 rtl/pbch/ksc_pbch_pkg.sv
@@ -66,5 +70,6 @@ rtl/sched/ksc_sched_retire.sv
 rtl/sched/ksc_sched_timer.sv
 rtl/sched/ksc_sched.sv
 rtl/regs/ksc_regs.sv
+rtl/result/ksc_result_payload.sv
 rtl/result/ksc_result_writer.sv
 rtl/top/ksc_top.sv

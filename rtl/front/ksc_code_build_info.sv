@@ -9,6 +9,7 @@ module ksc_code_build_info
     input  logic                   clk,
     input  logic                   rst_n,
     input  logic                   start,
+    input  logic                   stop,
     input  logic [        A_W-1:0] a,
     output logic                   word_valid,
     output logic [CODE_ADDR_W-1:0] word_addr,
@@ -37,7 +38,7 @@ module ksc_code_build_info
     logic [TABLE_LEN-1:0][K_W-1:0] values;
     values = '0;
     for (int t = 0; t < IL_PATTERN_LEN; t++) begin
-      values[t] = IL_PATTERN_MAX[t];
+      values[t] = K_W'(IL_PATTERN_MAX[t]);
     end
     return values;
   endfunction
@@ -91,6 +92,8 @@ module ksc_code_build_info
       .clk  (clk),
       .rst_n(rst_n),
       .start(start),
+      .stop (stop),
+      .half (1'b0),
       .issue(issue),
       .beat (beat),
       .last (beat_last)

@@ -28,16 +28,18 @@ package ksc_pkg;
   // Code parameters
   // ==========================================================================
 
-  localparam int N_MAX = 512;
-  localparam int N_LOG_MAX = 9;
+  localparam int N_MAX = 1024;
+  localparam int N_LOG_MAX = 10;
+  localparam int N_DCI_MAX = 512;
+  localparam int N_LOG_DCI_MAX = 9;
   localparam int N_LOG_MIN = 5;
   localparam int N_LOG_W = 4;
-  localparam int POS_W = 9;
+  localparam int POS_W = 10;
   localparam int A_MIN = 12;
   localparam int A_MAX = 140;
   localparam int A_W = 8;
   localparam int K_MAX = 164;
-  localparam int K_W = 8;
+  localparam int K_W = 10;
   localparam int CRC_W = 24;
   localparam int CRC_UNMASKED = 8;
   localparam int CRC_IDX_W = 5;
@@ -46,6 +48,19 @@ package ksc_pkg;
   localparam int AL_LOG_W = 3;
   localparam int E_MAX = 1728;
   localparam int E_W = 11;
+  localparam int UCI_A_MIN = 12;
+  localparam int UCI_A_MAX = 1706;
+  localparam int UCI_A_W = 11;
+  localparam int UCI_A_PC_MAX = 19;
+  localparam int UCI_K_MAX = 1023;
+  localparam int UCI_E_MAX = 16384;
+  localparam int UCI_E_W = 15;
+  localparam int UCI_ER_MAX = 8192;
+  localparam int UCI_ER_W = 14;
+  localparam int UCI_PC_BITS = 3;
+  localparam int UCI_PC_WM_LIMIT = 192;
+  localparam int CRC6_W = 6;
+  localparam int CRC11_W = 11;
   localparam int PBCH_A = 32;
   localparam int PBCH_K = 56;
   localparam int PBCH_E = 864;
@@ -146,7 +161,8 @@ package ksc_pkg;
 
   typedef enum logic [DTYPE_W-1:0] {
     DESC_DCI  = 2'd0,
-    DESC_PBCH = 2'd1
+    DESC_PBCH = 2'd1,
+    DESC_UCI  = 2'd2
   } desc_type_e;
 
   localparam int DESC_CAND_ID_LSB = 0;
@@ -162,6 +178,14 @@ package ksc_pkg;
   localparam int CELL_ID_W = 10;
   localparam int LMAX_W = 2;
 
+  // A UCI (TYPE 2) reuses the DCI-only fields: A over the A and AL fields, the row offset in
+  // units of 16 LLRs over the CCE field and E_UCI over the RNTI mask
+  localparam int DESC_UCI_A_LSB = 48;
+  localparam int DESC_UCI_ROW_LSB = 64;
+  localparam int DESC_UCI_E_LSB = 80;
+  localparam int UCI_ROW_W = 12;
+  localparam int UCI_OFFSET_W = 16;
+
   typedef struct packed {
     logic [CAND_ID_W-1:0] cand_id;
     logic [SLOT_W-1:0]    slot;
@@ -173,6 +197,9 @@ package ksc_pkg;
     logic [NUM_RNTI-1:0]  rnti_mask;
     logic [CELL_ID_W-1:0] cell_id;
     logic [LMAX_W-1:0]    lmax;
+    logic [UCI_A_W-1:0]   uci_a;
+    logic [UCI_ROW_W-1:0] uci_row;
+    logic [UCI_E_W-1:0]   uci_e;
   } desc_t;
 
   function automatic desc_t desc_unpack(input logic [AXI_DATA_W-1:0] beat);
@@ -187,6 +214,9 @@ package ksc_pkg;
     d.rnti_mask = beat[DESC_RNTI_MASK_LSB+:NUM_RNTI];
     d.cell_id   = beat[DESC_CELL_ID_LSB+:CELL_ID_W];
     d.lmax      = beat[DESC_LMAX_LSB+:LMAX_W];
+    d.uci_a     = beat[DESC_UCI_A_LSB+:UCI_A_W];
+    d.uci_row   = beat[DESC_UCI_ROW_LSB+:UCI_ROW_W];
+    d.uci_e     = beat[DESC_UCI_E_LSB+:UCI_E_W];
     return d;
   endfunction
 
@@ -211,7 +241,10 @@ package ksc_pkg;
     RES_BUS_ERROR      = 5'h0C,
     RES_BAD_DESCRIPTOR = 5'h0D,
     RES_STALE_SLOT     = 5'h0E,
-    RES_UNSUPPORTED    = 5'h0F
+    RES_UNSUPPORTED    = 5'h0F,
+    RES_UCI_FOUND      = 5'h10,
+    RES_UCI_CRC_FAIL   = 5'h11,
+    RES_PAY_ERROR      = 5'h12
   } result_e;
 
   // ==========================================================================
@@ -232,9 +265,15 @@ package ksc_pkg;
   localparam int REC_PAYLOAD_LO_LSB = 128;
   localparam int REC_PAYLOAD_LO_W = 128;
   localparam int REC_PAYLOAD_HI_W = A_MAX - REC_PAYLOAD_LO_W;
+  localparam int REC_UCI_A_HI_LSB = 124;
+  localparam int REC_UCI_A_HI_W = UCI_A_W - A_W;
   localparam int SEQ_W = 16;
+  localparam int PAY_SLOT_BYTES = 256;
 
-  // Record content for the writer
+  // Record content for the writer. For a UCI (uci set) the writer takes pay_streams payload
+  // streams of core pay_core from its payload buffer, one per segment that was decoded, writes
+  // the joined payload into the slot first when pay_write is set (A > 140 and every segment
+  // decoded) and fills payload with a_0 .. a_139 of the joined bits. two_segments gives C.
   typedef struct packed {
     logic [CAND_ID_W-1:0]    cand_id;
     logic [RING_IDX_W-1:0]   ring_idx;
@@ -243,10 +282,17 @@ package ksc_pkg;
     logic [RES_CODE_W-1:0]   code;
     logic [RNTI_IDX_W-1:0]   rnti_idx;
     logic [METRIC_ABS_W-1:0] metric;
-    logic [A_W-1:0]          a;
+    logic [UCI_A_W-1:0]      a;
     logic [A_MAX-1:0]        payload;
+    logic                    uci;
+    logic                    two_segments;
+    logic [CORE_W-1:0]       pay_core;
+    logic [1:0]              pay_streams;
+    logic                    pay_write;
   } rec_t;
 
+  // The payload-stream fields of a UCI record steer the writer and are not part of the record
+  // verilator lint_off UNUSEDSIGNAL
   function automatic logic [2*AXI_DATA_W-1:0] rec_pack(input rec_t r, input logic [SEQ_W-1:0] seq,
                                                        input logic phase);
     logic [2*AXI_DATA_W-1:0] bits;
@@ -259,12 +305,14 @@ package ksc_pkg;
     bits[REC_PHASE_BIT]                        = phase;
     bits[REC_RING_IDX_LSB+:RING_IDX_W]         = r.ring_idx;
     bits[REC_SLOT_LSB+:SLOT_W]                 = r.slot;
-    bits[REC_A_LSB+:A_W]                       = r.a;
+    bits[REC_A_LSB+:A_W]                       = r.a[A_W-1:0];
+    bits[REC_UCI_A_HI_LSB+:REC_UCI_A_HI_W]     = r.a[A_W+:REC_UCI_A_HI_W];
     bits[REC_METRIC_LSB+:METRIC_ABS_W]         = r.metric;
     bits[REC_PAYLOAD_HI_LSB+:REC_PAYLOAD_HI_W] = r.payload[REC_PAYLOAD_LO_W+:REC_PAYLOAD_HI_W];
     bits[REC_PAYLOAD_LO_LSB+:REC_PAYLOAD_LO_W] = r.payload[REC_PAYLOAD_LO_W-1:0];
     return bits;
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // ==========================================================================
   // Register map (byte offsets)
@@ -291,6 +339,8 @@ package ksc_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_RES_CONS = 12'h050;
   localparam logic [APB_ADDR_W-1:0] REG_COAL_COUNT = 12'h054;
   localparam logic [APB_ADDR_W-1:0] REG_COAL_TIMER = 12'h058;
+  localparam logic [APB_ADDR_W-1:0] REG_PAY_BASE_LO = 12'h05C;
+  localparam logic [APB_ADDR_W-1:0] REG_PAY_BASE_HI = 12'h060;
   localparam logic [APB_ADDR_W-1:0] REG_RING_BASE = 12'h100;
   localparam int REG_RING_STRIDE = 'h20;
   localparam logic [APB_ADDR_W-1:0] RING_BASE_LO = 12'h000;
@@ -309,7 +359,7 @@ package ksc_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_GATE_AL = 12'h2C0;
   localparam int REG_GATE_AL_STRIDE = 'h8;
 
-  // ID fields, release 1.0
+  // ID fields, release 1.1
   localparam int ID_MINOR_LSB = 0;
   localparam int ID_MAJOR_LSB = 4;
   localparam int ID_BLOCK_LSB = 8;
@@ -317,7 +367,7 @@ package ksc_pkg;
   localparam int ID_BLOCK_W = 24;
   localparam logic [ID_BLOCK_W-1:0] ID_BLOCK = 24'h4B_534C;
   localparam logic [ID_RELEASE_W-1:0] ID_MAJOR = 4'd1;
-  localparam logic [ID_RELEASE_W-1:0] ID_MINOR = 4'd0;
+  localparam logic [ID_RELEASE_W-1:0] ID_MINOR = 4'd1;
 
   // CTRL
   localparam int CTRL_ENABLE_BIT = 0;
@@ -420,7 +470,8 @@ package ksc_pkg;
     NODE_RATE0 = 3'd1,
     NODE_RATE1 = 3'd2,
     NODE_REP   = 3'd3,
-    NODE_SPC   = 3'd4
+    NODE_SPC   = 3'd4,
+    NODE_PC    = 3'd5
   } node_e;
 
   localparam int REP_MAX = 32;
@@ -431,7 +482,8 @@ package ksc_pkg;
   typedef enum logic [1:0] {
     CODE_PARAM  = 2'd0,
     CODE_FROZEN = 2'd1,
-    CODE_INFO   = 2'd2
+    CODE_INFO   = 2'd2,
+    CODE_PC     = 2'd3
   } code_kind_e;
 
   localparam int CODE_DATA_W = 128;
@@ -450,8 +502,11 @@ package ksc_pkg;
 
   localparam int INFO_ENTRY_W = $bits(info_entry_t);
 
-  // Decode parameters (CODE_PARAM word)
+  // Decode parameters (CODE_PARAM word). For UCI, k counts payload and CRC bits without the
+  // parity-check bits, a and rnti_mask are zero and crc11 selects CRC11 over CRC6.
   typedef struct packed {
+    logic                uci;
+    logic                crc11;
     logic [AL_LOG_W-1:0] al_log;
     logic [GROUP_W-1:0]  group;
     logic [DTYPE_W-1:0]  dtype;
@@ -480,10 +535,10 @@ package ksc_pkg;
   } rnti_result_t;
 
   localparam int CHAN_ROW_LLRS = 8;
-  localparam int CHAN_ROW_W = 6;
+  localparam int CHAN_ROW_W = 7;
 
   // ==========================================================================
-  // Code length and rate-matching mode (TS 38.212 section 5.3.1, 5.4.1)
+  // Code length of DCI and PBCH, and rate-matching mode (TS 38.212 section 5.3.1, 5.4.1)
   // ==========================================================================
 
   // ceil(log2(e)) for e >= 2
@@ -511,7 +566,7 @@ package ksc_pkg;
     end
     n2 = ceil_log2_e(E_W'(8 * (E_W)'(k)));
     n  = (n1 < n2) ? n1 : n2;
-    if (n > N_LOG_W'(N_LOG_MAX)) n = N_LOG_W'(N_LOG_MAX);
+    if (n > N_LOG_W'(N_LOG_DCI_MAX)) n = N_LOG_W'(N_LOG_DCI_MAX);
     if (n < N_LOG_W'(N_LOG_MIN)) n = N_LOG_W'(N_LOG_MIN);
     return n;
   endfunction

@@ -88,6 +88,7 @@ module ksc_top
   ksc_code_if code ();
   ksc_rec_if records ();
   ksc_dec_if dec[NUM_CORES] ();
+  ksc_pay_if pay[NUM_CORES] ();
 
   // ==========================================================================
   // Flat ports
@@ -227,18 +228,23 @@ module ksc_top
         .chan (chan),
         .code (code),
         .ctx  (ctx),
-        .dec  (dec[core_index])
+        .dec  (dec[core_index]),
+        .pay  (pay[core_index])
     );
+
   end
 
   // ==========================================================================
   // Result writer
   // ==========================================================================
 
-  ksc_result_writer u_result_writer (
+  ksc_result_writer #(
+      .NUM_CORES(NUM_CORES)
+  ) u_result_writer (
       .clk  (clk),
       .rst_n(rst_n),
       .rec  (records),
+      .pay  (pay),
       .axi  (axi_wr),
       .res  (res),
       .evt  (evt_writer)
