@@ -2,14 +2,20 @@
 # ksc_top.sdc : timing constraints, ASAP7 units (ps)
 # ----------------------------------------------------------------------------
 
-set clock_period 2353.0
-set input_max    [expr {0.30 * $clock_period}]
-set input_min    50.0
-set output_max   [expr {0.30 * $clock_period}]
-set output_min   50.0
+set clock_period      2353.0
+set setup_uncertainty 50.0
+set hold_uncertainty  20.0
+set input_max         [expr {0.30 * $clock_period}]
+set input_min         50.0
+set output_max        [expr {0.30 * $clock_period}]
+set output_min        50.0
 
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50.0 [get_clocks clk]
+
+# Hold is given less uncertainty than setup. The setup figure includes cycle-to-cycle jitter,
+# which a hold check does not see, because launch and capture happen on the same clock edge.
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
+set_clock_uncertainty -hold  $hold_uncertainty  [get_clocks clk]
 
 # Port delays are budgets from the clock at the neighbours' registers, whose tree is taken to
 # match this one. In layout they count from the clock's arrival at one register of the unit, so
