@@ -415,9 +415,18 @@ module ksc_core_path_chk
   a_rate0_sum_saturates :
   assert property (zero_check_pen_q |-> zero_saturated);
 
-  // Sum beyond 15 bits
+  // Sum past the accumulator's width on any path, where the sticky bit saturates the penalty
+  logic zero_wide;
+
+  always_comb begin
+    zero_wide = 1'b0;
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      if (zero_sum(l) >= 8192) zero_wide = 1'b1;
+    end
+  end
+
   c_rate0_sum_wide :
-  cover property (rotate && (zero_sum(0) >= 32768));
+  cover property (rotate && zero_wide);
 
   // ==========================================================================
   // Rate-0 and parity-check metric update

@@ -139,6 +139,7 @@ module ksc_rate_recovery
   logic [          A_W-1:0] j0_a;
   logic [      UCI_A_W-1:0] j0_uci_a;
   logic [      E_CNT_W-1:0] j0_uci_e;
+  logic [    BIL_T_MAX-1:0] j0_bil_below;
   logic [ UCI_OFFSET_W-1:0] j0_uci_offset;
   logic [REGION_BASE_W-1:0] j0_region_base;
 
@@ -168,6 +169,7 @@ module ksc_rate_recovery
       j0_uci_e       <= '0;
       j0_uci_offset  <= '0;
       j0_region_base <= '0;
+      j0_bil_below   <= '0;
     end else if (accept) begin
       j0_pbch        <= !job.uci && (job.dtype == DESC_PBCH);
       j0_uci         <= job.uci;
@@ -181,6 +183,9 @@ module ksc_rate_recovery
       j0_uci_e       <= job.uci_e;
       j0_uci_offset  <= job.uci_offset;
       j0_region_base <= ctx.cfg[job.ctx].region_base[job.carrier];
+      for (int t = 0; t < BIL_T_MAX; t++) begin
+        j0_bil_below[t] <= E_CNT_W'(t * (t + 1) / 2) < E_CNT_W'(job.uci_e);
+      end
     end
   end
 
@@ -196,12 +201,10 @@ module ksc_rate_recovery
   logic [    BIL_T_W-1:0] bil_t_calc;
   logic [  CCE_ABS_W-1:0] cce_abs;
 
-  // T is the count of t below 128 with t(t + 1)/2 < E
+  // T is the count of t below 128 with t(t + 1)/2 < E. The compares are registered with the
+  // job, because a search over them in one cycle with E missed the clock.
   always_comb begin
-    bil_t_calc = '0;
-    for (int t = 0; t < BIL_T_MAX; t++) begin
-      if (E_CNT_W'(t * (t + 1) / 2) < j0_uci_e) bil_t_calc = BIL_T_W'(t + 1);
-    end
+    bil_t_calc = BIL_T_W'($countones(j0_bil_below));
     cce_abs = (CCE_ABS_W'(j0_region_base) << $clog2(REGION_UNIT_CCES)) + CCE_ABS_W'(j0_cce);
   end
 
