@@ -76,17 +76,17 @@ module tb_model;
         if (a + CRC_W > e) continue;
         code = new(a, e);
         codes++;
-        check(code.n_log == int'(code_n_log(K_W'(code.k), E_W'(e))), $sformatf(
+        check(code.n_log == int'(code_n_log(K_W'(code.k), UCI_ER_W'(e), 1'b0)), $sformatf(
               "A=%0d E=%0d: n_log %0d, ksc_pkg gives %0d",
               a,
               e,
               code.n_log,
               code_n_log(
-                  K_W'(code.k), E_W'(e)
+                  K_W'(code.k), UCI_ER_W'(e), 1'b0
               )
               ));
         if (code.mode != RM_REPEAT)
-          check((code.mode == RM_PUNCTURE) == code_puncture(K_W'(code.k), E_W'(e)), $sformatf(
+          check((code.mode == RM_PUNCTURE) == code_puncture(K_W'(code.k), UCI_ER_W'(e)), $sformatf(
                 "A=%0d E=%0d: puncture choice differs from ksc_pkg", a, e));
 
         // every CRC bit comes after the payload bits its accumulator bit depends on

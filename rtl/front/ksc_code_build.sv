@@ -19,7 +19,6 @@ module ksc_code_build
   localparam int FROZEN_WORD_W = $clog2(CODE_FROZEN_WORDS);
   localparam int WORD_LOG = $clog2(CODE_DATA_W);
   localparam int STREAM_LANES = 8;
-  localparam int SELECT_W = UCI_ER_W + 4;
   localparam logic [NUM_RNTI-1:0] PBCH_RNTI_MASK = NUM_RNTI'(1);
   localparam int CUT_CYCLES = 3;
   localparam int CUT_W = $clog2(CUT_CYCLES);
@@ -51,43 +50,6 @@ module ksc_code_build
     ST_PC     = 3'd4,
     ST_CUT    = 3'd5
   } state_e;
-
-  // ==========================================================================
-  // Code length (TS 38.212 section 5.3.1), n_max = 9 for DCI and PBCH, 10 for UCI
-  // ==========================================================================
-
-  // ceil(log2(value)) for value >= 2
-  function automatic logic [N_LOG_W-1:0] ceil_log2(input logic [SELECT_W-1:0] value);
-    logic [N_LOG_W-1:0] result;
-    result = '0;
-    for (int bit_index = 0; bit_index < SELECT_W - 1; bit_index++) begin
-      if ((SELECT_W'(1) << bit_index) < value) begin
-        result = N_LOG_W'(bit_index + 1);
-      end
-    end
-    return result;
-  endfunction
-
-  function automatic logic [N_LOG_W-1:0] select_n_log(
-      input logic [K_W-1:0] k, input logic [UCI_ER_W-1:0] e, input logic long_code);
-    logic [ N_LOG_W-1:0] n1;
-    logic [ N_LOG_W-1:0] n2;
-    logic [ N_LOG_W-1:0] n;
-    logic [ N_LOG_W-1:0] n_max;
-    logic [SELECT_W-1:0] half_pow;
-    n1       = ceil_log2(SELECT_W'(e));
-    half_pow = SELECT_W'(1) << (n1 - 1'b1);
-    if ((SELECT_W'(8) * SELECT_W'(e) <= SELECT_W'(9) * half_pow) &&
-        (SELECT_W'(16) * SELECT_W'(k) < SELECT_W'(9) * SELECT_W'(e))) begin
-      n1 = n1 - 1'b1;
-    end
-    n2    = ceil_log2(SELECT_W'(8) * SELECT_W'(k));
-    n_max = long_code ? N_LOG_W'(N_LOG_MAX) : N_LOG_W'(N_LOG_DCI_MAX);
-    n     = (n1 < n2) ? n1 : n2;
-    if (n > n_max) n = n_max;
-    if (n < N_LOG_W'(N_LOG_MIN)) n = N_LOG_W'(N_LOG_MIN);
-    return n;
-  endfunction
 
   // ==========================================================================
   // Job acceptance
@@ -173,11 +135,11 @@ module ksc_code_build
   end
 
   // Row-weight rule E - K + 3 > 192 without a subtraction
-  logic [SELECT_W-1:0] weight_lhs;
-  logic [SELECT_W-1:0] weight_rhs;
+  logic [CODE_SELECT_W-1:0] weight_lhs;
+  logic [CODE_SELECT_W-1:0] weight_rhs;
 
-  assign weight_lhs = SELECT_W'(e_q) + SELECT_W'(UCI_PC_BITS);
-  assign weight_rhs = SELECT_W'(k_q) + SELECT_W'(UCI_PC_WM_LIMIT);
+  assign weight_lhs = CODE_SELECT_W'(e_q) + CODE_SELECT_W'(UCI_PC_BITS);
+  assign weight_rhs = CODE_SELECT_W'(k_q) + CODE_SELECT_W'(UCI_PC_WM_LIMIT);
 
   // Code length, mode, parity checks and seed
   always_ff @(posedge clk) begin
@@ -188,8 +150,8 @@ module ksc_code_build
       count_q      <= '0;
       seed_q       <= '0;
     end else if (state_q == ST_SETUP) begin
-      n_log_q      <= select_n_log(k_q, e_q, uci_q);
-      puncture_q   <= SELECT_W'(16) * SELECT_W'(k_q) <= SELECT_W'(7) * SELECT_W'(e_q);
+      n_log_q      <= code_n_log(k_q, e_q, uci_q);
+      puncture_q   <= code_puncture(k_q, e_q);
       weight_min_q <= parity_q && (weight_lhs > weight_rhs);
       count_q      <= k_q + (parity_q ? K_W'(UCI_PC_BITS) : '0);
       seed_q       <= (uci_q || (dtype_q == DESC_PBCH)) ? '0 : DCI_SEEDS[a_q];

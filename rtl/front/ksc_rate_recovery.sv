@@ -277,8 +277,8 @@ module ksc_rate_recovery
       j2_core       <= '0;
       j2_buf        <= 1'b0;
     end else if (j1_valid) begin
-      j2_n_log <= select_n_log(j1_k, j1_e, j1_uci);
-      j2_puncture <= (SELECT_W'(16) * SELECT_W'(j1_k)) <= (SELECT_W'(7) * SELECT_W'(j1_e));
+      j2_n_log <= code_n_log(j1_k, j1_e, j1_uci);
+      j2_puncture <= code_puncture(j1_k, j1_e);
       j2_first_row <= ROW_ADDR_W'(j1_llr_start >> LANE_W);
       j2_start_lane <= j1_llr_start[LANE_W-1:0];
       j2_rows       <= JOB_ROWS_W'(((E_CNT_W + 1)'(j1_llr_start[LANE_W-1:0]) + (E_CNT_W + 1)'(j1_e) +

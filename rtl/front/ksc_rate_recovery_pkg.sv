@@ -77,46 +77,6 @@ package ksc_rate_recovery_pkg;
   } rr_job_t;
 
   // ==========================================================================
-  // Code length (TS 38.212 section 5.3.1)
-  // ==========================================================================
-
-  localparam int SELECT_W = UCI_ER_W + 4;
-
-  // ceil(log2(value)) for value >= 2
-  function automatic logic [N_LOG_W-1:0] ceil_log2_wide(input logic [SELECT_W-1:0] value);
-    logic [N_LOG_W-1:0] result;
-    result = '0;
-    for (int bit_index = 0; bit_index < SELECT_W - 1; bit_index++) begin
-      if ((SELECT_W'(1) << bit_index) < value) begin
-        result = N_LOG_W'(bit_index + 1);
-      end
-    end
-    return result;
-  endfunction
-
-  // n_max is 10 for a UCI segment and 9 for DCI and PBCH
-  function automatic logic [N_LOG_W-1:0] select_n_log(
-      input logic [K_W-1:0] k, input logic [E_CNT_W-1:0] e, input logic long_code);
-    logic [ N_LOG_W-1:0] n1;
-    logic [ N_LOG_W-1:0] n2;
-    logic [ N_LOG_W-1:0] n;
-    logic [ N_LOG_W-1:0] n_max;
-    logic [SELECT_W-1:0] half_pow;
-    n1       = ceil_log2_wide(SELECT_W'(e));
-    half_pow = SELECT_W'(1) << (n1 - 1'b1);
-    if ((SELECT_W'(8) * SELECT_W'(e) <= SELECT_W'(9) * half_pow) &&
-        (SELECT_W'(16) * SELECT_W'(k) < SELECT_W'(9) * SELECT_W'(e))) begin
-      n1 = n1 - 1'b1;
-    end
-    n2    = ceil_log2_wide(SELECT_W'(8) * SELECT_W'(k));
-    n_max = long_code ? N_LOG_W'(N_LOG_MAX) : N_LOG_W'(N_LOG_DCI_MAX);
-    n     = (n1 < n2) ? n1 : n2;
-    if (n > n_max) n = n_max;
-    if (n < N_LOG_W'(N_LOG_MIN)) n = N_LOG_W'(N_LOG_MIN);
-    return n;
-  endfunction
-
-  // ==========================================================================
   // Inverse sub-block pattern
   // ==========================================================================
 

@@ -538,42 +538,48 @@ package ksc_pkg;
   localparam int CHAN_ROW_W = 7;
 
   // ==========================================================================
-  // Code length of DCI and PBCH, and rate-matching mode (TS 38.212 section 5.3.1, 5.4.1)
+  // Code length and rate-matching mode (TS 38.212 section 5.3.1, 5.4.1)
   // ==========================================================================
 
-  // ceil(log2(e)) for e >= 2
-  function automatic logic [N_LOG_W-1:0] ceil_log2_e(input logic [E_W-1:0] e);
+  localparam int CODE_SELECT_W = UCI_ER_W + 4;
+
+  // ceil(log2(value)) for value >= 2
+  function automatic logic [N_LOG_W-1:0] code_ceil_log2(input logic [CODE_SELECT_W-1:0] value);
     logic [N_LOG_W-1:0] result;
     result = '0;
-    for (int bit_index = 0; bit_index < E_W; bit_index++) begin
-      if ((E_W'(1) << bit_index) < e) begin
+    for (int bit_index = 0; bit_index < CODE_SELECT_W - 1; bit_index++) begin
+      if ((CODE_SELECT_W'(1) << bit_index) < value) begin
         result = N_LOG_W'(bit_index + 1);
       end
     end
     return result;
   endfunction
 
-  function automatic logic [N_LOG_W-1:0] code_n_log(input logic [K_W-1:0] k,
-                                                    input logic [E_W-1:0] e);
-    logic [N_LOG_W-1:0] n1;
-    logic [N_LOG_W-1:0] n2;
-    logic [N_LOG_W-1:0] n;
-    logic [    E_W+3:0] half_pow;
-    n1       = ceil_log2_e(e);
-    half_pow = (E_W + 4)'(1) << (n1 - 1);
-    if ((8 * (E_W + 4)'(e) <= 9 * half_pow) && (16 * (E_W + 4)'(k) < 9 * (E_W + 4)'(e))) begin
+  // n_max is 10 for a UCI segment (long_code) and 9 for DCI and PBCH
+  function automatic logic [N_LOG_W-1:0] code_n_log(
+      input logic [K_W-1:0] k, input logic [UCI_ER_W-1:0] e, input logic long_code);
+    logic [      N_LOG_W-1:0] n1;
+    logic [      N_LOG_W-1:0] n2;
+    logic [      N_LOG_W-1:0] n;
+    logic [      N_LOG_W-1:0] n_max;
+    logic [CODE_SELECT_W-1:0] half_pow;
+    n1       = code_ceil_log2(CODE_SELECT_W'(e));
+    half_pow = CODE_SELECT_W'(1) << (n1 - 1'b1);
+    if ((CODE_SELECT_W'(8) * CODE_SELECT_W'(e) <= CODE_SELECT_W'(9) * half_pow) &&
+        (CODE_SELECT_W'(16) * CODE_SELECT_W'(k) < CODE_SELECT_W'(9) * CODE_SELECT_W'(e))) begin
       n1 = n1 - 1'b1;
     end
-    n2 = ceil_log2_e(E_W'(8 * (E_W)'(k)));
-    n  = (n1 < n2) ? n1 : n2;
-    if (n > N_LOG_W'(N_LOG_DCI_MAX)) n = N_LOG_W'(N_LOG_DCI_MAX);
+    n2    = code_ceil_log2(CODE_SELECT_W'(8) * CODE_SELECT_W'(k));
+    n_max = long_code ? N_LOG_W'(N_LOG_MAX) : N_LOG_W'(N_LOG_DCI_MAX);
+    n     = (n1 < n2) ? n1 : n2;
+    if (n > n_max) n = n_max;
     if (n < N_LOG_W'(N_LOG_MIN)) n = N_LOG_W'(N_LOG_MIN);
     return n;
   endfunction
 
   // Puncturing (1) or shortening (0), meaningful only when E < N
-  function automatic logic code_puncture(input logic [K_W-1:0] k, input logic [E_W-1:0] e);
-    return 16 * (E_W + 4)'(k) <= 7 * (E_W + 4)'(e);
+  function automatic logic code_puncture(input logic [K_W-1:0] k, input logic [UCI_ER_W-1:0] e);
+    return CODE_SELECT_W'(16) * CODE_SELECT_W'(k) <= CODE_SELECT_W'(7) * CODE_SELECT_W'(e);
   endfunction
 
 endpackage
