@@ -7,6 +7,7 @@ import argparse
 import importlib
 import os
 import sys
+import tempfile
 
 import numpy as np
 from py3gpp.nrBCHDecode import nrBCHDecode
@@ -307,23 +308,40 @@ def main():
     directory = os.path.dirname(args.out)
     if directory:
         os.makedirs(directory, exist_ok=True)
-    with open(args.out, "w") as handle:
-        if args.set in PBCH_SETS:
-            handle.write(pbch_header(args, combinations))
-            for index in range(args.count):
-                frame, mib = pbch_frame(combinations[index % len(combinations)], index, args.seed)
-                handle.write(kp.format_frame(frame) + mib)
-            return
-        if args.set in UCI_SETS:
-            handle.write(uci_header(args, combinations))
-            for index in range(args.count):
-                frame = uci_frame(combinations[index % len(combinations)], index, args.seed)
-                handle.write(kp.format_frame(frame))
-            return
-        handle.write(header(args, combinations))
+
+    # Written under a temporary name and renamed, so that tests running in parallel can ask
+    # for the same set under its own name and never read it half written.
+    prefix = os.path.basename(args.out) + "."
+    handle = tempfile.NamedTemporaryFile("w", dir=directory or ".", prefix=prefix, delete=False)
+    try:
+        with handle:
+            write_set(handle, args, combinations, pool)
+        mask = os.umask(0)
+        os.umask(mask)
+        os.chmod(handle.name, 0o666 & ~mask)
+        os.replace(handle.name, args.out)
+    except BaseException:
+        os.unlink(handle.name)
+        raise
+
+
+def write_set(handle, args, combinations, pool):
+    if args.set in PBCH_SETS:
+        handle.write(pbch_header(args, combinations))
         for index in range(args.count):
-            frame = make_frame(combinations[index % len(combinations)], index, args.seed, pool)
+            frame, mib = pbch_frame(combinations[index % len(combinations)], index, args.seed)
+            handle.write(kp.format_frame(frame) + mib)
+        return
+    if args.set in UCI_SETS:
+        handle.write(uci_header(args, combinations))
+        for index in range(args.count):
+            frame = uci_frame(combinations[index % len(combinations)], index, args.seed)
             handle.write(kp.format_frame(frame))
+        return
+    handle.write(header(args, combinations))
+    for index in range(args.count):
+        frame = make_frame(combinations[index % len(combinations)], index, args.seed, pool)
+        handle.write(kp.format_frame(frame))
 
 
 if __name__ == "__main__":
