@@ -14,7 +14,8 @@ module ksc_sched_formal
     parameter int RING_LOG = 2,
     parameter int RESET_CYCLES = 1,
     parameter bit INVARIANTS = 1'b0,
-    parameter bit UCI_ON = 1'b1
+    parameter bit UCI_ON = 1'b1,
+    parameter bit STEADY = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -460,6 +461,21 @@ module ksc_sched_formal
   // ==========================================================================
 
   assign rec.ready = rst_n && rec_ready_in;
+
+  // ==========================================================================
+  // Steady environment
+  // ==========================================================================
+
+  // A cover proof may hold every handshake ready, ENABLE high, the read data free of errors and
+  // the decoded payload zero. Each trace allowed here is also a trace of the free environment,
+  // so a cover reached here is reached there too. No assertion is ever proved with STEADY set.
+  if (STEADY) begin : g_steady
+    always_comb begin
+      assume (arready_in && rr_ready_in && cb_ready_in && rec_ready_in && enable_in);
+      assume (rresp_in == '0);
+      assume (payload_in == '0);
+    end
+  end
 
   // ==========================================================================
   // Descriptor bookkeeping
