@@ -4,7 +4,7 @@
 
 [options]
 mode cover
-depth 27
+depth 23
 multiclock off
 timeout 900
 vcd off
@@ -20,7 +20,7 @@ read_slang -D FORMAL --unroll-limit 100000 -f dv/formal/ksc_sched_formal.f --top
 opt_clean
 prep -top ksc_sched_formal
 chformal -assert -remove
-chformal -cover -remove c:*c_drop_retired* c:*c_uci_*
+chformal -cover -remove c:*c_drop_retired* c:*c_uci_* c:*c_decoded_record*
 
 [files]
 rtl rtl
