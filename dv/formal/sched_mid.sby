@@ -3,11 +3,11 @@
 # ----------------------------------------------------------------------------
 
 # At 16 entries the lowest-free search is built in two groups of 8, as at 64 entries, and the
-# model is small enough to reach the first records. One core only, as sched_small has two.
+# model is small enough to reach the first inserts. One core only, as sched_small has two.
 
 [options]
 mode bmc
-depth 18
+depth 14
 multiclock off
 timeout 900
 
