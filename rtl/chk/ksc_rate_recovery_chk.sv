@@ -63,16 +63,32 @@ module ksc_rate_recovery_chk
   logic [IN_FLIGHT_W-1:0] in_flight;
   logic [ CHAN_ROW_W-1:0] expect_row;
 
-  // Code length and cancel of the row now on the channel port
+  // Code length and cancel of the row now on the channel port, two cycles behind the drain's
+  // first stage
   logic [    N_LOG_W-1:0] row_n_log_d1;
   logic [    N_LOG_W-1:0] row_n_log_d2;
   logic                   row_drop_d2;
+  logic                   row_valid_d2;
+  logic [    N_LOG_W-1:0] row_n_log_d3;
+  logic                   row_drop_d3;
 
   always_ff @(posedge clk) begin
     if (drain_active) row_n_log_d1 <= drain_n_log;
     if (drain_d1_valid) begin
       row_n_log_d2 <= row_n_log_d1;
       row_drop_d2  <= drain_d1_drop;
+    end
+    if (row_valid_d2) begin
+      row_n_log_d3 <= row_n_log_d2;
+      row_drop_d3  <= row_drop_d2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_valid_d2 <= 1'b0;
+    end else begin
+      row_valid_d2 <= drain_d1_valid;
     end
   end
 
@@ -85,7 +101,7 @@ module ksc_rate_recovery_chk
       expect_row <= '0;
     end else begin
       in_flight <= in_flight + IN_FLIGHT_W'(accept) - IN_FLIGHT_W'(chan_valid && chan_last);
-      if (chan_valid && !(row_drop_d2 && (chan_row != expect_row))) begin
+      if (chan_valid && !(row_drop_d3 && (chan_row != expect_row))) begin
         expect_row <= chan_last ? '0 : chan_row + 1'b1;
       end
     end
@@ -185,16 +201,16 @@ module ksc_rate_recovery_chk
 
   // A zero row of a cancelled job may come between the rows of another core's job
   a_chan_row_order :
-  assert property (@(posedge clk) disable iff (!rst_n) chan_valid && !row_drop_d2 |->
+  assert property (@(posedge clk) disable iff (!rst_n) chan_valid && !row_drop_d3 |->
       chan_row == expect_row);
   a_chan_cut_row :
-  assert property (@(posedge clk) disable iff (!rst_n) chan_valid && row_drop_d2 |->
+  assert property (@(posedge clk) disable iff (!rst_n) chan_valid && row_drop_d3 |->
       chan_last && (chan_row == expect_row || chan_row == '0));
 
   // Exactly N LLRs, unless the job was cancelled
   a_chan_exact_n :
-  assert property (@(posedge clk) disable iff (!rst_n) chan_valid && !row_drop_d2 |->
-      chan_last == (chan_row == CHAN_ROW_W'((1 << (row_n_log_d2 - N_LOG_W'(CHAN_ROW_LOG))) - 1)));
+  assert property (@(posedge clk) disable iff (!rst_n) chan_valid && !row_drop_d3 |->
+      chan_last == (chan_row == CHAN_ROW_W'((1 << (row_n_log_d3 - N_LOG_W'(CHAN_ROW_LOG))) - 1)));
 
   // ==========================================================================
   // Staging writes

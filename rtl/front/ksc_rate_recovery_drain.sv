@@ -63,6 +63,7 @@ module ksc_rate_recovery_drain
   /* verilator lint_off UNUSEDSIGNAL */
   rr_job_t                  job;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic    [CHAN_ROW_W-1:0] row_final;
   logic                     last_row;
   logic                     end_row;
   logic    [  NUM_BUFS-1:0] sent;
@@ -74,10 +75,19 @@ module ksc_rate_recovery_drain
   logic                     emit;
   logic                     release_only;
 
+  // Job of the buffer in drain
+  // The parameters are taken while the drain is idle and held through its rows, to keep the
+  // buffer select off the address paths. A buffer's parameters never change while it is busy.
+  always_ff @(posedge clk) begin
+    if (!active) begin
+      job       <= params[drain_buf];
+      row_final <= CHAN_ROW_W'((1 << (params[drain_buf].n_log - N_LOG_W'(CHAN_ROW_LOG))) - 1);
+    end
+  end
+
   // A cancelled buffer ends on the current row, which is sent as zeros and marked last, so the
   // core takes the buffer and drops its group.
-  assign job = params[drain_buf];
-  assign last_row = row == CHAN_ROW_W'((1 << (job.n_log - N_LOG_W'(CHAN_ROW_LOG))) - 1);
+  assign last_row = row == row_final;
   assign end_row = last_row || drop[drain_buf];
 
   // Cut rows
@@ -162,10 +172,15 @@ module ksc_rate_recovery_drain
   logic [GROUP_LLRS-1:0][POS_W-1:0] y_pos;
   logic [ SMALL_Q_W-1:0]            natural_small;
 
+  always_ff @(posedge clk) begin
+    if (!active) begin
+      shift       <= SHIFT_W'(params[drain_buf].n_log - N_LOG_W'(SUBBLOCK_IDX_W));
+      offset_mask <= POS_W'((1 << (params[drain_buf].n_log - N_LOG_W'(SUBBLOCK_IDX_W))) - 1);
+      small_code  <= params[drain_buf].n_log <= N_LOG_W'(SMALL_N_LOG);
+    end
+  end
+
   always_comb begin
-    shift = SHIFT_W'(job.n_log - N_LOG_W'(SUBBLOCK_IDX_W));
-    offset_mask = POS_W'((1 << shift) - 1);
-    small_code = job.n_log <= N_LOG_W'(SMALL_N_LOG);
     natural_first = POS_W'({row, CHAN_ROW_LOG'(0)});
     y_first       = (POS_W'(SUBBLOCK_INVERSE[SUBBLOCK_IDX_W'(natural_first >> shift)]) << shift) |
                     (natural_first & offset_mask);
@@ -288,6 +303,57 @@ module ksc_rate_recovery_drain
   assign done_buf   = d1_buf;
 
   // ==========================================================================
+  // Read register
+  // ==========================================================================
+
+  // Both ports are registered before the scale. The buffer is released in the cycle of its
+  // last read, and a new job writes it several cycles later, so the read data taken here
+  // stays that of the released job. Nothing below reads the parameters or the buffer.
+  logic                     d2_valid;
+  logic                     d2_emit;
+  logic [       CORE_W-1:0] d2_core;
+  logic [   CHAN_ROW_W-1:0] d2_row;
+  logic                     d2_last;
+  logic [   GROUP_LLRS-1:0] d2_small;
+  logic [   GROUP_LLRS-1:0] d2_zero;
+  logic [   GROUP_LLRS-1:0] d2_max;
+  logic [DEREP_SHIFT_W-1:0] d2_shift;
+  sum_t [  STAGE_BANKS-1:0] d2_rd_data;
+  sum_t [   GROUP_LLRS-1:0] d2_small_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      d2_valid <= 1'b0;
+      d2_emit  <= 1'b0;
+      d2_core  <= '0;
+      d2_row   <= '0;
+      d2_last  <= 1'b0;
+    end else begin
+      d2_valid <= d1_valid;
+      if (d1_valid) begin
+        d2_emit <= d1_emit;
+        d2_core <= d1_core;
+        d2_row  <= d1_row;
+        d2_last <= d1_last;
+      end
+    end
+  end
+
+  // One select copy per lane
+  always_ff @(posedge clk) begin
+    if (d1_valid) begin
+      for (int lane = 0; lane < GROUP_LLRS; lane++) begin
+        d2_small[lane] <= d1_small;
+        d2_zero[lane]  <= d1_zero[lane] || d1_drop;
+        d2_max[lane]   <= d1_max[lane];
+      end
+      d2_shift      <= d1_shift;
+      d2_rd_data    <= rd_data;
+      d2_small_data <= small_data;
+    end
+  end
+
+  // ==========================================================================
   // Channel row
   // ==========================================================================
 
@@ -295,12 +361,13 @@ module ksc_rate_recovery_drain
 
   always_comb begin
     for (int lane = 0; lane < GROUP_LLRS; lane++) begin
-      if (d1_zero[lane] || d1_drop) begin
+      if (d2_zero[lane]) begin
         row_data[lane] = '0;
-      end else if (d1_max[lane]) begin
+      end else if (d2_max[lane]) begin
         row_data[lane] = LLR_W'(LLR_MAX);
       end else begin
-        row_data[lane] = derep_scale(d1_small ? small_data[lane] : rd_data[lane], d1_shift);
+        row_data[lane] =
+            derep_scale(d2_small[lane] ? d2_small_data[lane] : d2_rd_data[lane], d2_shift);
       end
     end
   end
@@ -312,17 +379,17 @@ module ksc_rate_recovery_drain
       chan_row   <= '0;
       chan_last  <= 1'b0;
     end else begin
-      chan_valid <= d1_valid && d1_emit;
-      if (d1_valid && d1_emit) begin
-        chan_core <= d1_core;
-        chan_row  <= d1_row;
-        chan_last <= d1_last;
+      chan_valid <= d2_valid && d2_emit;
+      if (d2_valid && d2_emit) begin
+        chan_core <= d2_core;
+        chan_row  <= d2_row;
+        chan_last <= d2_last;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (d1_valid && d1_emit) begin
+    if (d2_valid && d2_emit) begin
       chan_data <= row_data;
     end
   end
