@@ -233,11 +233,55 @@ module ksc_code_build_frozen
     end
   end
 
+  // The beat takes min(candidates, remaining), so the count is subtracted with a floor at zero
+  // from the candidates alone, off the lane compares
+  logic [STREAM_LANE_W-1:0] candidates;
+
+  assign candidates = STREAM_LANE_W'($countones(filter_candidate_q));
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      remaining_q <= count;
+    end else if (filter_valid_q) begin
+      if (remaining_q > K_W'(candidates)) begin
+        remaining_q <= remaining_q - K_W'(candidates);
+      end else begin
+        remaining_q <= '0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Frozen map
+  // ==========================================================================
+
+  // The picks are registered before the 1,024-bit map, so the count compare and the position
+  // decode sit in different cycles. A cut beat settles before the next start.
+  logic                               mark_valid_q;
+  logic                               mark_last_q;
+  logic [STREAM_LANES-1:0]            mark_take_q;
+  logic [STREAM_LANES-1:0][POS_W-1:0] mark_pos_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mark_valid_q <= 1'b0;
+      mark_last_q  <= 1'b0;
+    end else begin
+      mark_valid_q <= filter_valid_q;
+      mark_last_q  <= filter_last_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    mark_take_q <= take;
+    mark_pos_q  <= filter_pos_q;
+  end
+
   always_comb begin
     clear = '0;
     for (int lane = 0; lane < STREAM_LANES; lane++) begin
-      if (take[lane]) begin
-        clear[filter_pos_q[lane]] = 1'b1;
+      if (mark_take_q[lane]) begin
+        clear[mark_pos_q[lane]] = 1'b1;
       end
     end
   end
@@ -245,11 +289,9 @@ module ksc_code_build_frozen
   // Positions at or above N are never cleared, so they stay frozen in the written words
   always_ff @(posedge clk) begin
     if (start) begin
-      remaining_q <= count;
-      frozen      <= '1;
-    end else if (filter_valid_q) begin
-      remaining_q <= remaining_q - K_W'($countones(take));
-      frozen      <= frozen & ~clear;
+      frozen <= '1;
+    end else if (mark_valid_q) begin
+      frozen <= frozen & ~clear;
     end
   end
 
@@ -258,7 +300,7 @@ module ksc_code_build_frozen
       done <= 1'b0;
     end else if (start) begin
       done <= 1'b0;
-    end else if (filter_valid_q && filter_last_q) begin
+    end else if (mark_valid_q && mark_last_q) begin
       done <= 1'b1;
     end
   end
