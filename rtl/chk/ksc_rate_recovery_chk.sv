@@ -164,6 +164,10 @@ module ksc_rate_recovery_chk
   assert property (@(posedge clk) disable iff (!rst_n) stage_write |-> buf_busy[stage_wr_buf]);
   a_drain_owned :
   assert property (@(posedge clk) disable iff (!rst_n) drain_active |-> buf_busy[drain_buf]);
+  // The drain holds its job's parameters from the start of its rows
+  a_drain_params_held :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_active |->
+      drain_n_log == params[drain_buf].n_log);
 
   // ==========================================================================
   // Cancelled jobs
