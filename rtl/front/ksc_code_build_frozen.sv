@@ -256,19 +256,18 @@ module ksc_code_build_frozen
   // ==========================================================================
 
   // The picks are registered before the 1,024-bit map, so the count compare and the position
-  // decode sit in different cycles. A cut beat settles before the next start.
+  // decode sit in different cycles. Done still rises with the last beat's picks, a cycle before
+  // the map settles, because the first frozen word is read a cycle after done. A cut beat
+  // settles before the next start.
   logic                               mark_valid_q;
-  logic                               mark_last_q;
   logic [STREAM_LANES-1:0]            mark_take_q;
   logic [STREAM_LANES-1:0][POS_W-1:0] mark_pos_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mark_valid_q <= 1'b0;
-      mark_last_q  <= 1'b0;
     end else begin
       mark_valid_q <= filter_valid_q;
-      mark_last_q  <= filter_last_q;
     end
   end
 
@@ -300,7 +299,7 @@ module ksc_code_build_frozen
       done <= 1'b0;
     end else if (start) begin
       done <= 1'b0;
-    end else if (mark_valid_q && mark_last_q) begin
+    end else if (filter_valid_q && filter_last_q) begin
       done <= 1'b1;
     end
   end

@@ -521,11 +521,17 @@ module ksc_rate_recovery
       .small_data(stage_small_data)
   );
 
+  // A buffer may start its drain in the cycle of its last write, because the drain reads its
+  // first row two cycles later
+  logic [NUM_BUFS-1:0] drain_full;
+
+  assign drain_full = buf_full | intake_done;
+
   ksc_rate_recovery_drain u_drain (
       .clk       (clk),
       .rst_n     (rst_n),
       .params    (params),
-      .full      (buf_full),
+      .full      (drain_full),
       .drop      (drop),
       .staged    (staged),
       .busy      (buf_busy),
