@@ -35,12 +35,14 @@ module ksc_code_build_pc
   // ==========================================================================
 
   // tail is the place of a pick among the three least reliable of Q_I (1 the least), 0 for
-  // any other. head marks the K most reliable, where the minimum row weight is searched.
-  logic                                lane_valid_q;
-  logic                                lane_last_q;
-  logic [STREAM_LANES-1:0]             lane_head_q;
-  logic [STREAM_LANES-1:0][TAIL_W-1:0] lane_tail_q;
-  logic [STREAM_LANES-1:0][ POS_W-1:0] lane_pos_q;
+  // any other. head marks the K most reliable, where the minimum row weight is searched. The
+  // row weights are registered with the picks to keep the count off the tree's cycle.
+  logic                                  lane_valid_q;
+  logic                                  lane_last_q;
+  logic [STREAM_LANES-1:0]               lane_head_q;
+  logic [STREAM_LANES-1:0][  TAIL_W-1:0] lane_tail_q;
+  logic [STREAM_LANES-1:0][   POS_W-1:0] lane_pos_q;
+  logic [STREAM_LANES-1:0][WEIGHT_W-1:0] lane_weight_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -58,7 +60,8 @@ module ksc_code_build_pc
       tail = pick[lane] && (pick_left[lane] <= K_W'(UCI_PC_BITS));
       lane_head_q[lane] <= pick[lane] && !tail;
       lane_tail_q[lane] <= tail ? TAIL_W'(pick_left[lane]) : '0;
-      lane_pos_q[lane]  <= pick_pos[lane];
+      lane_pos_q[lane] <= pick_pos[lane];
+      lane_weight_q[lane] <= WEIGHT_W'($countones(pick_pos[lane]));
     end
   end
 
@@ -77,7 +80,7 @@ module ksc_code_build_pc
     node_pos    = '0;
     for (int lane = 0; lane < STREAM_LANES; lane++) begin
       node_valid[0][lane]  = lane_head_q[lane];
-      node_weight[0][lane] = WEIGHT_W'($countones(lane_pos_q[lane]));
+      node_weight[0][lane] = lane_weight_q[lane];
       node_pos[0][lane]    = lane_pos_q[lane];
     end
     for (int level = 0; level < TREE_LEVELS; level++) begin
