@@ -664,7 +664,9 @@ decodes that were started are always written. Software changes RES_SIZE only whi
      - [7:0] payload slot base address bits 39:32
 
 PAY_BASE is the base of the UCI payload slots (section 15.5), one slot of 256 bytes per result ring
-entry. It follows the rules of RES_BASE_LO and RES_BASE_HI (section 12).
+entry. A payload burst takes PAY_BASE and RES_SIZE as they were in the cycle before its AWVALID
+rises, so a write whose access phase is in cycle W reaches the bursts whose AWVALID rises in cycle
+W + 2 or later (section 15.7).
 
 5.5 Descriptor ring registers
 -----------------------------
@@ -1494,9 +1496,9 @@ The outcome wherever two requests meet on one address or resource is given below
    * - RING_BASE or RES_BASE write while the block runs
      - Taken at once. Bursts issued and records handed to the writer before the write use the old
        base. Software changes a base only while STATUS.IDLE is 1
-   * - PAY_BASE write while the block runs
-     - Taken at once. A payload burst issued after the access phase uses the new base (section
-       15.7)
+   * - PAY_BASE write (access phase W) and a payload burst
+     - A burst whose AWVALID rises in cycle W + 1 or earlier uses the old base, and one whose
+       AWVALID rises in W + 2 or later the new base (section 15.7)
    * - Segment 1 of a UCI and an older ready group, both waiting for the input buffer of the core
        that decoded segment 0
      - Segment 1 takes the buffer first, so no other decode comes between the two segments
@@ -1829,8 +1831,8 @@ byte i / 8. The payload write is one burst from the start of the slot with the p
    * - Item
      - Value
    * - AWADDR
-     - PAY_BASE + 256 x (p mod 2^RES_SIZE), with PAY_BASE and RES_SIZE of the cycle in which
-       AWVALID rises
+     - PAY_BASE + 256 x (p mod 2^RES_SIZE), with PAY_BASE and RES_SIZE of the cycle before the
+       one in which AWVALID rises, held until the AW handshake
    * - AWLEN, AWSIZE, AWBURST, AWID
      - ceil(A / 128) - 1 (2 to 14 beats), 16 bytes, INCR, 0
    * - Beat b
@@ -1879,11 +1881,15 @@ writer.
      - The record keeps its code. Its payload and record are written
    * - RES_SIZE write taken in cycle W >= H
      - The record is written at its old address (section 9.2), and its slot address is formed
-       from the values of the cycle in which the payload burst is issued. Software changes
+       from the RES_SIZE of the cycle before the payload burst's AWVALID rises. Software changes
        RES_SIZE only while STATUS.IDLE is 1, which excludes the case
-   * - PAY_BASE write with access phase in cycle W
-     - A payload burst whose AWVALID rises in cycle W or earlier uses the old base, and one that
-       rises in W + 1 or later the new base. Software changes PAY_BASE only while STATUS.IDLE is 1
+   * - PAY_BASE_LO or PAY_BASE_HI write with access phase in cycle W
+     - A payload burst whose AWVALID rises in cycle W + 1 or earlier uses the register's old
+       value, and one whose AWVALID rises in W + 2 or later its new value. AWADDR then stays
+       unchanged until the AW handshake, whatever later writes do. The two registers follow the
+       rule separately, so a burst that rises between a PAY_BASE_LO write and a PAY_BASE_HI
+       write takes the new low bits and the old high bits. Software changes PAY_BASE only while
+       STATUS.IDLE is 1
    * - Payload write response SLVERR or DECERR
      - Record PAY_ERROR (section 15.6)
    * - Reset during a payload burst or before its record write
