@@ -151,11 +151,10 @@ module ksc_result_writer
   logic                                       slot_aw_sent_q;
   logic                                       slot_w_sent_q;
   logic                                       slot_aw_held_q;
+  logic                                       slot_form;
   axi_addr_t                                  slot_addr_q;
-  axi_addr_t                                  slot_addr_now;
-  axi_addr_t                                  slot_addr;
   logic        [PAY_BEAT_W-1:0]               slot_beat_q;
-  logic        [PAY_BEAT_W-1:0]               slot_last;
+  logic        [PAY_BEAT_W-1:0]               slot_last_q;
   logic        [AXI_DATA_W-1:0]               slot_data;
   logic        [   UCI_A_W-1:0]               slot_beats;
   ring_idx_t                                  slot_seq;
@@ -279,16 +278,14 @@ module ksc_result_writer
   // Payload slot burst
   // ==========================================================================
 
-  // The slot address is formed from PAY_BASE and RES_SIZE of the cycle in which AWVALID rises,
-  // and held from the next cycle on.
+  // The slot address and length are formed in every join and slot cycle until AWVALID rises,
+  // so AWADDR takes PAY_BASE and RES_SIZE of the cycle before the rise and comes from a register.
   always_comb begin
     slot_seq = entry_data_q[prep_entry][REC_SEQ_LSB+:SEQ_W];
-    slot_addr_now = res.pay_base +
-        (axi_addr_t'(ring_idx_t'(slot_seq & slot_mask)) << SLOT_ADDR_LSB);
-    slot_addr = slot_aw_held_q ? slot_addr_q : slot_addr_now;
     slot_beats = (entry_a_q[prep_entry] + UCI_A_W'(AXI_DATA_W - 1)) >> LANE_W;
-    slot_last = PAY_BEAT_W'(slot_beats - UCI_A_W'(1));
     slot_aw_valid = (prep_state_q == PREP_SLOT) && !slot_aw_sent_q && (aw_ptr_q == prep_ptr_q);
+    slot_form = ((prep_state_q == PREP_JOIN) || (prep_state_q == PREP_SLOT)) &&
+        !slot_aw_valid && !slot_aw_held_q;
     slot_w_valid = (prep_state_q == PREP_SLOT) && !slot_w_sent_q && (w_ptr_q == prep_ptr_q);
     slot_aw_done = slot_aw_valid && axi.awready;
     slot_w_done = slot_w_valid && axi.wready;
@@ -307,13 +304,17 @@ module ksc_result_writer
       if (slot_aw_done) slot_aw_sent_q <= 1'b1;
       if (slot_w_done) begin
         slot_beat_q <= slot_beat_q + PAY_BEAT_W'(1);
-        if (slot_beat_q == slot_last) slot_w_sent_q <= 1'b1;
+        if (slot_beat_q == slot_last_q) slot_w_sent_q <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (slot_aw_valid && !slot_aw_held_q) slot_addr_q <= slot_addr_now;
+    if (slot_form) begin
+      slot_addr_q <= res.pay_base +
+          (axi_addr_t'(ring_idx_t'(slot_seq & slot_mask)) << SLOT_ADDR_LSB);
+      slot_last_q <= PAY_BEAT_W'(slot_beats - UCI_A_W'(1));
+    end
   end
 
   // Record content
@@ -363,8 +364,8 @@ module ksc_result_writer
 
     axi.awvalid  = rec_aw_valid || slot_aw_valid;
     axi.awid     = '0;
-    axi.awaddr   = slot_aw_valid ? slot_addr : entry_addr_q[aw_entry];
-    axi.awlen    = slot_aw_valid ? AXI_LEN_W'(slot_last) : AXI_LEN_W'(REC_BEATS - 1);
+    axi.awaddr   = slot_aw_valid ? slot_addr_q : entry_addr_q[aw_entry];
+    axi.awlen    = slot_aw_valid ? AXI_LEN_W'(slot_last_q) : AXI_LEN_W'(REC_BEATS - 1);
     axi.awsize   = AXI_SIZE_16B;
     axi.awburst  = AXI_BURST_INCR;
 
@@ -372,7 +373,7 @@ module ksc_result_writer
     if (slot_w_valid) axi.wdata = slot_data;
     else axi.wdata = w_beat_q ? w_record[AXI_DATA_W+:AXI_DATA_W] : w_record[0+:AXI_DATA_W];
     axi.wstrb  = '1;
-    axi.wlast  = slot_w_valid ? (slot_beat_q == slot_last) : w_beat_q;
+    axi.wlast  = slot_w_valid ? (slot_beat_q == slot_last_q) : w_beat_q;
 
     axi.bready = running_q;
 

@@ -466,16 +466,17 @@ module tb_event_timing;
     rec.valid = 1'b0;
   endtask
 
-  // Interface Specification, section 15.7: a slot burst whose AWVALID rises in the access cycle
-  // W of a PAY_BASE write or earlier uses the old base, one that rises in W + 1 the new base.
-  // The first run measures the cycles from the hand-off to AWVALID.
+  // Interface Specification, section 15.7: a slot burst whose AWVALID rises in cycle W + 1 or
+  // earlier, W the access cycle of a PAY_BASE write, uses the old base, and one that rises in
+  // W + 2 the new base. The first run measures the cycles from the hand-off to AWVALID, and the
+  // others write PAY_BASE 0, 1 and 2 cycles before the rise.
   task automatic test_pay_base_edge();
     logic   [31:0] prod;
     longint        h;
     longint        latency;
     longint        w;
     latency = 0;
-    for (int run = 0; run < 3; run++) begin
+    for (int run = 0; run < 4; run++) begin
       write_reg(OFS_PAY_BASE_LO, PAY_BASE_OLD);
       read_reg(OFS_RES_PROD, prod);
       send_stream(UCI_SIZE);
@@ -499,7 +500,7 @@ module tb_event_timing;
         check(slot_aw_cycle == h + latency, "slot AWVALID moved between runs");
         check(w == slot_aw_cycle - (run - 1), "PAY_BASE write not in its cycle");
         check(
-            slot_aw_addr[31:0] == ((run == 1) ? PAY_BASE_OLD : PAY_BASE_NEW) +
+            slot_aw_addr[31:0] == ((run <= 2) ? PAY_BASE_OLD : PAY_BASE_NEW) +
               32'(256 * (prod % (1 << RES_LOG))),
             $sformatf(
             "PAY_BASE written in AWVALID's cycle - %0d: slot address 0x%010h", run - 1, slot_aw_addr

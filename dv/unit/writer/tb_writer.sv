@@ -298,6 +298,9 @@ module tb_writer #(
   axi_addr_t slot_rise_base;
   int        slot_rise_size;
   bit        slot_aw_waiting;
+  axi_addr_t base_before;
+  int        size_before;
+  int        slot_base_moves;
   int        slot_writes;
   int        slot_errors;
   int        uci_records;
@@ -412,10 +415,13 @@ module tb_writer #(
       end
 
       // address channel
-      // The slot address uses PAY_BASE and RES_SIZE of the cycle in which AWVALID rises
+      // The slot address uses PAY_BASE and RES_SIZE of the cycle before AWVALID rises
       if (axi.awvalid && !slot_aw_waiting) begin
-        slot_rise_base = res.pay_base;
-        slot_rise_size = int'(res.size_log);
+        slot_rise_base = base_before;
+        slot_rise_size = size_before;
+        if (res.pay_base != base_before && aw_count < writes.size() && writes[aw_count].slot) begin
+          slot_base_moves++;
+        end
       end
       slot_aw_waiting = axi.awvalid && !axi.awready;
       if (axi.awvalid && axi.awready) begin
@@ -588,6 +594,8 @@ module tb_writer #(
         expect_irq     = 1'b0;
       end
     end
+    base_before = res.pay_base;
+    size_before = int'(res.size_log);
   end
 
   // ==========================================================================
@@ -1252,9 +1260,18 @@ module tb_writer #(
     drain_uci();
   endtask
 
-  // Slot addresses over several laps and ring sizes
+  // Slot addresses over several laps and ring sizes, with PAY_BASE moving every few cycles so
+  // that it often changes in the cycle before or the cycle of a slot's AWVALID rise
   task automatic phase_uci_address();
+    bit moving;
     $display("phase: UCI slot addresses");
+    moving = 1'b1;
+    fork
+      while (moving) begin
+        repeat ($urandom_range(1, 4)) @(negedge clk);
+        res.pay_base = {8'($urandom), 24'($urandom), 8'h00};
+      end
+    join_none
     for (int size = 1; size <= 6; size++) begin
       configure({8'($urandom), 27'($urandom), 5'b0}, size, 1, 0);
       traffic(90, 90, 3, 20, 50);
@@ -1266,6 +1283,10 @@ module tb_writer #(
       end
       drain_uci();
     end
+    moving = 1'b0;
+    $display("writer: %0d slot bursts with PAY_BASE changed in their AWVALID rise cycle",
+             slot_base_moves);
+    check(slot_base_moves > 0, "PAY_BASE never changed in a slot's AWVALID rise cycle");
   endtask
 
   // Reset in the middle of a payload burst, then a record and a stream in the first cycle
