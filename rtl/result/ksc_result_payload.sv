@@ -50,15 +50,6 @@ module ksc_result_payload
     return data;
   endfunction
 
-  function automatic logic low_bit_of(input buffer_t buffer, input logic [INDEX_W-1:0] index);
-    logic bit_value;
-    bit_value = 1'b0;
-    for (int b = 0; b < BUF_BEATS; b++) begin
-      if (index == INDEX_W'(b)) bit_value = bit_value | buffer[b][0];
-    end
-    return bit_value;
-  endfunction
-
   // ==========================================================================
   // Stream intake
   // ==========================================================================
@@ -75,7 +66,8 @@ module ksc_result_payload
   logic    [ NUM_CORES-1:0][   INDEX_W-1:0] put_index;
 
   logic                                     join_write;
-  logic    [   INDEX_W-1:0]                 join_index;
+  logic    [ BUF_BEATS-1:0]                 join_hot;
+  logic    [ NUM_CORES-1:0]                 join_core_q;
   logic    [AXI_DATA_W-1:0]                 join_out;
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
@@ -109,7 +101,7 @@ module ksc_result_payload
 
     always_ff @(posedge clk) begin
       for (int b = 0; b < BUF_BEATS; b++) begin
-        if (join_write && (core == CORE_W'(c)) && (join_index == INDEX_W'(b))) begin
+        if (join_write && join_core_q[c] && join_hot[b]) begin
           buffer_q[c][b] <= join_out;
         end else if (take[c] && (put_index[c] == INDEX_W'(b))) begin
           buffer_q[c][b] <= stream_data[c];
@@ -134,9 +126,10 @@ module ksc_result_payload
     end
   end
 
-  // Beat k of the joined payload a_0 .. a_(A-1) is written back over beat k of the buffer, one
-  // beat a cycle. The reads of step k lie at beat k or above, so no step reads a beat that an
-  // earlier step has overwritten.
+  // Beat k of the joined payload a_0 .. a_(A-1) is written back over beat k of the buffer. Step k
+  // selects its beats in one cycle and shifts and writes them in the next. The reads of step k lie
+  // at beat k or above and the write of step k - 1 lands at beat k - 1, so no step reads a beat
+  // that an earlier step has overwritten.
   typedef enum logic [1:0] {
     JOIN_IDLE,
     JOIN_SETUP,
@@ -146,25 +139,32 @@ module ksc_result_payload
   join_state_e                  join_state_q;
   logic        [   INDEX_W-1:0] step_q;
   logic        [   INDEX_W-1:0] last_q;
-  logic        [   INDEX_W-1:0] tail_index_q;
-  logic        [   INDEX_W-1:0] head_index_q;
   logic        [   INDEX_W-1:0] split_beat_q;
   logic        [   INDEX_W-1:0] end_beat_q;
-  logic        [    LANE_W-1:0] split_lane_q;
   logic                         filler_q;
   logic        [AXI_DATA_W-1:0] split_mask_q;
   logic        [AXI_DATA_W-1:0] end_mask_q;
+  logic        [    LANE_W-1:0] shift_q;
+  logic        [ BUF_BEATS-1:0] step_hot_q;
+  logic        [ BUF_BEATS-1:0] tail_hot_q;
+  logic        [ BUF_BEATS-1:0] head_hot_q;
 
   // Segment 0 supplies the first d bits (d = floor(A/2) of two segments, else A), skipping the
   // filler bit of an odd A
   logic        [   UCI_A_W-1:0] first_bits;
   logic        [   UCI_A_W-1:0] beats_rounded;
   logic        [   INDEX_W-1:0] beats;
+  logic        [   INDEX_W-1:0] tail_index;
+  logic        [   INDEX_W-1:0] head_index;
 
+  // Segment 1 beat j lies at buffer beat 7 + j, and step k takes its beats k - q - 1 and k - q.
+  // On a beat boundary (no lane split) both halves of the pair take beat k - q.
   always_comb begin
     first_bits    = two_segments ? (a >> 1) : a;
     beats_rounded = (a + UCI_A_W'(AXI_DATA_W - 1)) >> LANE_W;
     beats         = (beats_rounded < UCI_A_W'(2)) ? INDEX_W'(2) : INDEX_W'(beats_rounded);
+    head_index    = INDEX_W'(SEG_BEATS) - INDEX_W'(first_bits >> LANE_W);
+    tail_index    = (first_bits[LANE_W-1:0] == '0) ? head_index : head_index - INDEX_W'(1);
   end
 
   always_ff @(posedge clk) begin
@@ -187,55 +187,114 @@ module ksc_result_payload
     end
   end
 
-  // Segment 1 beat j lies at buffer beat 7 + j, and step k takes its beats k - q - 1 and k - q
   always_ff @(posedge clk) begin
     if (join_state_q == JOIN_SETUP) begin
       last_q       <= beats - INDEX_W'(1);
       split_beat_q <= INDEX_W'(first_bits >> LANE_W);
-      split_lane_q <= first_bits[LANE_W-1:0];
       end_beat_q   <= INDEX_W'(a >> LANE_W);
       filler_q     <= two_segments && a[0];
-      tail_index_q <= INDEX_W'(SEG_BEATS - 1) - INDEX_W'(first_bits >> LANE_W);
-      head_index_q <= INDEX_W'(SEG_BEATS) - INDEX_W'(first_bits >> LANE_W);
+      shift_q      <= LANE_W'(AXI_DATA_W) - first_bits[LANE_W-1:0];
+      for (int c = 0; c < NUM_CORES; c++) join_core_q[c] <= core == CORE_W'(c);
+      for (int b = 0; b < BUF_BEATS; b++) begin
+        step_hot_q[b] <= b == 0;
+        tail_hot_q[b] <= tail_index == INDEX_W'(b);
+        head_hot_q[b] <= head_index == INDEX_W'(b);
+      end
       for (int j = 0; j < AXI_DATA_W; j++) begin
         split_mask_q[j] <= LANE_W'(j) < first_bits[LANE_W-1:0];
         end_mask_q[j]   <= LANE_W'(j) < a[LANE_W-1:0];
       end
     end else if (join_state_q == JOIN_RUN) begin
-      tail_index_q <= tail_index_q + INDEX_W'(1);
-      head_index_q <= head_index_q + INDEX_W'(1);
+      step_hot_q <= step_hot_q << 1;
+      tail_hot_q <= tail_hot_q << 1;
+      head_hot_q <= head_hot_q << 1;
     end
   end
 
-  buffer_t                    join_buffer;
-  logic    [    AXI_DATA_W:0] first_pair;
-  logic    [2*AXI_DATA_W-1:0] second_pair;
-  logic    [  AXI_DATA_W-1:0] first_part;
-  logic    [  AXI_DATA_W-1:0] second_part;
-  logic    [  AXI_DATA_W-1:0] from_first;
-  logic    [  AXI_DATA_W-1:0] in_payload;
+  // Select stage
+  logic [   NUM_CORES-1:0][AXI_DATA_W-1:0] core_step;
+  logic [   NUM_CORES-1:0][AXI_DATA_W-1:0] core_tail;
+  logic [   NUM_CORES-1:0][AXI_DATA_W-1:0] core_head;
+  logic [   NUM_CORES-1:0]                 core_next;
+  logic [    AXI_DATA_W:0]                 first_pair;
+  logic [2*AXI_DATA_W-1:0]                 second_pair;
+  logic [  AXI_DATA_W-1:0]                 first_part;
+  logic [  AXI_DATA_W-1:0]                 from_first;
+  logic [  AXI_DATA_W-1:0]                 in_payload;
 
-  // Funnel shifts of both segments
   always_comb begin
-    join_buffer = core_buffer;
-    first_pair = {low_bit_of(join_buffer, step_q + INDEX_W'(1)), beat_of(join_buffer, step_q)};
-    second_pair = {beat_of(join_buffer, head_index_q), beat_of(join_buffer, tail_index_q)};
+    core_step = '0;
+    core_tail = '0;
+    core_head = '0;
+    core_next = '0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      for (int b = 0; b < BUF_BEATS; b++) begin
+        if (step_hot_q[b]) core_step[c] = core_step[c] | buffer_q[c][b];
+        if (tail_hot_q[b]) core_tail[c] = core_tail[c] | buffer_q[c][b];
+        if (head_hot_q[b]) core_head[c] = core_head[c] | buffer_q[c][b];
+      end
+      for (int b = 1; b < BUF_BEATS; b++) begin
+        if (step_hot_q[b-1]) core_next[c] = core_next[c] | buffer_q[c][b][0];
+      end
+    end
+
+    first_pair  = '0;
+    second_pair = '0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (join_core_q[c]) begin
+        first_pair  = first_pair | {core_next[c], core_step[c]};
+        second_pair = second_pair | {core_head[c], core_tail[c]};
+      end
+    end
     first_part = filler_q ? first_pair[AXI_DATA_W:1] : first_pair[AXI_DATA_W-1:0];
-    second_part = AXI_DATA_W'(second_pair >> ((LANE_W + 1)'(AXI_DATA_W) - (LANE_W + 1)'(split_lane_q)));
 
     for (int j = 0; j < AXI_DATA_W; j++) begin
       from_first[j] = (step_q < split_beat_q) || ((step_q == split_beat_q) && split_mask_q[j]);
       in_payload[j] = (step_q < end_beat_q) || ((step_q == end_beat_q) && end_mask_q[j]);
     end
-    join_out = (from_first & first_part) | (~from_first & in_payload & second_part);
   end
 
-  assign join_write = join_state_q == JOIN_RUN;
-  assign join_index = step_q;
-  assign join_valid = join_write;
-  assign join_beat  = PAY_BEAT_W'(step_q);
+  logic                    write_q;
+  logic                    write_last_q;
+  logic [  PAY_BEAT_W-1:0] write_step_q;
+  logic [   BUF_BEATS-1:0] write_hot_q;
+  logic [  AXI_DATA_W-1:0] first_q;
+  logic [  AXI_DATA_W-1:0] second_mask_q;
+  logic [2*AXI_DATA_W-1:0] second_pair_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_q <= 1'b0;
+    end else begin
+      write_q <= join_state_q == JOIN_RUN;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (join_state_q == JOIN_RUN) begin
+      write_last_q  <= step_q == last_q;
+      write_step_q  <= PAY_BEAT_W'(step_q);
+      write_hot_q   <= step_hot_q;
+      first_q       <= from_first & first_part;
+      second_mask_q <= ~from_first & in_payload;
+      second_pair_q <= second_pair;
+    end
+  end
+
+  // Shift and write stage
+  logic [AXI_DATA_W-1:0] second_part;
+
+  always_comb begin
+    second_part = AXI_DATA_W'(second_pair_q >> shift_q);
+    join_out    = first_q | (second_mask_q & second_part);
+  end
+
+  assign join_write = write_q;
+  assign join_hot   = write_hot_q;
+  assign join_valid = write_q;
+  assign join_beat  = write_step_q;
   assign join_data  = join_out;
-  assign join_done  = join_write && (step_q == last_q);
+  assign join_done  = write_q && write_last_q;
 
   // ==========================================================================
   // Burst read
