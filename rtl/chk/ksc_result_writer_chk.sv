@@ -17,6 +17,10 @@ module ksc_result_writer_chk
     input logic                                    slot_aw,
     input logic                                    slot_w,
     input logic                                    slot_b,
+    // join of the UCI being prepared
+    input logic                                    prep_joining,
+    input logic                                    prep_ready,
+    input logic                                    join_busy,
     // payload streams and the streams each buffer holds
     input logic [   NUM_CORES-1:0]                 stream_valid,
     input logic [   NUM_CORES-1:0]                 stream_ready,
@@ -40,6 +44,7 @@ module ksc_result_writer_chk
     input logic                                    bready,
     // ring
     input logic [  AXI_ADDR_W-1:0]                 base,
+    input logic [  AXI_ADDR_W-1:0]                 pay_base,
     input logic [  RING_LOG_W-1:0]                 size_log,
     input logic [  RING_IDX_W-1:0]                 cons,
     input logic [  RING_IDX_W-1:0]                 prod,
@@ -190,6 +195,48 @@ module ksc_result_writer_chk
 
   a_slot_b_after_write :
   assert property (@(posedge clk) disable iff (!rst_n) slot_b |-> slot_open_q);
+
+  // A slot's AWADDR comes from PAY_BASE and RES_SIZE of the cycle before its AWVALID rises
+  logic                  slot_aw_wait_q;
+  logic [AXI_ADDR_W-1:0] pay_base_q;
+  logic [     SEQ_W-1:0] slot_mask_q;
+  logic [AXI_ADDR_W-1:0] slot_expect;
+
+  assign slot_expect = pay_base_q + (AXI_ADDR_W'(order_seq_q[order_aw_q[ORDER_W-1:0]] &
+      slot_mask_q) << $clog2(
+      PAY_SLOT_BYTES
+  ));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_aw_wait_q <= 1'b0;
+    end else begin
+      slot_aw_wait_q <= awvalid && slot_aw && !awready;
+    end
+    pay_base_q  <= pay_base;
+    slot_mask_q <= slot_mask;
+  end
+
+  a_slot_addr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      awvalid && slot_aw && !slot_aw_wait_q |-> $past(
+      rst_n
+  ) && awaddr == slot_expect);
+
+  // ==========================================================================
+  // Payload join before its record and its slot
+  // ==========================================================================
+
+  // The join runs exactly while the writer prepares the record, and the record is neither ready
+  // nor its slot burst started until the last joined beat is written
+  a_join_in_prep :
+  assert property (@(posedge clk) disable iff (!rst_n) join_busy == prep_joining);
+
+  a_join_before_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) join_busy |-> !prep_ready);
+
+  a_join_before_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) join_busy |-> !slot_aw && !slot_w);
 
   // ==========================================================================
   // Payload streams
