@@ -130,9 +130,8 @@ module ksc_result_payload
   // selects its beats in one cycle and shifts and writes them in the next. The reads of step k lie
   // at beat k or above and the write of step k - 1 lands at beat k - 1, so no step reads a beat
   // that an earlier step has overwritten.
-  typedef enum logic [1:0] {
+  typedef enum logic {
     JOIN_IDLE,
-    JOIN_SETUP,
     JOIN_RUN
   } join_state_e;
 
@@ -173,22 +172,23 @@ module ksc_result_payload
       step_q       <= '0;
     end else begin
       unique case (join_state_q)
-        JOIN_IDLE: if (join_start) join_state_q <= JOIN_SETUP;
-        JOIN_SETUP: begin
-          join_state_q <= JOIN_RUN;
-          step_q       <= '0;
+        JOIN_IDLE: begin
+          if (join_start) join_state_q <= JOIN_RUN;
+          step_q <= '0;
         end
         JOIN_RUN: begin
           step_q <= step_q + INDEX_W'(1);
           if (step_q == last_q) join_state_q <= JOIN_IDLE;
         end
-        default:   join_state_q <= JOIN_IDLE;
+        default: join_state_q <= JOIN_IDLE;
       endcase
     end
   end
 
+  // The set-up follows the record being prepared while no join runs, so that the first step can
+  // follow join_start at once.
   always_ff @(posedge clk) begin
-    if (join_state_q == JOIN_SETUP) begin
+    if (join_state_q == JOIN_IDLE) begin
       last_q       <= beats - INDEX_W'(1);
       split_beat_q <= INDEX_W'(first_bits >> LANE_W);
       end_beat_q   <= INDEX_W'(a >> LANE_W);
