@@ -116,16 +116,6 @@ module ksc_result_payload
   // Join
   // ==========================================================================
 
-  // Buffer of the UCI being prepared, selected only among the cores that exist
-  buffer_t core_buffer;
-
-  always_comb begin
-    core_buffer = '0;
-    for (int c = 0; c < NUM_CORES; c++) begin
-      if (core == CORE_W'(c)) core_buffer = buffer_q[c];
-    end
-  end
-
   // Beat k of the joined payload a_0 .. a_(A-1) is written back over beat k of the buffer. Step k
   // selects its beats in one cycle and shifts and writes them in the next. The reads of step k lie
   // at beat k or above and the write of step k - 1 lands at beat k - 1, so no step reads a beat
@@ -300,6 +290,13 @@ module ksc_result_payload
   // Burst read
   // ==========================================================================
 
-  assign read_data  = beat_of(core_buffer, INDEX_W'(read_beat));
+  // The core select of the join still holds, because the record does not change between its join
+  // and its slot burst.
+  always_comb begin
+    read_data = '0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (join_core_q[c]) read_data = read_data | beat_of(buffer_q[c], INDEX_W'(read_beat));
+    end
+  end
 
 endmodule
