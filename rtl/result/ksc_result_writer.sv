@@ -157,7 +157,7 @@ module ksc_result_writer
   logic        [PAY_BEAT_W-1:0]               slot_last_q;
   logic        [AXI_DATA_W-1:0]               slot_data;
   logic        [   UCI_A_W-1:0]               slot_beats;
-  ring_idx_t                                  slot_seq;
+  ring_idx_t                                  slot_seq_q;
 
   // Oldest record that is not ready, and per core the streams owed by its oldest open record
   always_comb begin
@@ -281,7 +281,6 @@ module ksc_result_writer
   // The slot address and length are formed in every join and slot cycle until AWVALID rises,
   // so AWADDR takes PAY_BASE and RES_SIZE of the cycle before the rise and comes from a register.
   always_comb begin
-    slot_seq = entry_data_q[prep_entry][REC_SEQ_LSB+:SEQ_W];
     slot_beats = (entry_a_q[prep_entry] + UCI_A_W'(AXI_DATA_W - 1)) >> LANE_W;
     slot_aw_valid = (prep_state_q == PREP_SLOT) && !slot_aw_sent_q && (aw_ptr_q == prep_ptr_q);
     slot_form = ((prep_state_q == PREP_JOIN) || (prep_state_q == PREP_SLOT)) &&
@@ -309,10 +308,12 @@ module ksc_result_writer
     end
   end
 
+  // The sequence number is taken while the record waits, ahead of its first join cycle
   always_ff @(posedge clk) begin
+    slot_seq_q <= entry_data_q[prep_entry][REC_SEQ_LSB+:SEQ_W];
     if (slot_form) begin
       slot_addr_q <= res.pay_base +
-          (axi_addr_t'(ring_idx_t'(slot_seq & slot_mask)) << SLOT_ADDR_LSB);
+          (axi_addr_t'(ring_idx_t'(slot_seq_q & slot_mask)) << SLOT_ADDR_LSB);
       slot_last_q <= PAY_BEAT_W'(slot_beats - UCI_A_W'(1));
     end
   end
