@@ -71,6 +71,12 @@ bind ksc_path_mgr ksc_core_path_chk u_path_chk (
     .zero_pen      (zero_pen_q),
     .zero_add      (zero_add_q),
     .zero_total    (zero_total_q),
+    .uci           (ctl.uci),
+    .bits_valid    (b_valid_q),
+    .bits_parent   (b_parent_q),
+    .bits_count    (b_count_q),
+    .bits_k0       (k0_q),
+    .bits          (b_bits_q),
     .bits_end      (b_valid_q && b_end_q),
     .bits_live     (b_live_q),
     .decided       (final_res.uci_bits)

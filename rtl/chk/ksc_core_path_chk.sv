@@ -43,6 +43,12 @@ module ksc_core_path_chk
     input metric_t     [LIST_SIZE-1:0]                zero_pen,
     input logic                                       zero_add,
     input logic        [LIST_SIZE-1:0][   METRIC_W:0] zero_total,
+    input logic                                       uci,
+    input logic                                       bits_valid,
+    input logic        [LIST_SIZE-1:0][   PATH_W-1:0] bits_parent,
+    input logic        [ NODE_COUNT_W-1:0]            bits_count,
+    input logic        [      K_W-1:0]                bits_k0,
+    input logic        [LIST_SIZE-1:0][NODE_BITS-1:0] bits,
     input logic                                       bits_end,
     input logic        [LIST_SIZE-1:0]                bits_live,
     input logic        [LIST_SIZE-1:0][ UCI_BITS-1:0] decided
@@ -480,6 +486,27 @@ module ksc_core_path_chk
   // Distinct paths
   // ==========================================================================
 
+  // The checker keeps its own decided bits of every slot, indexed by decode position, because
+  // the core writes its store only for UCI decodes
+  logic [LIST_SIZE-1:0][UCI_BITS-1:0] history_q;
+
+  always_ff @(posedge clk) begin
+    if (init) begin
+      history_q[0] <= '0;
+    end else if (bits_valid) begin
+      for (int t = 0; t < LIST_SIZE; t++) begin
+        logic [UCI_BITS-1:0] next;
+        next = history_q[bits_parent[t]];
+        for (int e = 0; e < NODE_BITS; e++) begin
+          if ((e < int'(bits_count)) && (int'(bits_k0) + e < UCI_BITS)) begin
+            next[int'(bits_k0)+e] = bits[t][e];
+          end
+        end
+        history_q[t] <= next;
+      end
+    end
+  end
+
   // At every node end the live paths hold different decided bits, because frozen and
   // parity-check bits follow from them
   logic                 distinct_check_q;
@@ -503,7 +530,7 @@ module ksc_core_path_chk
     histories_differ = 1'b1;
     for (int t = 0; t < LIST_SIZE; t++) begin
       for (int u = t + 1; u < LIST_SIZE; u++) begin
-        if (distinct_live_q[t] && distinct_live_q[u] && (decided[t] == decided[u])) begin
+        if (distinct_live_q[t] && distinct_live_q[u] && (history_q[t] == history_q[u])) begin
           histories_differ = 1'b0;
         end
       end
@@ -512,6 +539,19 @@ module ksc_core_path_chk
 
   a_histories_differ :
   assert property (distinct_check_q |-> histories_differ);
+
+  // Decided-bit store of a UCI decode
+  logic store_matches;
+
+  always_comb begin
+    store_matches = 1'b1;
+    for (int t = 0; t < LIST_SIZE; t++) begin
+      if (distinct_live_q[t] && (decided[t] != history_q[t])) store_matches = 1'b0;
+    end
+  end
+
+  a_decided_store :
+  assert property (distinct_check_q && uci |-> store_matches);
 
   c_full_length :
   cover property (commit && (n_log == N_LOG_W'(N_LOG_MAX)));

@@ -4,7 +4,8 @@
 
 // req pulses once the walk has ended and every unit is idle. valid pulses a few cycles later,
 // and rnti holds from then until the next req. uci_bits holds each live slot's decided bits c_0 ..
-// c_(K-1) of a UCI decode until the next init, zero above K - 1.
+// c_(K-1) of a UCI decode until the next UCI init, zero above K - 1. DCI and PBCH decodes leave
+// it unwritten.
 interface ksc_core_final_if;
   import ksc_pkg::*;
 

@@ -8,6 +8,7 @@ module ksc_core_uci_path
 (
     input  logic                                    clk,
     input  logic                                    init,
+    input  logic                                    uci,
     input  logic                                    rotate,
     input  logic  [             1:0]                rotate_stage,
     input  logic                                    copy_valid,
@@ -111,10 +112,11 @@ module ksc_core_uci_path
     end
   end
 
+  // Only the UCI payload stream reads the store, so DCI and PBCH decodes leave it untouched
   always_ff @(posedge clk) begin
-    if (init) begin
+    if (init && uci) begin
       decided_q[0] <= '0;
-    end else if (bits_valid) begin
+    end else if (bits_valid && uci) begin
       decided_q <= decided_next;
     end
   end

@@ -572,6 +572,7 @@ module ksc_path_mgr
   ksc_core_uci_path u_uci_path (
       .clk         (clk),
       .init        (ctl.init),
+      .uci         (ctl.uci),
       .rotate      (node.valid && (node.kind == NODE_RATE0)),
       .rotate_stage(node.stage[1:0]),
       .copy_valid  (a_valid_q),
