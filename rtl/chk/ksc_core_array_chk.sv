@@ -8,18 +8,22 @@ module ksc_core_array_chk
   import ksc_pkg::*;
   import ksc_core_pkg::*;
 (
-    input logic                                         clk,
-    input logic                                         rst_n,
-    input logic [  N_LOG_W-1:0]                         n_log,
-    input logic                                         step_valid,
-    input logic                                         step_first,
-    input logic [  N_LOG_W-1:0]                         step_stage,
-    input logic                                         pe_valid,
-    input logic [  N_LOG_W-1:0]                         pe_stage,
-    input logic                                         copy_valid,
-    input logic [LIST_SIZE-1:0][PATH_W-1:0]             copy_parent,
-    input logic [LIST_SIZE-1:0]                         live,
-    input logic [LIST_SIZE-1:0][STAGES-1:0][PATH_W-1:0] ptr
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic [   N_LOG_W-1:0]                           n_log,
+    input logic                                            step_valid,
+    input logic                                            step_first,
+    input logic [   N_LOG_W-1:0]                           step_stage,
+    input logic                                            pe_valid,
+    input logic [   N_LOG_W-1:0]                           pe_stage,
+    input logic                                            copy_valid,
+    input logic [ LIST_SIZE-1:0][  PATH_W-1:0]             copy_parent,
+    input logic [ LIST_SIZE-1:0]                           live,
+    input logic [ LIST_SIZE-1:0][  STAGES-1:0][PATH_W-1:0] ptr,
+    input logic                                            chan_write,
+    input logic [CHAN_ROW_W-1:0]                           chan_row,
+    input llr_t [     N_MAX-1:0]                           chan_stored,
+    input llr_t [ LIST_SIZE-1:0][PE_COUNT-1:0]             pe_out
 );
 
   default clocking cb @(posedge clk);
@@ -141,6 +145,43 @@ module ksc_core_array_chk
 
   a_beats_end :
   assert property (step_valid && !step_first |-> (beats_left_q != '0));
+
+  // ==========================================================================
+  // Internal LLR range
+  // ==========================================================================
+
+  // The node statistics order lanes by 7-bit magnitudes, which are exact only while no internal
+  // LLR is -128. Every internal LLR is a clamped channel LLR or a PE output.
+  localparam llr_t LLR_OUTSIDE = llr_t'(-LLR_MAX - 1);
+
+  logic [CHAN_ROW_W-1:0] chan_row_q;
+  logic                  row_in_range;
+  logic                  pe_in_range;
+
+  always_ff @(posedge clk) begin
+    chan_row_q <= chan_row;
+  end
+
+  always_comb begin
+    row_in_range = 1'b1;
+    for (int i = 0; i < CHAN_ROW_LLRS; i++) begin
+      if (chan_stored[CHAN_ROW_LLRS*int'(chan_row_q)+i] == LLR_OUTSIDE) row_in_range = 1'b0;
+    end
+    pe_in_range = 1'b1;
+    for (int l = 0; l < LIST_SIZE; l++) begin
+      for (int i = 0; i < PE_COUNT; i++) begin
+        if (pe_out[l][i] == LLR_OUTSIDE) pe_in_range = 1'b0;
+      end
+    end
+  end
+
+  a_channel_clamped :
+  assert property (chan_write |=> row_in_range)
+  else $error("channel row %0d holds -128 after its write", chan_row_q);
+
+  a_pe_in_range :
+  assert property (pe_valid |-> pe_in_range)
+  else $error("a PE output is -128");
 
   // ==========================================================================
   // Proof mirrors

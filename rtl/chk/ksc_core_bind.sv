@@ -94,17 +94,30 @@ bind ksc_llr_array ksc_core_array_chk u_array_chk (
     .copy_valid (path.copy_valid),
     .copy_parent(path.copy_parent),
     .live       (path.live),
-    .ptr        (ptr_q)
+    .ptr        (ptr_q),
+    .chan_write (chan_hit),
+    .chan_row   (chan.row),
+    .chan_stored(chan_next),
+    .pe_out     (pe_out)
 );
 
-bind ksc_core_node_stat ksc_core_stat_chk u_stat_chk (
-    .clk          (clk),
-    .load         (load),
-    .neg_magnitude(neg_magnitude),
-    .pos_magnitude(pos_magnitude),
-    .stage        (stage),
-    .neg_sum      (neg_sum),
-    .pos_sum      (pos_sum)
+bind ksc_llr_array ksc_core_stat_chk u_stat_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .load           (pe_valid_q),
+    .live           (path.live),
+    .stage          (pe_stage_q),
+    .gstep          (pe_gstep_q[0]),
+    .beta           (path.beta),
+    .operand_a      (pe_a_q),
+    .operand_b      (pe_b_q),
+    .a_abs          (pe_a_abs_q),
+    .b_abs          (pe_b_abs_q),
+    .order_magnitude(order_mag),
+    .neg_magnitude  (pe_neg_mag),
+    .pos_magnitude  (pe_pos_mag),
+    .neg_sum        (path.neg_sum),
+    .pos_sum        (path.pos_sum)
 );
 
 bind ksc_crc_select ksc_core_crc_chk u_crc_chk (
