@@ -553,6 +553,10 @@ module ksc_core_path_chk
   a_decided_store :
   assert property (distinct_check_q && uci |-> store_matches);
 
+  // DCI and PBCH decodes leave the store alone
+  a_decided_idle :
+  assert property (!uci && !init |=> $stable(decided));
+
   c_full_length :
   cover property (commit && (n_log == N_LOG_W'(N_LOG_MAX)));
 
