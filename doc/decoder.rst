@@ -58,6 +58,10 @@ The arithmetic is defined below. sat127 clamps to the range -127 .. +127.
    * - Absolute offset
      - 16-bit unsigned, saturating at 65535
 
+No internal LLR is ever -128, because the channel LLRs are clamped and every f and g output
+saturates. The core takes LLR magnitudes as 7-bit values in its node statistics and relies on
+this, and its checkers assert it at the channel buffer and at every PE output.
+
 4 Node Types
 ============
 
@@ -612,6 +616,10 @@ CRC. Beat b carries c_(128b) .. c_(128b+127) in bits 0 .. 127, there are ceil(a 
 bits above c_(a-1) in the last beat are 0, and last is asserted with the final beat only. Data
 and last hold while valid is asserted and ready is not. The first beat is offered no later than
 the cycle in which res_valid rises.
+
+The payload comes from a store of the decided bits c_0 .. c_(K-1) of every slot (1,024 bits
+per slot), which is copied with the path. The store is written only during UCI decodes, because
+no DCI or PBCH result reads it.
 
 The core can start its next decode while the stream waits, but its result port is free for the
 next result only after res_ready has been seen and the last beat has been taken. A payload that
