@@ -6,46 +6,52 @@ module ksc_core_path_chk
   import ksc_pkg::*;
   import ksc_core_pkg::*;
 (
-    input logic                                       clk,
-    input logic                                       rst_n,
-    input logic                                       init,
-    input logic                                       node_valid,
-    input logic                                       c1_fire,
-    input logic                                       c1_sched,
-    input logic                                       commit,
-    input logic                                       add_now,
-    input logic                                       offset_wait,
-    input logic                                       done,
-    input logic                                       stage_a,
-    input logic        [LIST_SIZE-1:0]                live,
-    input metric_t     [LIST_SIZE-1:0]                metric,
-    input metric_t     [LIST_SIZE-1:0]                room,
-    input metric_t     [LIST_SIZE-1:0]                penalty0,
-    input metric_t     [LIST_SIZE-1:0]                penalty1,
-    input logic        [LIST_SIZE-1:0]                new_live,
-    input logic        [LIST_SIZE-1:0][   PATH_W-1:0] new_parent,
-    input logic        [LIST_SIZE-1:0][    CANDS-1:0] new_take,
-    input metric_abs_t                                offset,
-    input logic        [  N_LOG_W-1:0]                n_log,
-    input logic                                       rotate,
-    input logic        [  N_LOG_W-1:0]                rotate_stage,
-    input logic        [LIST_SIZE-1:0][   PATH_W-1:0] stage_a_parent,
-    input logic                                       stage_a_end,
-    input node_e                                      end_kind,
-    input logic        [  N_LOG_W-1:0]                end_stage,
-    input logic        [LIST_SIZE-1:0][NODE_BITS-1:0] end_word,
-    input logic        [LIST_SIZE-1:0][ PC_REG_W-1:0] parity_reg,
-    input logic                                       pc_leaf,
-    input logic                                       alpha_valid,
-    input logic                                       alpha_first,
-    input logic        [LIST_SIZE-1:0][    SUM_W-1:0] neg_sum,
-    input logic        [LIST_SIZE-1:0][    SUM_W-1:0] pos_sum,
-    input metric_t     [LIST_SIZE-1:0]                zero_pen,
-    input logic                                       zero_add,
-    input logic        [LIST_SIZE-1:0][   METRIC_W:0] zero_total,
-    input logic                                       bits_end,
-    input logic        [LIST_SIZE-1:0]                bits_live,
-    input logic        [LIST_SIZE-1:0][ UCI_BITS-1:0] decided
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          init,
+    input logic                                          node_valid,
+    input logic                                          c1_fire,
+    input logic                                          c1_sched,
+    input logic                                          commit,
+    input logic                                          add_now,
+    input logic                                          offset_wait,
+    input logic                                          done,
+    input logic                                          stage_a,
+    input logic        [   LIST_SIZE-1:0]                live,
+    input metric_t     [   LIST_SIZE-1:0]                metric,
+    input metric_t     [   LIST_SIZE-1:0]                room,
+    input metric_t     [   LIST_SIZE-1:0]                penalty0,
+    input metric_t     [   LIST_SIZE-1:0]                penalty1,
+    input logic        [   LIST_SIZE-1:0]                new_live,
+    input logic        [   LIST_SIZE-1:0][   PATH_W-1:0] new_parent,
+    input logic        [   LIST_SIZE-1:0][    CANDS-1:0] new_take,
+    input metric_abs_t                                   offset,
+    input logic        [     N_LOG_W-1:0]                n_log,
+    input logic                                          rotate,
+    input logic        [     N_LOG_W-1:0]                rotate_stage,
+    input logic        [   LIST_SIZE-1:0][   PATH_W-1:0] stage_a_parent,
+    input logic                                          stage_a_end,
+    input node_e                                         end_kind,
+    input logic        [     N_LOG_W-1:0]                end_stage,
+    input logic        [   LIST_SIZE-1:0][NODE_BITS-1:0] end_word,
+    input logic        [   LIST_SIZE-1:0][ PC_REG_W-1:0] parity_reg,
+    input logic                                          pc_leaf,
+    input logic                                          alpha_valid,
+    input logic                                          alpha_first,
+    input logic        [   LIST_SIZE-1:0][    SUM_W-1:0] neg_sum,
+    input logic        [   LIST_SIZE-1:0][    SUM_W-1:0] pos_sum,
+    input metric_t     [   LIST_SIZE-1:0]                zero_pen,
+    input logic                                          zero_add,
+    input logic        [   LIST_SIZE-1:0][   METRIC_W:0] zero_total,
+    input logic                                          uci,
+    input logic                                          bits_valid,
+    input logic        [   LIST_SIZE-1:0][   PATH_W-1:0] bits_parent,
+    input logic        [NODE_COUNT_W-1:0]                bits_count,
+    input logic        [         K_W-1:0]                bits_k0,
+    input logic        [   LIST_SIZE-1:0][NODE_BITS-1:0] bits,
+    input logic                                          bits_end,
+    input logic        [   LIST_SIZE-1:0]                bits_live,
+    input logic        [   LIST_SIZE-1:0][ UCI_BITS-1:0] decided
 );
 
   default clocking cb @(posedge clk);
@@ -480,6 +486,27 @@ module ksc_core_path_chk
   // Distinct paths
   // ==========================================================================
 
+  // The checker keeps its own decided bits of every slot, indexed by decode position, because
+  // the core writes its store only for UCI decodes
+  logic [LIST_SIZE-1:0][UCI_BITS-1:0] history_q;
+
+  always_ff @(posedge clk) begin
+    if (init) begin
+      history_q[0] <= '0;
+    end else if (bits_valid) begin
+      for (int t = 0; t < LIST_SIZE; t++) begin
+        logic [UCI_BITS-1:0] next;
+        next = history_q[bits_parent[t]];
+        for (int e = 0; e < NODE_BITS; e++) begin
+          if ((e < int'(bits_count)) && (int'(bits_k0) + e < UCI_BITS)) begin
+            next[int'(bits_k0)+e] = bits[t][e];
+          end
+        end
+        history_q[t] <= next;
+      end
+    end
+  end
+
   // At every node end the live paths hold different decided bits, because frozen and
   // parity-check bits follow from them
   logic                 distinct_check_q;
@@ -503,7 +530,7 @@ module ksc_core_path_chk
     histories_differ = 1'b1;
     for (int t = 0; t < LIST_SIZE; t++) begin
       for (int u = t + 1; u < LIST_SIZE; u++) begin
-        if (distinct_live_q[t] && distinct_live_q[u] && (decided[t] == decided[u])) begin
+        if (distinct_live_q[t] && distinct_live_q[u] && (history_q[t] == history_q[u])) begin
           histories_differ = 1'b0;
         end
       end
@@ -512,6 +539,23 @@ module ksc_core_path_chk
 
   a_histories_differ :
   assert property (distinct_check_q |-> histories_differ);
+
+  // Decided-bit store of a UCI decode
+  logic store_matches;
+
+  always_comb begin
+    store_matches = 1'b1;
+    for (int t = 0; t < LIST_SIZE; t++) begin
+      if (distinct_live_q[t] && (decided[t] != history_q[t])) store_matches = 1'b0;
+    end
+  end
+
+  a_decided_store :
+  assert property (distinct_check_q && uci |-> store_matches);
+
+  // DCI and PBCH decodes leave the store alone
+  a_decided_idle :
+  assert property (!uci && !init |=> $stable(decided));
 
   c_full_length :
   cover property (commit && (n_log == N_LOG_W'(N_LOG_MAX)));
