@@ -6,6 +6,7 @@
 import argparse
 import os
 import sys
+from functools import lru_cache
 
 import numpy as np
 from py3gpp import nrPolarDecode
@@ -23,22 +24,25 @@ from snr_scan import UciListDecoder  # noqa: E402
 # nrPolarDecode takes nmax 9 or 10 and freezes all but the K most reliable positions, so it
 # decodes a segment only at N = 512 or 1,024, without parity-check bits and where rate matching
 # freezes no position of that set
+@lru_cache(maxsize=None)
+def uci_code(a, e):
+    code = kp.uci_construction(a, e)
+    applies = (not code.n_pc and code.n_log in (9, 10) and
+               np.array_equal(np.sort(generate_5g_ranking(code.k, code.n)[1]), code.info))
+    return code, applies
+
+
 def uci_reference(code, llr):
-    """Decoded c of one UCI segment, or None where nrPolarDecode does not apply."""
-    if code.n_pc or code.n_log not in (9, 10):
-        return None
-    if not np.array_equal(np.sort(generate_5g_ranking(code.k, code.n)[1]), code.info):
-        return None
     rec = kp.uci_rate_recover(code, llr)
     decoded = nrPolarDecode(rec, code.k, code.e, 8, nmax=code.n_log, iil=False, CRClen=code.l_crc)
     return np.asarray(decoded, dtype=int)
 
 
 def uci_status(frame):
-    code = kp.uci_construction(frame.a, frame.e)
-    decoded = uci_reference(code, frame.llr)
-    if decoded is None:
+    code, applies = uci_code(frame.a, frame.e)
+    if not applies:
         return "skip"
+    decoded = uci_reference(code, frame.llr)
     return "ok" if np.array_equal(decoded, kp.uci_c_bits(code, frame.payload)) else "error"
 
 
@@ -58,50 +62,47 @@ def uci_class_frame(name, index):
     return a, 2 * a if index % 2 == 0 else 3 * a
 
 
-# One UCI of a class at Es/N0 = Eb/N0 + 10 log10(A / E_UCI): a block error of each decoder, or
-# None for py3gpp where it decodes no segment. Both segments of a UCI share one code.
+# One UCI of a class at Es/N0 = Eb/N0 + 10 log10(A / E_UCI), where nrPolarDecode applies: block
+# errors of nrPolarDecode and of the floating-point L = 8 decoder on the same soft bits. Both
+# segments of a UCI share one code.
 def uci_class_outcome(name, index, eb_n0, seed):
     rng = np.random.default_rng([seed, index])
     a, e_uci = uci_class_frame(name, index)
     segments, e_r = kp.uci_segments(rng.integers(0, 2, a), e_uci)
+    code, applies = uci_code(len(segments[0]), e_r)
+    if not applies:
+        return a, e_uci, code.n, None
     snr = eb_n0 + 10.0 * np.log10(a / e_uci)
     frames = [kp.uci_frame(len(bits), e_r, index, snr, rng, payload=bits) for bits in segments]
-    code = kp.uci_construction(len(segments[0]), e_r)
     truth = np.stack([kp.uci_c_bits(code, frame.payload) for frame in frames])
     decoded, found = UciListDecoder(code).decode(np.stack([frame.llr for frame in frames]))
     list_error = bool(np.any(~found) or np.any(decoded != truth))
-    status = [uci_status(frame) for frame in frames]
-    reference_error = None if "skip" in status else "error" in status
-    return a, e_uci, code.n, list_error, reference_error
+    reference = np.stack([uci_reference(code, frame.llr) for frame in frames])
+    return a, e_uci, code.n, (bool(np.any(reference != truth)), list_error)
 
 
 def run_class(args):
-    total = {"frames": 0, "list": 0, "decoded": 0, "n1024": 0, "sc": 0, "list_decoded": 0}
+    decoded = at_1024 = sc_errors = list_errors = 0
     lines = []
     for index in range(args.count):
-        a, e_uci, n, list_error, reference_error = uci_class_outcome(
-            args.uci_class, index, args.ebn0, args.seed)
-        total["frames"] += 1
-        total["list"] += list_error
-        if reference_error is None:
-            lines.append(f"{index} skip {a} {e_uci} {n}\n")
+        a, e_uci, n, errors = uci_class_outcome(args.uci_class, index, args.ebn0, args.seed)
+        status = "skip" if errors is None else ("error" if errors[0] else "ok")
+        lines.append(f"{index} {status} {a} {e_uci} {n}\n")
+        if errors is None:
             continue
-        total["decoded"] += 1
-        total["n1024"] += n == 1024
-        total["sc"] += reference_error
-        total["list_decoded"] += list_error
-        lines.append(f"{index} {'error' if reference_error else 'ok'} {a} {e_uci} {n}\n")
+        decoded += 1
+        at_1024 += n == 1024
+        sc_errors += errors[0]
+        list_errors += errors[1]
     if args.out:
         with open(args.out, "w") as handle:
             handle.write(f"# py3gpp nrPolarDecode on UCI class {args.uci_class} at Eb/N0 "
                          f"{args.ebn0} dB, seed {args.seed}: index, status, A, E_UCI, N\n")
             handle.writelines(lines)
     print(f"ref_decode: UCI class {args.uci_class}, Eb/N0 {args.ebn0:.2f} dB, seed {args.seed}, "
-          f"{total['frames']} UCIs: float CA-SCL L = 8 {total['list']} block errors. "
-          f"nrPolarDecode decoded {total['decoded']} ({total['n1024']} at N = 1024) with "
-          f"{total['sc']} block errors, where L = 8 made {total['list_decoded']}. "
-          f"{total['frames'] - total['decoded']} skipped (N < 512, parity-check bits or "
-          "rate-matching freeze)")
+          f"{args.count} UCIs: nrPolarDecode decoded {decoded} ({at_1024} at N = 1024) with "
+          f"{sc_errors} block errors, the floating-point L = 8 decoder {list_errors} on the same "
+          f"UCIs. {args.count - decoded} skipped (N < 512, parity-check bits or rate-matching freeze)")
     return 0
 
 
