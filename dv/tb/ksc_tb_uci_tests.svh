@@ -19,7 +19,7 @@ class ksc_tb_uci_tests extends ksc_tb_bounds;
   task run(string name);
     case (name)
       "uci_accuracy", "uci_corners", "uci_checks", "uci_cancel", "uci_dr16", "uci_pay_err", "uci_reset", "uci_mix",
-          "uci_latency", "uci_sb_check": begin
+          "uci_latency", "uci_sb_check", "uci_pay_base": begin
         env.test = name;
         env.uci  = (name != "uci_sb_check");
         ksc_tb_log::strict_reset = (name == "uci_reset");
@@ -35,6 +35,7 @@ class ksc_tb_uci_tests extends ksc_tb_bounds;
         else if (name == "uci_reset") t_uci_reset();
         else if (name == "uci_mix") t_uci_mix();
         else if (name == "uci_latency") t_uci_latency();
+        else if (name == "uci_pay_base") t_uci_pay_base();
         else t_uci_sb_check();
       end
       default: super.run(name);
@@ -565,6 +566,133 @@ class ksc_tb_uci_tests extends ksc_tb_bounds;
     uci_slots(cases, all);
     env.finish();
     expect_uci_found(all);
+  endtask
+
+  // ==========================================================================
+  // PAY_BASE write against a payload burst's AWVALID
+  // ==========================================================================
+
+  // Four UCI records of A <= 140 hold every write entry with their responses held, so the
+  // payload burst of a later UCI of A = 300 waits. The responses go out in cycle let_go, and
+  // the burst's AWVALID rises d cycles later, d as measured in round 0. Each later round writes
+  // PAY_BASE_LO or PAY_BASE_HI with its access phase W aimed from 3 cycles before to 1 cycle
+  // after that rise X, while AWREADY is held low until X + 3. The burst must use the old base
+  // exactly when X <= W + 1 and keep its address until the handshake.
+  task t_uci_pay_base();
+    int              lead = arg_int("APB_LEAD", 2);
+    int              sweeps = arg_int("PAY_BASE_SWEEPS", 1);
+    int              size = 1 << 4;
+    int              d = -1;
+    int              seen[5];
+    string           spread = "";
+    bit [39:0]       base = env.pay_base;
+    longint unsigned limit;
+    begin_test(4000000, -1, 4);
+
+    for (int round = 0; round <= 10 * sweeps; round++) begin
+      ksc_tb_ctx       ctx = env.new_ctx();
+      ksc_tb_cand      holders[$];
+      ksc_tb_cand      target;
+      int              aim = 3 - (round - 1) % 5;
+      bit              high = ((round - 1) / 5) % 2;
+      int              p = env.sb.next_seq + 4;
+      bit [39:0]       written = base;
+      bit [39:0]       expected;
+      bit [39:0]       rise_addr;
+      bit [39:0]       shake_addr;
+      longint unsigned let_go;
+      longint unsigned rise = NEVER;
+      longint unsigned shake = NEVER;
+      longint unsigned w = NEVER;
+      int              offset;
+
+      for (int c = 0; c < 8; c++) ctx.deadline[c] = 80000;
+      env.alloc(ctx);
+      for (int c = 0; c < 4; c++) begin
+        holders.push_back(env.make_uci(ctx, c, 0, 100, 300));
+        env.place_uci(ctx, holders[c], rng, uci_es_n0(6.0, 100, 300));
+      end
+      target = env.make_uci(ctx, 4, 0, 300, 900);
+      env.place_uci(ctx, target, rng, uci_es_n0(6.0, 300, 900));
+
+      // four records written, their responses held
+      env.mem.b_not_before = NEVER;
+      env.wait_free_ctx();
+      env.commit(ctx);
+      env.post_list(holders);
+      env.post(target);
+      env.publish_all();
+      for (int c = 0; c < 4; c++) env.stream(ctx, c);
+      limit = env.sys.cycle + 40000;
+      while (env.mem.b_q.size() < 4 && env.sys.cycle < limit) env.wait_cycles(1);
+      ksc_tb_log::check(env.mem.b_q.size() == 4,
+                        $sformatf("round %0d: %0d of 4 record writes complete", round, env.mem.b_q.size()));
+
+      // the UCI decodes and its payload waits for a write entry
+      env.stream(ctx, 4);
+      env.wait_cycles(20000);
+      ksc_tb_log::check(!env.mem.vif.awvalid, $sformatf("round %0d: AWVALID high with 4 writes outstanding", round));
+
+      // responses released, PAY_BASE written at the aimed cycle
+      let_go = env.sys.cycle + 40;
+      env.mem.aw_ready_pct = 0;
+      env.mem.b_not_before = let_go;
+      fork
+        begin
+          while (shake == NEVER && env.sys.cycle < let_go + 2000) begin
+            @(posedge env.sys.clk);
+            if (env.mem.vif.awvalid && rise == NEVER) begin
+              rise      = env.sys.cycle;
+              rise_addr = env.mem.vif.awaddr;
+            end
+            if (rise != NEVER && env.sys.cycle >= rise + 3) env.mem.aw_ready_pct = 100;
+            if (env.mem.vif.awvalid && env.mem.vif.awready) begin
+              shake      = env.sys.cycle;
+              shake_addr = env.mem.vif.awaddr;
+            end
+          end
+        end
+        if (round > 0) begin
+          written = high ? {~base[39:32], base[31:0]} : {base[39:32], base[31:8] ^ 24'h80_0000, 8'h00};
+          env.wait_until_cycle(let_go + longint'(d) - longint'(aim) - longint'(lead));
+          if (high) env.apb.write(A_PAY_BASE_HI, {24'h0, written[39:32]});
+          else env.apb.write(A_PAY_BASE_LO, {written[31:8], 8'h00});
+          w = env.apb.last_access_cycle;
+        end
+      join
+      env.mem.aw_ready_pct = arg_int("AW_READY", 70);
+
+      if (rise == NEVER || shake == NEVER) begin
+        ksc_tb_log::error($sformatf("round %0d: no payload burst after the responses were released", round));
+        break;
+      end
+      if (round == 0) begin
+        d = int'(rise - let_go);
+        ksc_tb_log::info($sformatf("payload AWVALID rises %0d cycles after the held responses go out", d));
+      end
+
+      // old base through W + 1, new base from W + 2 (interface specification, section 15.7)
+      offset   = (w == NEVER) ? 99 : int'(rise) - int'(w);
+      expected = (w != NEVER && rise >= w + 2) ? written : base;
+      expected = expected + 40'(PAY_SLOT_BYTES * (p % size));
+      env.sb.pay_base = (w != NEVER && rise >= w + 2) ? written : base;
+      ksc_tb_log::check(rise_addr == expected,
+                        $sformatf("round %0d: PAY_BASE %s written in cycle %0d, AWVALID rose in %0d: AWADDR %h, expected %h",
+                                  round, high ? "HI" : "LO", w, rise, rise_addr, expected));
+      ksc_tb_log::check(shake_addr == rise_addr,
+                        $sformatf("round %0d: AWADDR %h at the rise, %h at the handshake in %0d", round, rise_addr,
+                                  shake_addr, shake));
+      if (offset >= -1 && offset <= 3) seen[offset+1]++;
+      if (round > 0) spread = {spread, $sformatf(" %s%0d", high ? "h" : "l", offset)};
+      base = written;
+      env.wait_drained($sformatf("PAY_BASE round %0d", round));
+      expect_code(target, CODE_UCI_FOUND);
+    end
+
+    ksc_tb_log::info($sformatf("PAY_BASE writes against AWVALID (register and X - W):%s", spread));
+    ksc_tb_log::check(seen[2] != 0 && seen[3] != 0,
+                      "no PAY_BASE write landed in the cycle before or two cycles before AWVALID rose");
+    env.finish();
   endtask
 
   // ==========================================================================
