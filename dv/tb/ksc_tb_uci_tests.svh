@@ -579,7 +579,7 @@ class ksc_tb_uci_tests extends ksc_tb_bounds;
   // after that rise X, while AWREADY is held low until X + 3. The burst must use the old base
   // exactly when X <= W + 1 and keep its address until the handshake.
   task t_uci_pay_base();
-    int              lead = arg_int("APB_LEAD", 2);
+    int              lead = arg_int("APB_LEAD", 3);
     int              sweeps = arg_int("PAY_BASE_SWEEPS", 1);
     int              size = 1 << 4;
     int              d = -1;
@@ -633,7 +633,9 @@ class ksc_tb_uci_tests extends ksc_tb_bounds;
       env.wait_cycles(20000);
       ksc_tb_log::check(!env.mem.vif.awvalid, $sformatf("round %0d: AWVALID high with 4 writes outstanding", round));
 
-      // responses released, PAY_BASE written at the aimed cycle
+      // responses released, PAY_BASE written at the aimed cycle. The host keeps off APB
+      // meanwhile, because an access of its own would delay the write.
+      env.host.stop();
       let_go = env.sys.cycle + 40;
       env.mem.aw_ready_pct = 0;
       env.mem.b_not_before = let_go;
@@ -661,6 +663,7 @@ class ksc_tb_uci_tests extends ksc_tb_bounds;
         end
       join
       env.mem.aw_ready_pct = arg_int("AW_READY", 70);
+      env.host.start();
 
       if (rise == NEVER || shake == NEVER) begin
         ksc_tb_log::error($sformatf("round %0d: no payload burst after the responses were released", round));
