@@ -122,7 +122,7 @@ top_opt=-O1 unit_opt=-O0
 if command -v ccache >/dev/null; then
   export OBJCACHE=ccache CCACHE_DIR=$out/ccache CCACHE_NOHASHDIR=1
 fi
-tests=() omitted=() rules=()
+tests=() omitted=() rules=() first=()
 declare -A objs
 while read -r name filelist top dut seed rest; do
   [[ -z "$name" || "$name" == \#* ]] && continue
@@ -141,7 +141,10 @@ while read -r name filelist top dut seed rest; do
     objs[$obj]=1
     recipe="	@$script --build $obj"
     threads=1 opt=$unit_opt
-    [[ $filelist == dv/tb/* ]] && threads=$top_threads opt=$top_opt
+    if [[ $filelist == dv/tb/* ]]; then
+      threads=$top_threads opt=$top_opt
+      first+=("$out/obj/$obj.done")
+    fi
     rules+=("$out/obj/$obj.done:" "$recipe $threads $opt $filelist $top ${params[*]:-}")
   fi
   rules+=("$out/status/$name: $out/obj/$obj.done"
@@ -154,7 +157,7 @@ mapfile -t tests < <(printf '%s\n' "${tests[@]}" |
   awk 'NR == FNR { if (!/^#/) seconds[$1] = $2; next }
        { print ($1 in seconds ? seconds[$1] : 1e9), $1 }' dv/test_seconds.txt - |
   sort -s -k1,1gr | cut -d' ' -f2)
-printf '%s\n' "all: ${tests[*]/#/$out/status/}" "${rules[@]}" >"$out/runs.mk"
+printf '%s\n' "all: ${first[*]:-} ${tests[*]/#/$out/status/}" "${rules[@]}" >"$out/runs.mk"
 echo "${#objs[@]} builds and ${#tests[@]} tests, $jobs at a time"
 COVERAGE_OUT=$out env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory -k -j"$jobs" -f "$out/runs.mk" all
 
