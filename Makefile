@@ -154,11 +154,44 @@ elab-%:
 # Coverage in Verilator, the test list of test-sim, JOBS at a time
 # ============================================================================
 
-# Tests left out of the coverage run, with the reason in dv/coverage.rst. They are the tests that
+# Tests left out of the coverage run, with the reasons in dv/coverage.rst. They are the tests that
 # the simulator runs when SIM_ONCE is set.
-COVERAGE_OMIT_TESTS := top_one_core_uc1 top_one_core_uc3 top_no_gate_uc1 top_no_gate_uc3 \
-                       ring_size_inflight ring_size_zero regs_write_visible regs_count_clear
-COVERAGE_OMIT       ?= $(subst $(eval) ,|,$(strip $(COVERAGE_OMIT_TESTS)))
+
+# Reduced top-level builds and the ring-size testbench, left out whole
+COVERAGE_OMIT_BUILDS := top_one_core_uc1 top_one_core_uc3 top_one_core_uci_dr16 \
+                        top_one_core_uci_mix top_no_gate_uc1 top_no_gate_uc3 top_no_gate_uci_mix \
+                        ring_size_inflight ring_size_zero regs_write_visible regs_count_clear
+
+# Unit tests whose data added no point to that of the unit tests kept
+COVERAGE_OMIT_UNITS  := regs_seed2 writer_seed2 writer_seed3 writer_uci_sizes writer_uci_cancel \
+                        writer_uci_errors writer_uci_backpressure writer_uci_full \
+                        writer_uci_address writer_uci_reset writer_uci_random1 writer_uci_one_core \
+                        core_unit_clean core_unit_awgn core_unit_noise core_unit_pbch \
+                        core_unit_small core_unit_shorten select_unit_s1 select_unit_s2 \
+                        sched_basic_s1 sched_basic_s2 sched_split_s1 sched_split_s2 \
+                        sched_latency_s1 sched_latency_s2 sched_probe_s1 sched_probe_s2 \
+                        sched_dedup_s1 sched_dedup_s2 sched_dedup_stream_s1 sched_dedup_stream_s2 \
+                        sched_cap_s1 sched_cap_s2 sched_cap_write_s1 sched_cap_free_s1 \
+                        sched_deadline_ring_s1 sched_deadline_ring_s2 sched_deadline_rec_s2 \
+                        sched_abort_s1 sched_abort_s2 sched_abort_disabled_s1 \
+                        sched_abort_disabled_s2 sched_abort_disabled_quiet_s1 sched_slverr_s2 \
+                        sched_codes_s2 sched_random_s1 sched_random_s2 sched_reset_s1 \
+                        sched_reset_s2 pbch_mib_seed2 model_self core_tb_s1 core_tb_frames \
+                        core_tb_uci_cycles core_tb_uci_random core_tb_uci_cancel core_tb_uci_n \
+                        core_tb_uci_pc core_tb_uci_sizes core_tb_uci_modes core_tb_uci_awgn \
+                        core_tb_uci_noise sched_pbch_s1 sched_pbch_s2 sched_pbch_checks_s1 \
+                        sched_pbch_mixed_s1 sched_pbch_mixed_s2 sched_pbch_cancel_s1 \
+                        sched_pbch_random_s1 sched_pbch_random_s2 sched_pbch_off_s1 \
+                        sched_cancel_race_s1 sched_cancel_race_s2 sched_cancel_buffered_s1 \
+                        sched_cancel_buffered_s2 sched_cancel_order_s2 sched_cancel_arrival_s1 \
+                        sched_cancel_arrival_s2 sched_uci_checks_s1 sched_uci_segments_s1 \
+                        sched_uci_segments_s2 sched_uci_reserve_s1 sched_uci_reserve_one_core_s1 \
+                        sched_uci_cancel_s1 sched_uci_cancel_one_core_s2 sched_uci_mixed_s1 \
+                        sched_uci_mixed_one_core_s3 core_unit_gate core_unit_cancel_bound \
+                        core_unit_cancel_awgn core_unit_cancel_hold core_unit_cancel_buffered
+
+COVERAGE_OMIT_TESTS  := $(COVERAGE_OMIT_BUILDS) $(COVERAGE_OMIT_UNITS)
+COVERAGE_OMIT        ?= $(subst $(eval) ,|,$(strip $(COVERAGE_OMIT_TESTS)))
 
 coverage: $(BUILD)/frames
 	COVERAGE_OMIT="$(COVERAGE_OMIT)" dv/coverage.sh dv/tests.txt "$(TESTS)"
