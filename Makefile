@@ -201,8 +201,8 @@ coverage: $(BUILD)/frames
 # ============================================================================
 
 # Longest first, so that the last two proofs end close together
-FORMAL_ORDER  := sched_drop_cover sched_full sched_cover sched_uci_cover llr_array_prove \
-                 llr_array_cover sched_small sched_prove sched_groups sched_reset
+FORMAL_ORDER  := llr_array_prove sched_record_cover llr_array_cover sched_prove sched_uci_cover \
+                 sched_small sched_mid sched_cover sched_drop_cover sched_groups sched_reset
 FORMAL_FOUND  := $(sort $(patsubst dv/formal/%.sby,%,$(wildcard dv/formal/*.sby)))
 FORMAL_NAMES  := $(filter $(FORMAL_FOUND),$(FORMAL_ORDER)) \
                  $(filter-out $(FORMAL_ORDER),$(FORMAL_FOUND))
