@@ -52,6 +52,8 @@ bind ksc_result_writer ksc_result_writer_chk #(
     .stream_last (u_payload.stream_last),
     .stream_data (u_payload.stream_data),
     .held        (held),
+    .put_pending (u_payload.put_q),
+    .join_reading(u_payload.join_core_q & {NUM_CORES{u_payload.join_state_q == u_payload.JOIN_RUN}}),
     .awvalid     (axi.awvalid),
     .awready     (axi.awready),
     .awid        (axi.awid),

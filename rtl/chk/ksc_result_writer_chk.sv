@@ -27,6 +27,8 @@ module ksc_result_writer_chk
     input logic [   NUM_CORES-1:0]                 stream_last,
     input logic [   NUM_CORES-1:0][AXI_DATA_W-1:0] stream_data,
     input logic [   NUM_CORES-1:0][           1:0] held,
+    input logic [   NUM_CORES-1:0]                 put_pending,
+    input logic [   NUM_CORES-1:0]                 join_reading,
     // AXI write
     input logic                                    awvalid,
     input logic                                    awready,
@@ -237,6 +239,10 @@ module ksc_result_writer_chk
 
   a_join_before_slot :
   assert property (@(posedge clk) disable iff (!rst_n) join_busy |-> !slot_aw && !slot_w);
+
+  // A taken beat reaches the buffer a cycle late, so it must land before the join reads
+  a_put_before_join :
+  assert property (@(posedge clk) disable iff (!rst_n) (join_reading & put_pending) == '0);
 
   // ==========================================================================
   // Payload streams

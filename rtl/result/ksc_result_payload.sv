@@ -64,6 +64,9 @@ module ksc_result_payload
   logic    [ NUM_CORES-1:0]                 mid_q;
   logic    [ NUM_CORES-1:0]                 take;
   logic    [ NUM_CORES-1:0][   INDEX_W-1:0] put_index;
+  logic    [ NUM_CORES-1:0]                 put_q;
+  logic    [ NUM_CORES-1:0][ BUF_BEATS-1:0] put_hot_q;
+  logic    [ NUM_CORES-1:0][AXI_DATA_W-1:0] put_data_q;
 
   logic                                     join_write;
   logic    [ BUF_BEATS-1:0]                 join_hot;
@@ -99,12 +102,30 @@ module ksc_result_payload
       end
     end
 
+    // A taken beat is written into the buffer a cycle later, to keep the handshake, which
+    // depends on the record pointers, off the enables of the buffer. held_q counts the last take
+    // a cycle after it, and the join reads a cycle after its start, when the beat is in.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        put_q[c] <= 1'b0;
+      end else begin
+        put_q[c] <= take[c];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      put_data_q[c] <= stream_data[c];
+      for (int b = 0; b < BUF_BEATS; b++) begin
+        put_hot_q[c][b] <= put_index[c] == INDEX_W'(b);
+      end
+    end
+
     always_ff @(posedge clk) begin
       for (int b = 0; b < BUF_BEATS; b++) begin
         if (join_write && join_core_q[c] && join_hot[b]) begin
           buffer_q[c][b] <= join_out;
-        end else if (take[c] && (put_index[c] == INDEX_W'(b))) begin
-          buffer_q[c][b] <= stream_data[c];
+        end else if (put_q[c] && put_hot_q[c][b]) begin
+          buffer_q[c][b] <= put_data_q[c];
         end
       end
     end
