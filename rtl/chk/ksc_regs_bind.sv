@@ -33,6 +33,8 @@ bind ksc_regs ksc_regs_chk u_ksc_regs_chk (
     .irq          (irq)
 );
 
+// The payload join's state is compared with its zero encoding (JOIN_IDLE, the other state being
+// JOIN_RUN), because Verilator faults on an enum constant named through the hierarchy.
 bind ksc_result_writer ksc_result_writer_chk #(
     .NUM_CORES(NUM_CORES)
 ) u_ksc_result_writer_chk (
@@ -46,14 +48,14 @@ bind ksc_result_writer ksc_result_writer_chk #(
     .slot_b      (slot_b_done),
     .prep_joining(prep_state_q == PREP_JOIN),
     .prep_ready  (entry_ready_q[prep_entry]),
-    .join_busy   ((u_payload.join_state_q != u_payload.JOIN_IDLE) || u_payload.write_q),
+    .join_busy   ((u_payload.join_state_q != 1'b0) || u_payload.write_q),
     .stream_valid(u_payload.stream_valid),
     .stream_ready(u_payload.stream_ready),
     .stream_last (u_payload.stream_last),
     .stream_data (u_payload.stream_data),
     .held        (held),
     .put_pending (u_payload.put_q),
-    .join_reading(u_payload.join_core_q & {NUM_CORES{u_payload.join_state_q == u_payload.JOIN_RUN}}),
+    .join_reading(u_payload.join_core_q & {NUM_CORES{u_payload.join_state_q != 1'b0}}),
     .awvalid     (axi.awvalid),
     .awready     (axi.awready),
     .awid        (axi.awid),
