@@ -18,17 +18,18 @@ interface ksc_dec_if;
   logic                                      res_ready;
   logic         [    GROUP_W-1:0]            res_group;
   dec_status_e                               res_status;
+  logic                                      res_list16;
   rnti_result_t [   NUM_RNTI-1:0]            res_rnti;
   logic         [  LIST_SIZE-1:0][A_MAX-1:0] res_payload;
   logic         [DEC_CYCLE_W-1:0]            res_cycles;
 
   modport core(
-      output start, drop, start_group, busy, res_valid, res_group, res_status, res_rnti, res_payload,
+      output start, drop, start_group, busy, res_valid, res_group, res_status, res_list16, res_rnti, res_payload,
                res_cycles,
       input cancel, res_ready
   );
   modport sched(
-      input start, drop, start_group, busy, res_valid, res_group, res_status, res_rnti, res_payload,
+      input start, drop, start_group, busy, res_valid, res_group, res_status, res_list16, res_rnti, res_payload,
                 res_cycles,
       output cancel, res_ready
   );

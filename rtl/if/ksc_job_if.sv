@@ -18,6 +18,7 @@ interface ksc_job_if;
   logic [    AL_LOG_W-1:0] al_log;
   logic [         A_W-1:0] a;
   logic [    NUM_RNTI-1:0] rnti_mask;
+  logic                    list16;
   // UCI segment: index, payload bits with any filler, E_r and first LLR in the carrier region
   logic                    uci;
   logic                    uci_seg;
@@ -28,24 +29,24 @@ interface ksc_job_if;
   logic [ TABLE_DEPTH-1:0] cancel;
 
   modport sched(
-      output valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, uci, uci_seg, uci_a,
+      output valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, list16, uci, uci_seg, uci_a,
       uci_e, uci_offset, cancel,
       input rr_ready, cb_ready
   );
   modport rr(
-      input valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, uci, uci_seg, uci_a,
+      input valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, list16, uci, uci_seg, uci_a,
       uci_e, uci_offset, cancel,
       input cb_ready,
       output rr_ready
   );
   modport cb(
-      input valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, uci, uci_seg, uci_a,
+      input valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, list16, uci, uci_seg, uci_a,
       uci_e, uci_offset, cancel,
       input rr_ready,
       output cb_ready
   );
   modport observer(
-      input valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, uci, uci_seg, uci_a,
+      input valid, group, core, dtype, ctx, carrier, cce, al_log, a, rnti_mask, list16, uci, uci_seg, uci_a,
       uci_e, uci_offset, cancel,
                    rr_ready, cb_ready
   );

@@ -9,6 +9,8 @@ package ksc_pkg;
   // ==========================================================================
 
   localparam int LIST_SIZE = 8;
+  localparam int LIST_MAX = 16;
+  localparam int PASS_PATHS = 8;
   localparam int PATH_W = 3;
   localparam int NUM_CARRIERS = 8;
   localparam int CARRIER_W = 3;
@@ -175,8 +177,17 @@ package ksc_pkg;
   localparam int DESC_RNTI_MASK_LSB = 80;
   localparam int DESC_CELL_ID_LSB = 96;
   localparam int DESC_LMAX_LSB = 108;
+  localparam int DESC_LIST_LSB = 46;
   localparam int CELL_ID_W = 10;
   localparam int LMAX_W = 2;
+
+  // List size of a descriptor, a record and a job. LIST values 2 and 3 are invalid.
+  localparam int LIST_W = 2;
+
+  typedef enum logic [LIST_W-1:0] {
+    LIST_8  = 2'd0,
+    LIST_16 = 2'd1
+  } list_e;
 
   // A UCI (TYPE 2) reuses the DCI-only fields: A over the A and AL fields, the row offset in
   // units of 16 LLRs over the CCE field and E_UCI over the RNTI mask
@@ -197,6 +208,7 @@ package ksc_pkg;
     logic [NUM_RNTI-1:0]  rnti_mask;
     logic [CELL_ID_W-1:0] cell_id;
     logic [LMAX_W-1:0]    lmax;
+    logic [LIST_W-1:0]    list;
     logic [UCI_A_W-1:0]   uci_a;
     logic [UCI_ROW_W-1:0] uci_row;
     logic [UCI_E_W-1:0]   uci_e;
@@ -214,6 +226,7 @@ package ksc_pkg;
     d.rnti_mask = beat[DESC_RNTI_MASK_LSB+:NUM_RNTI];
     d.cell_id   = beat[DESC_CELL_ID_LSB+:CELL_ID_W];
     d.lmax      = beat[DESC_LMAX_LSB+:LMAX_W];
+    d.list      = beat[DESC_LIST_LSB+:LIST_W];
     d.uci_a     = beat[DESC_UCI_A_LSB+:UCI_A_W];
     d.uci_row   = beat[DESC_UCI_ROW_LSB+:UCI_ROW_W];
     d.uci_e     = beat[DESC_UCI_E_LSB+:UCI_E_W];
@@ -256,6 +269,7 @@ package ksc_pkg;
   localparam int REC_CODE_LSB = 48;
   localparam int REC_CARRIER_LSB = 53;
   localparam int REC_RNTI_IDX_LSB = 56;
+  localparam int REC_LIST_LSB = 60;
   localparam int REC_PHASE_BIT = 63;
   localparam int REC_RING_IDX_LSB = 64;
   localparam int REC_SLOT_LSB = 80;
@@ -281,6 +295,7 @@ package ksc_pkg;
     logic [SLOT_W-1:0]       slot;
     logic [RES_CODE_W-1:0]   code;
     logic [RNTI_IDX_W-1:0]   rnti_idx;
+    logic [LIST_W-1:0]       list;
     logic [METRIC_ABS_W-1:0] metric;
     logic [UCI_A_W-1:0]      a;
     logic [A_MAX-1:0]        payload;
@@ -302,6 +317,7 @@ package ksc_pkg;
     bits[REC_CODE_LSB+:RES_CODE_W]             = r.code;
     bits[REC_CARRIER_LSB+:CARRIER_W]           = r.carrier;
     bits[REC_RNTI_IDX_LSB+:RNTI_IDX_W]         = r.rnti_idx;
+    bits[REC_LIST_LSB+:LIST_W]                 = r.list;
     bits[REC_PHASE_BIT]                        = phase;
     bits[REC_RING_IDX_LSB+:RING_IDX_W]         = r.ring_idx;
     bits[REC_SLOT_LSB+:SLOT_W]                 = r.slot;
@@ -505,6 +521,7 @@ package ksc_pkg;
   // Decode parameters (CODE_PARAM word). For UCI, k counts payload and CRC bits without the
   // parity-check bits, a and rnti_mask are zero and crc11 selects CRC11 over CRC6.
   typedef struct packed {
+    logic                list16;
     logic                uci;
     logic                crc11;
     logic [AL_LOG_W-1:0] al_log;
