@@ -9,12 +9,12 @@ interface ksc_core_bits_if;
   import ksc_pkg::*;
 
   logic                                  valid;
-  logic [   LIST_SIZE-1:0][  PATH_W-1:0] parent;
-  logic [   LIST_SIZE-1:0]               live;
+  logic [    LIST_MAX-1:0][  PATH_W-1:0] parent;
+  logic [    LIST_MAX-1:0]               live;
   logic                                  node_end;
   logic [             3:0]               count;
-  logic [   LIST_SIZE-1:0][         7:0] dbits;
-  logic [   LIST_SIZE-1:0][METRIC_W-1:0] metric;
+  logic [    LIST_MAX-1:0][         7:0] dbits;
+  logic [    LIST_MAX-1:0][METRIC_W-1:0] metric;
   logic [METRIC_ABS_W-1:0]               offset;
   logic                                  all_failed;
 

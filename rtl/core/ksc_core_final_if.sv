@@ -12,8 +12,8 @@ interface ksc_core_final_if;
   logic                                        req;
   logic                                        valid;
   rnti_result_t [ NUM_RNTI-1:0]                rnti;
-  logic         [LIST_SIZE-1:0][    A_MAX-1:0] payload;
-  logic         [LIST_SIZE-1:0][UCI_K_MAX-1:0] uci_bits;
+  logic         [ LIST_MAX-1:0][    A_MAX-1:0] payload;
+  logic         [ LIST_MAX-1:0][UCI_K_MAX-1:0] uci_bits;
 
   modport core(output req, input valid, rnti, payload, uci_bits);
   modport crc(input req, output valid, rnti);

@@ -5,7 +5,6 @@
 // valid marks the first cycle of a node operation, the cycle after its alpha was written.
 // leaf is the node's first u position and k0 its first information-bit index. done pulses once
 // per node, in the first cycle in which best holds the offset after the node's last rebasing.
-// frozen then counts the frozen positions up to the node's last leaf.
 interface ksc_core_node_if;
   import ksc_pkg::*;
 
@@ -16,10 +15,9 @@ interface ksc_core_node_if;
   logic        [    K_W-1:0] k0;
   logic                      idle;
   logic                      done;
-  logic        [  POS_W-1:0] frozen;
   metric_abs_t               best;
 
   modport ctrl(output valid, kind, stage, leaf, k0, input idle);
-  modport path(input valid, kind, stage, leaf, k0, output idle, done, frozen, best);
-  modport info(input valid, k0, done, frozen, best);
+  modport path(input valid, kind, stage, leaf, k0, output idle, done, best);
+  modport info(input valid, k0, done, best);
 endinterface

@@ -20,7 +20,7 @@ interface ksc_dec_if;
   dec_status_e                               res_status;
   logic                                      res_list16;
   rnti_result_t [   NUM_RNTI-1:0]            res_rnti;
-  logic         [  LIST_SIZE-1:0][A_MAX-1:0] res_payload;
+  logic         [   LIST_MAX-1:0][A_MAX-1:0] res_payload;
   logic         [DEC_CYCLE_W-1:0]            res_cycles;
 
   modport core(

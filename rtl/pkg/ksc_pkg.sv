@@ -11,7 +11,7 @@ package ksc_pkg;
   localparam int LIST_SIZE = 8;
   localparam int LIST_MAX = 16;
   localparam int PASS_PATHS = 8;
-  localparam int PATH_W = 3;
+  localparam int PATH_W = 4;
   localparam int NUM_CARRIERS = 8;
   localparam int CARRIER_W = 3;
   localparam int NUM_CTX = 2;
