@@ -17,7 +17,7 @@ package ksc_core_pkg;
   localparam int SUM_W = 13;
   localparam int ACC_W = SUM_W;
   localparam int STAGES = N_LOG_MAX;
-  localparam int CANDS = 2 * LIST_SIZE;
+  localparam int CANDS = 2 * LIST_MAX;
   localparam int INFO_ROWS = (K_MAX + NODE_BITS - 1) / NODE_BITS;
   localparam int ABS_W = LLR_W - 1;
   localparam int STEP_BEAT_W = $clog2(N_MAX / 2 / PE_COUNT);
