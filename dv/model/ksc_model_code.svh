@@ -40,6 +40,9 @@ class ksc_model_code;
   // Coded-bit interleaver of UCI, e_m leaves as f_(bil_out[m])
   int                      bil_out   [       ];
 
+  // List size of the decode, carried in the code parameter word
+  bit                      list16;
+
   // A DCI of A payload bits in E coded bits, the PBCH code when pbch is set, or one UCI segment
   // of a payload bits in E_r = e coded bits when uci is set
   function new(int a, int e, bit pbch = 0, bit uci = 0);
@@ -246,8 +249,9 @@ class ksc_model_code;
 
   function code_param_t param(int group, int ctx, logic [NUM_RNTI-1:0] rnti_mask);
     code_param_t p;
+    p        = '0;
+    p.list16 = list16;
     if (uci) begin
-      p       = '0;
       p.uci   = 1'b1;
       p.crc11 = (l_crc == CRC11_W);
       p.group = GROUP_W'(group);

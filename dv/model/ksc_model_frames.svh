@@ -93,6 +93,14 @@ endclass
 
 class ksc_model_frame_file;
 
+  // List size of a run, +list_size=8 (the default) or +list_size=16
+  static function int list_size_arg();
+    int list_size = 8;
+    if ($value$plusargs("list_size=%d", list_size) && list_size != 8 && list_size != 16)
+      $fatal(1, "frames: +list_size=%0d, expected 8 or 16", list_size);
+    return list_size;
+  endfunction
+
   // Reads every frame of a file written by the stimulus generator. Any malformed field is fatal.
   static function void read(string path, ref ksc_model_frame frames[$]);
     int    fd;

@@ -29,6 +29,7 @@ class ksc_model_scl;
   // ==========================================================================
 
   bit                         fixed_point                                = 1;
+  int                         list_size                                  = 8;
   real                        llr_limit                                  = real'(LLR_MAX);
   real                        metric_limit                               = real'(METRIC_MAX);
   bit                         et_en                                      = 0;
@@ -51,8 +52,8 @@ class ksc_model_scl;
   model_rnti_t                result            [ NUM_RNTI];
   bit                         uci_pass;
   int                         survivor;
-  bit                         live              [LIST_SIZE];
-  real                        metric            [LIST_SIZE];
+  bit                         live              [LIST_MAX];
+  real                        metric            [LIST_MAX];
   real                        offset;
   int                         cycles;
   int                         spc_full_splits;
@@ -70,21 +71,21 @@ class ksc_model_scl;
   // ==========================================================================
 
   // Stage t of alpha and of both beta arrays sits at [2^t, 2^(t+1))
-  real                        alpha             [LIST_SIZE] [  2*N_MAX];
-  bit                         beta              [LIST_SIZE] [  2*N_MAX];
-  bit                         beta_left         [LIST_SIZE] [  2*N_MAX];
-  bit                         decided           [LIST_SIZE] [UCI_K_MAX];
-  logic        [   CRC_W-1:0] accumulator       [LIST_SIZE];
-  logic        [         4:0] pc_register       [LIST_SIZE];
-  logic        [NUM_RNTI-1:0] consistent        [LIST_SIZE];
-  bit                         failed            [LIST_SIZE];
+  real                        alpha             [LIST_MAX] [  2*N_MAX];
+  bit                         beta              [LIST_MAX] [  2*N_MAX];
+  bit                         beta_left         [LIST_MAX] [  2*N_MAX];
+  bit                         decided           [LIST_MAX] [UCI_K_MAX];
+  logic        [   CRC_W-1:0] accumulator       [LIST_MAX];
+  logic        [         4:0] pc_register       [LIST_MAX];
+  logic        [NUM_RNTI-1:0] consistent        [LIST_MAX];
+  bit                         failed            [LIST_MAX];
 
   // node scratch per path, sized for rate-0 nodes, which have no size limit
   localparam int NODE_MAX = N_MAX;
-  real           node_abs   [LIST_SIZE] [NODE_MAX];
-  bit            node_hard  [LIST_SIZE] [NODE_MAX];
-  bit            node_word  [LIST_SIZE] [NODE_MAX];
-  int            node_order [LIST_SIZE] [NODE_MAX];
+  real           node_abs   [LIST_MAX] [NODE_MAX];
+  bit            node_hard  [LIST_MAX] [NODE_MAX];
+  bit            node_word  [LIST_MAX] [NODE_MAX];
+  int            node_order [LIST_MAX] [NODE_MAX];
 
   // ==========================================================================
   // Decode state
@@ -134,8 +135,11 @@ class ksc_model_scl;
     return sat_llr(beta_bit ? right - left : right + left);
   endfunction
 
-  static function int fg_cycles(int size);
-    return (size <= 64) ? 2 : 2 + size / 64 - 1;
+  // f or g step producing a child of size S in b = max(1, S / 64) beats. At L = 16 every beat is
+  // issued once per pass.
+  static function int fg_cycles(int size, int list_size = 8);
+    int beats = (size <= 64) ? 1 : size / 64;
+    return (list_size == 16) ? 2 * beats : beats + 1;
   endfunction
 
   // ==========================================================================
@@ -203,29 +207,73 @@ class ksc_model_scl;
     end
   endfunction
 
-  // Section-8 latency of one scheduled operation
-  static function int op_cycles(sched_op_t op);
+  // Section-8 latency of one scheduled operation. At L = 16 every node waits one cycle for the
+  // statistics of the second pass, and a split takes three cycles.
+  static function int op_cycles(sched_op_t op, int list_size = 8);
     int size = 1 << op.stage;
-    int splits;
+    int splits = rate1_splits(size, list_size);
     case (op.op)
-      OP_F, OP_G: return fg_cycles(size / 2);
+      OP_F, OP_G: return fg_cycles(size / 2, list_size);
       OP_COMBINE: return 0;
-      default: begin
-        case (op.node)
-          NODE_RATE0: return 1;
-          NODE_PC:    return 1;
-          NODE_REP:   return 3;
-          NODE_RATE1: begin
-            splits = (size < LIST_SIZE - 1) ? size : LIST_SIZE - 1;
-            return 2 * splits + ((size >= 4) ? 1 : 0);
-          end
-          default: begin
-            splits = ((size < LIST_SIZE) ? size : LIST_SIZE) - 1;
-            return 1 + 2 * splits;
-          end
-        endcase
-      end
+      default: ;
     endcase
+    if (list_size == 16) begin
+      case (op.node)
+        NODE_RATE0: return 2;
+        NODE_PC:    return 2;
+        NODE_REP:   return 5;
+        NODE_RATE1: return 1 + 3 * splits + ((size >= 4) ? 1 : 0);
+        default:    return 2 + 3 * spc_splits(size, list_size);
+      endcase
+    end
+    case (op.node)
+      NODE_RATE0: return 1;
+      NODE_PC:    return 1;
+      NODE_REP:   return 3;
+      NODE_RATE1: return 2 * splits + ((size >= 4) ? 1 : 0);
+      default:    return 1 + 2 * spc_splits(size, list_size);
+    endcase
+  endfunction
+
+  // Cost model of the budgets: two cycles per one-beat step and one or two more per extra beat,
+  // two or three cycles per split, and one or two extra per node with a sum tree or a ranking
+  static function int op_cost(sched_op_t op, int list_size = 8);
+    int size = 1 << op.stage;
+    int split_cost = (list_size == 16) ? 3 : 2;
+    int node_extra = (list_size == 16) ? 2 : 1;
+    case (op.op)
+      OP_F, OP_G: return fg_cycles(size / 2, list_size);
+      OP_COMBINE: return 0;
+      default: ;
+    endcase
+    case (op.node)
+      NODE_RATE0: return node_extra;
+      NODE_PC:    return 0;
+      NODE_REP:   return split_cost + node_extra;
+      NODE_RATE1: return split_cost * rate1_splits(size, list_size) + ((size >= 4) ? node_extra : 0);
+      default:    return split_cost * spc_splits(size, list_size) + node_extra;
+    endcase
+  endfunction
+
+  static function int rate1_splits(int size, int list_size);
+    return (size < list_size - 1) ? size : list_size - 1;
+  endfunction
+
+  static function int spc_splits(int size, int list_size);
+    return ((size < list_size) ? size : list_size) - 1;
+  endfunction
+
+  // Section-8 sum and cost-model sum of the whole walk at the list size, early stops ignored
+  function int walk_cycles();
+    int sum = 0;
+    foreach (schedule[i]) sum += op_cycles(schedule[i], list_size);
+    return sum;
+  endfunction
+
+  function int cost_cycles();
+    int sum = 0;
+    foreach (schedule[i]) sum += op_cost(schedule[i], list_size);
+    return sum;
   endfunction
 
   // ==========================================================================
@@ -256,49 +304,50 @@ class ksc_model_scl;
     real smallest;
     bit  first = 1;
     if (!fixed_point) return;
-    for (int l = 0; l < LIST_SIZE; l++) begin
+    for (int l = 0; l < list_size; l++) begin
       if (live[l] && (first || metric[l] < smallest)) begin
         smallest = metric[l];
         first    = 0;
       end
     end
-    for (int l = 0; l < LIST_SIZE; l++) if (live[l]) metric[l] -= smallest;
+    for (int l = 0; l < list_size; l++) if (live[l]) metric[l] -= smallest;
     offset = sat_offset(offset + smallest);
   endfunction
 
   // Selection and slot assignment of one split. parent[q] and flip[q] describe the new
   // content of slot q. Copies are made here, the caller then applies the flips.
-  function void split(const ref real penalty[LIST_SIZE][2], output int parent[LIST_SIZE],
-                      output bit flip[LIST_SIZE]);
-    real candidate   [2*LIST_SIZE];
-    bit  exists      [2*LIST_SIZE];
-    bit  survives    [2*LIST_SIZE];
-    bit  has_survivor[  LIST_SIZE];
-    bit  assigned    [  LIST_SIZE];
-    bit  new_live    [  LIST_SIZE];
-    real new_metric  [  LIST_SIZE];
+  function void split(const ref real penalty[LIST_MAX][2], output int parent[LIST_MAX],
+                      output bit flip[LIST_MAX]);
+    real candidate   [2*LIST_MAX];
+    bit  exists      [2*LIST_MAX];
+    bit  survives    [2*LIST_MAX];
+    bit  has_survivor[  LIST_MAX];
+    bit  assigned    [  LIST_MAX];
+    bit  new_live    [  LIST_MAX];
+    real new_metric  [  LIST_MAX];
     int  slot;
 
-    for (int c = 0; c < 2 * LIST_SIZE; c++) begin
+    for (int c = 0; c < 2 * list_size; c++) begin
       exists[c] = live[c/2];
       if (exists[c]) candidate[c] = sat_metric(metric[c/2] + sat_metric(penalty[c/2][c%2]));
     end
 
     // rank by metric, lower candidate index first on ties
-    for (int c = 0; c < 2 * LIST_SIZE; c++) begin
+    for (int c = 0; c < 2 * list_size; c++) begin
       int rank = 0;
       survives[c] = 0;
       if (!exists[c]) continue;
-      for (int d = 0; d < 2 * LIST_SIZE; d++) begin
+      for (int d = 0; d < 2 * list_size; d++) begin
         if (!exists[d] || d == c) continue;
         if (candidate[d] < candidate[c] || (candidate[d] == candidate[c] && d < c)) rank++;
         if (candidate[d] == candidate[c] && d < c) metric_ties++;
       end
-      survives[c] = (rank < LIST_SIZE);
+      survives[c] = (rank < list_size);
     end
 
-    for (int l = 0; l < LIST_SIZE; l++) begin
-      has_survivor[l] = survives[2*l] || survives[2*l+1];
+    // slots past the list size are never live
+    for (int l = 0; l < LIST_MAX; l++) begin
+      has_survivor[l] = (l < list_size) && (survives[2*l] || survives[2*l+1]);
       assigned[l]     = 0;
       new_live[l]     = 0;
       parent[l]       = -1;
@@ -306,14 +355,14 @@ class ksc_model_scl;
     end
 
     // first survivor keeps its parent's slot, others take free slots in ascending order
-    for (int c = 0; c < 2 * LIST_SIZE; c++) begin
+    for (int c = 0; c < 2 * list_size; c++) begin
       int l = c / 2;
       if (!survives[c]) continue;
       if (c % 2 == 0 || !survives[c-1]) begin
         slot = l;
       end else begin
         slot = -1;
-        for (int q = 0; q < LIST_SIZE && slot < 0; q++) begin
+        for (int q = 0; q < list_size && slot < 0; q++) begin
           if (!assigned[q] && (!live[q] || !has_survivor[q])) slot = q;
         end
         if (slot < 0) $fatal(1, "model: no free slot");
@@ -325,10 +374,10 @@ class ksc_model_scl;
       flip[slot]       = (c % 2) == 1;
     end
 
-    for (int q = 0; q < LIST_SIZE; q++) begin
+    for (int q = 0; q < list_size; q++) begin
       if (new_live[q] && parent[q] != q) copy_path(q, parent[q]);
     end
-    for (int q = 0; q < LIST_SIZE; q++) begin
+    for (int q = 0; q < LIST_MAX; q++) begin
       live[q] = new_live[q];
       if (new_live[q]) metric[q] = new_metric[q];
     end
@@ -341,7 +390,7 @@ class ksc_model_scl;
 
   function void step_f(int stage);
     int half = 1 << (stage - 1);
-    for (int l = 0; l < LIST_SIZE; l++) begin
+    for (int l = 0; l < list_size; l++) begin
       if (!live[l]) continue;
       for (int i = 0; i < half; i++) begin
         alpha[l][half+i] = f_op(alpha_in(l, stage, i), alpha_in(l, stage, i + half));
@@ -351,7 +400,7 @@ class ksc_model_scl;
 
   function void step_g(int stage);
     int half = 1 << (stage - 1);
-    for (int l = 0; l < LIST_SIZE; l++) begin
+    for (int l = 0; l < list_size; l++) begin
       if (!live[l]) continue;
       for (int i = 0; i < half; i++) begin
         beta_left[l][half+i] = beta[l][half+i];
@@ -364,7 +413,7 @@ class ksc_model_scl;
   function void step_combine(int stage);
     int half = 1 << (stage - 1);
     int base = 1 << stage;
-    for (int l = 0; l < LIST_SIZE; l++) begin
+    for (int l = 0; l < list_size; l++) begin
       if (!live[l]) continue;
       for (int i = 0; i < half; i++) begin
         beta[l][base+i]      = beta_left[l][half+i] ^ beta[l][half+i];
@@ -380,7 +429,7 @@ class ksc_model_scl;
   // |alpha|, hard decisions and the ascending-reliability order of every live path
   function void node_prepare(int stage);
     int size = 1 << stage;
-    for (int l = 0; l < LIST_SIZE; l++) begin
+    for (int l = 0; l < list_size; l++) begin
       if (!live[l]) continue;
       for (int i = 0; i < size; i++) begin
         real value = alpha_in(l, stage, i);
@@ -405,7 +454,7 @@ class ksc_model_scl;
   function void node_rate0(int stage);
     int size = 1 << stage;
     node_prepare(stage);
-    for (int l = 0; l < LIST_SIZE; l++) begin
+    for (int l = 0; l < list_size; l++) begin
       real penalty = 0.0;
       if (!live[l]) continue;
       for (int i = 0; i < size; i++) begin
@@ -419,7 +468,7 @@ class ksc_model_scl;
 
   // Parity-check leaf: u is y0 after the rotation, penalised like a frozen bit of that value
   function void node_pc();
-    for (int l = 0; l < LIST_SIZE; l++) begin
+    for (int l = 0; l < list_size; l++) begin
       logic [4:0] rotated;
       real        value;
       real        penalty = 0.0;
@@ -435,11 +484,11 @@ class ksc_model_scl;
 
   function void node_rep(int stage);
     int size = 1 << stage;
-    real penalty[LIST_SIZE][2];
-    int parent[LIST_SIZE];
-    bit flip[LIST_SIZE];
+    real penalty[LIST_MAX][2];
+    int parent[LIST_MAX];
+    bit flip[LIST_MAX];
     node_prepare(stage);
-    for (int l = 0; l < LIST_SIZE; l++) begin
+    for (int l = 0; l < list_size; l++) begin
       penalty[l][0] = 0.0;
       penalty[l][1] = 0.0;
       if (!live[l]) continue;
@@ -450,7 +499,7 @@ class ksc_model_scl;
       end
     end
     split(penalty, parent, flip);
-    for (int q = 0; q < LIST_SIZE; q++) begin
+    for (int q = 0; q < list_size; q++) begin
       if (!live[q]) continue;
       for (int i = 0; i < size; i++) node_word[q][i] = flip[q];
     end
@@ -458,21 +507,21 @@ class ksc_model_scl;
 
   function void node_rate1(int stage);
     int size = 1 << stage;
-    int splits = (size < LIST_SIZE - 1) ? size : LIST_SIZE - 1;
-    real penalty[LIST_SIZE][2];
-    int parent[LIST_SIZE];
-    bit flip[LIST_SIZE];
+    int splits = rate1_splits(size, list_size);
+    real penalty[LIST_MAX][2];
+    int parent[LIST_MAX];
+    bit flip[LIST_MAX];
     node_prepare(stage);
     for (int j = 0; j < splits; j++) begin
       bit full = 1;
-      for (int l = 0; l < LIST_SIZE; l++) full &= live[l];
+      for (int l = 0; l < list_size; l++) full &= live[l];
       if (full) rate1_full_splits++;
-      for (int l = 0; l < LIST_SIZE; l++) begin
+      for (int l = 0; l < list_size; l++) begin
         penalty[l][0] = 0.0;
         penalty[l][1] = live[l] ? node_abs[l][node_order[l][j]] : 0.0;
       end
       split(penalty, parent, flip);
-      for (int q = 0; q < LIST_SIZE; q++) begin
+      for (int q = 0; q < list_size; q++) begin
         if (live[q] && flip[q]) node_word[q][node_order[q][j]] ^= 1'b1;
       end
     end
@@ -480,14 +529,14 @@ class ksc_model_scl;
 
   function void node_spc(int stage);
     int size = 1 << stage;
-    int splits = ((size < LIST_SIZE) ? size : LIST_SIZE) - 1;
-    real penalty[LIST_SIZE][2];
-    int parent[LIST_SIZE];
-    bit flip[LIST_SIZE];
+    int splits = spc_splits(size, list_size);
+    real penalty[LIST_MAX][2];
+    int parent[LIST_MAX];
+    bit flip[LIST_MAX];
     node_prepare(stage);
 
     // parity fix on the least reliable position
-    for (int l = 0; l < LIST_SIZE; l++) begin
+    for (int l = 0; l < list_size; l++) begin
       bit parity = 0;
       if (!live[l]) continue;
       for (int i = 0; i < size; i++) parity ^= node_hard[l][i];
@@ -501,9 +550,9 @@ class ksc_model_scl;
 
     for (int j = 1; j <= splits; j++) begin
       bit full = 1;
-      for (int l = 0; l < LIST_SIZE; l++) full &= live[l];
+      for (int l = 0; l < list_size; l++) full &= live[l];
       if (full) spc_full_splits++;
-      for (int l = 0; l < LIST_SIZE; l++) begin
+      for (int l = 0; l < list_size; l++) begin
         penalty[l][0] = 0.0;
         penalty[l][1] = 0.0;
         if (!live[l]) continue;
@@ -516,7 +565,7 @@ class ksc_model_scl;
         end
       end
       split(penalty, parent, flip);
-      for (int q = 0; q < LIST_SIZE; q++) begin
+      for (int q = 0; q < list_size; q++) begin
         if (live[q] && flip[q]) begin
           node_word[q][node_order[q][j]] ^= 1'b1;
           node_word[q][node_order[q][0]] ^= 1'b1;
@@ -566,7 +615,7 @@ class ksc_model_scl;
     int size = 1 << stage;
     int count = 0;
     for (int i = 0; i < size; i++) count += !code.frozen[offset+i] && !code.pc[offset+i];
-    for (int l = 0; l < LIST_SIZE; l++) begin
+    for (int l = 0; l < list_size; l++) begin
       bit u[];
       int index = info_count;
       if (!live[l]) continue;
@@ -593,6 +642,7 @@ class ksc_model_scl;
   // ==========================================================================
 
   function void decode(ksc_model_code code, const ref real chan[]);
+    if (list_size != 8 && list_size != 16) $fatal(1, "model: list size %0d", list_size);
     this.code = code;
     this.chan = chan;
     build_schedule();
@@ -617,7 +667,7 @@ class ksc_model_scl;
 
     foreach (schedule[i]) begin
       sched_op_t op = schedule[i];
-      cycles += op_cycles(op);
+      cycles += op_cycles(op, list_size);
       case (op.op)
         OP_F:       step_f(op.stage);
         OP_G:       step_g(op.stage);
@@ -683,7 +733,7 @@ class ksc_model_scl;
   endfunction
 
   function bit all_failed();
-    for (int l = 0; l < LIST_SIZE; l++) if (live[l] && !failed[l]) return 0;
+    for (int l = 0; l < list_size; l++) if (live[l] && !failed[l]) return 0;
     return 1;
   endfunction
 
@@ -700,7 +750,7 @@ class ksc_model_scl;
       result[r].path   = 0;
       result[r].metric = 0.0;
       if (status == DEC_EARLY || !group_mask[r]) continue;
-      for (int l = 0; l < LIST_SIZE; l++) begin
+      for (int l = 0; l < list_size; l++) begin
         if (!live[l] || failed[l] || !consistent[l][r]) continue;
         if (!result[r].found || metric[l] < metric[result[r].path]) begin
           result[r].found = 1;
@@ -713,7 +763,7 @@ class ksc_model_scl;
 
   // Best live path that passes its CRC, or else the best live path, lowest slot on ties
   function void choose_uci();
-    for (int l = 0; l < LIST_SIZE; l++) begin
+    for (int l = 0; l < list_size; l++) begin
       bit bits [];
       bit pass;
       if (!live[l]) continue;

@@ -46,6 +46,41 @@ module tb_model;
     return 1;
   endfunction
 
+  // List invariants after a decode: nothing live past the list size, live paths distinct in
+  // their decided bits, fixed-point metrics rebased and inside 0 .. 2047
+  task automatic check_list(ksc_model_scl decoder, string name);
+    int count = 0;
+    int duplicates = 0;
+    int smallest = -1;
+    int outside = 0;
+    foreach (decoder.live[l]) begin
+      if (!decoder.live[l]) continue;
+      count++;
+      outside += (l >= decoder.list_size);
+      if (decoder.fixed_point) begin
+        if (decoder.metric[l] < 0.0 || decoder.metric[l] > real'(METRIC_MAX)) outside++;
+        if (smallest < 0 || int'(decoder.metric[l]) < smallest) smallest = int'(decoder.metric[l]);
+      end
+      for (int m = 0; m < l; m++) begin
+        bit same = 1;
+        if (!decoder.live[m]) continue;
+        for (int i = 0; i < decoder.info_count && same; i++)
+          same = decoder.decided[l][i] == decoder.decided[m][i];
+        duplicates += same;
+      end
+    end
+    check(count >= 1 && count <= decoder.list_size && outside == 0 && duplicates == 0 &&
+          (!decoder.fixed_point || (smallest == 0 && decoder.offset <= 65535.0)), $sformatf(
+          "%s L=%0d: %0d live, %0d outside, %0d duplicate pairs, smallest metric %0d",
+          name, decoder.list_size, count, outside, duplicates, smallest));
+  endtask
+
+  function automatic int live_count(ksc_model_scl decoder);
+    int count = 0;
+    foreach (decoder.live[l]) count += decoder.live[l];
+    return count;
+  endfunction
+
   // Decoded payload for RNTI index 0, or an empty array when not found
   function automatic bit decode_index0(ksc_model_scl decoder, ksc_model_code code,
                                        const ref real chan[], ref bit bits[]);
@@ -122,7 +157,12 @@ module tb_model;
     ksc_model_rng rng = new(22);
     ksc_model_scl fixed_decoder = new;
     ksc_model_scl float_decoder = new;
+    ksc_model_scl fixed16 = new;
+    ksc_model_scl float16 = new;
     float_decoder.fixed_point = 0;
+    float16.fixed_point = 0;
+    fixed16.list_size = 16;
+    float16.list_size = 16;
     for (int trial = 0; trial < count; trial++) begin
       int al_log = rng.range(0, AL_LOG_MAX);
       int e = CCE_LLRS << al_log;
@@ -162,8 +202,24 @@ module tb_model;
       check(float_decoder.result[0].found && same_bits(decoded, payload
             ) && float_decoder.result[0].metric == 0.0, $sformatf(
             "noiseless float A=%0d E=%0d N=%0d", a, e, code.n));
+
+      // list size 16
+      fixed16.rnti_table = table_rnti;
+      float16.rnti_table = table_rnti;
+      fixed16.group_mask = 16'h000F;
+      float16.group_mask = 16'h000F;
+      void'(decode_index0(fixed16, code, chan, decoded));
+      check(fixed16.result[0].found && same_bits(decoded, payload) &&
+            fixed16.result[0].metric == 0.0 && fixed16.status == DEC_DONE, $sformatf(
+            "noiseless fixed L=16 A=%0d E=%0d N=%0d: found %0d metric %0.0f", a, e, code.n,
+            fixed16.result[0].found, fixed16.result[0].metric));
+      check_list(fixed16, $sformatf("noiseless A=%0d E=%0d", a, e));
+      void'(decode_index0(float16, code, chan, decoded));
+      check(float16.result[0].found && same_bits(decoded, payload) &&
+            float16.result[0].metric == 0.0, $sformatf(
+            "noiseless float L=16 A=%0d E=%0d N=%0d", a, e, code.n));
     end
-    $display("noiseless: %0d frames", count);
+    $display("noiseless: %0d frames at L = 8 and L = 16", count);
 
     // PBCH: no prefix, zero seed, all 24 CRC bits checked
     for (int trial = 0; trial < 8; trial++) begin
@@ -183,6 +239,10 @@ module tb_model;
       check(code.k == PBCH_K && code.n == N_DCI_MAX && code.seed == '0, "PBCH code parameters");
       check(fixed_decoder.result[0].found && same_bits(decoded, payload
             ) && fixed_decoder.result[0].metric == 0.0, "noiseless PBCH frame");
+      fixed16.group_mask = 16'h0001;
+      void'(decode_index0(fixed16, code, chan, decoded));
+      check(fixed16.result[0].found && same_bits(decoded, payload) &&
+            fixed16.result[0].metric == 0.0, "noiseless PBCH frame at L = 16");
       payload[trial] ^= 1'b1;
       code.encode(payload, 16'h0000, coded);
       payload[trial] ^= 1'b1;
@@ -201,10 +261,18 @@ module tb_model;
     ksc_model_rng rng = new(33);
     ksc_model_scl fixed_decoder = new;
     ksc_model_scl float_decoder = new;
+    ksc_model_scl fixed16 = new;
+    ksc_model_scl float16 = new;
     int fixed_errors = 0;
     int float_errors = 0;
     int differ = 0;
+    int fixed16_errors = 0;
+    int float16_errors = 0;
+    int lost16 = 0;
     float_decoder.fixed_point = 0;
+    float16.fixed_point = 0;
+    fixed16.list_size = 16;
+    float16.list_size = 16;
     for (int trial = 0; trial < count; trial++) begin
       int al_log = rng.range(1, AL_LOG_MAX);
       int e = CCE_LLRS << al_log;
@@ -222,6 +290,8 @@ module tb_model;
       real chan_float[];
       bit fixed_ok;
       bit float_ok;
+      bit fixed_ok16;
+      bit float_ok16;
       random_table(rng, 16'(rng.range(1, 16'hFFFF)), table_rnti);
       random_payload(rng, a, payload);
       code.encode(payload, table_rnti[0], coded);
@@ -241,11 +311,31 @@ module tb_model;
       fixed_errors += !fixed_ok;
       float_errors += !float_ok;
       differ += (fixed_ok != float_ok);
+      check_list(fixed_decoder, $sformatf("clean frame %0d", trial));
+
+      // list size 16 finds every frame that list size 8 finds
+      fixed16.rnti_table = table_rnti;
+      float16.rnti_table = table_rnti;
+      fixed16.group_mask = 16'h000F;
+      float16.group_mask = 16'h000F;
+      fixed_ok16 = decode_index0(fixed16, code, chan, fixed_bits) && same_bits(fixed_bits, payload);
+      float_ok16 = decode_index0(float16, code, chan_float, float_bits) &&
+          same_bits(float_bits, payload);
+      fixed16_errors += !fixed_ok16;
+      float16_errors += !float_ok16;
+      lost16 += (fixed_ok && !fixed_ok16);
+      check_list(fixed16, $sformatf("clean frame %0d", trial));
+      check_list(float16, $sformatf("clean frame %0d float", trial));
     end
     $display(
-        "clean at %0.1f dB: %0d frames, fixed errors %0d, float errors %0d, outcomes differ %0d",
+        "clean at %0.1f dB, L = 8: %0d frames, fixed errors %0d, float errors %0d, outcomes differ %0d",
         snr_db, count, fixed_errors, float_errors, differ);
+    $display(
+        "clean at %0.1f dB, L = 16: %0d frames, fixed errors %0d, float errors %0d, lost against L = 8 %0d",
+        snr_db, count, fixed16_errors, float16_errors, lost16);
     check(fixed_errors == 0 && float_errors == 0, "clean frames must all decode");
+    check(fixed16_errors == 0 && float16_errors == 0 && lost16 == 0,
+          "clean frames must all decode at L = 16");
   endtask
 
   // ==========================================================================
@@ -266,6 +356,8 @@ module tb_model;
     int both_wrong = 0;
     bit halve = $test$plusargs("halve_llr");
     float_decoder.fixed_point = 0;
+    fixed_decoder.list_size = ksc_model_frame_file::list_size_arg();
+    float_decoder.list_size = fixed_decoder.list_size;
     if ($value$plusargs("llr_limit=%f", fixed_decoder.llr_limit))
       $display("internal LLR limit %0.0f", fixed_decoder.llr_limit);
     if ($value$plusargs("metric_limit=%f", fixed_decoder.metric_limit))
@@ -338,9 +430,9 @@ module tb_model;
       end
     end
     $display(
-        "frames %s: %0d frames, %0d DCI, block errors fixed %0d float %0d (both %0d), false DCI fixed %0d float %0d, encoder mismatches %0d",
-        path, frames.size(), dci, fixed_errors, float_errors, both_wrong, false_fixed, false_float,
-        encoder_mismatch);
+        "frames %s L=%0d: %0d frames, %0d DCI, block errors fixed %0d float %0d (both %0d), false DCI fixed %0d float %0d, encoder mismatches %0d",
+        path, fixed_decoder.list_size, frames.size(), dci, fixed_errors, float_errors, both_wrong,
+        false_fixed, false_float, encoder_mismatch);
     if (expect_clean)
       check(fixed_errors == 0 && float_errors == 0, $sformatf("%s: clean set has block errors", path
             ));
@@ -350,28 +442,89 @@ module tb_model;
   // Cycle figures of the section-8 walk at N = 512
   // ==========================================================================
 
+  // Section-8 sum of a schedule at L = 16, written out again from the latency rules
+  function automatic int sum16(ksc_model_scl decoder);
+    int sum = 0;
+    foreach (decoder.schedule[s]) begin
+      sched_op_t op = decoder.schedule[s];
+      int size = 1 << op.stage;
+      int rate1 = (size < 15) ? size : 15;
+      int spc = ((size < 16) ? size : 16) - 1;
+      if (op.op inside {OP_F, OP_G}) sum += 2 * ((size / 2 > 64) ? size / 128 : 1);
+      else if (op.op == OP_LEAF) begin
+        case (op.node)
+          NODE_RATE0, NODE_PC: sum += 2;
+          NODE_REP:            sum += 5;
+          NODE_RATE1:          sum += 1 + 3 * rate1 + (size >= 4);
+          NODE_SPC:            sum += 2 + 3 * spc;
+          default:             sum += 1000000;
+        endcase
+      end
+    end
+    return sum;
+  endfunction
+
+  // Cycle sums of one code at both list sizes. The L = 16 sum must stay within 10% of the cost
+  // model, and the cost model near the figure of the budgets.
+  task automatic report_code_cycles(ksc_model_code code, string label, int budget16);
+    ksc_model_scl decoder = new;
+    real chan[];
+    int fg = 0;
+    int leaves = 0;
+    int splits = 0;
+    int sum8;
+    int cost8;
+    int sum16_model;
+    int cost16;
+    chan = new[code.n];
+    foreach (chan[j]) chan[j] = 8.0;
+    decoder.group_mask = 1;
+    decoder.decode(code, chan);
+    sum8  = decoder.cycles;
+    cost8 = decoder.cost_cycles();
+    check(decoder.walk_cycles() == sum8, $sformatf("%s: walk %0d, decode sum %0d", label,
+          decoder.walk_cycles(), sum8));
+    foreach (decoder.schedule[s]) begin
+      sched_op_t op = decoder.schedule[s];
+      if (op.op inside {OP_F, OP_G}) fg++;
+      if (op.op != OP_LEAF) continue;
+      leaves++;
+      case (op.node)
+        NODE_REP:   splits += 1;
+        NODE_RATE1: splits += ksc_model_scl::rate1_splits(1 << op.stage, 16);
+        NODE_SPC:   splits += ksc_model_scl::spc_splits(1 << op.stage, 16);
+        default: ;
+      endcase
+    end
+    $display("cycles %s: f/g steps %0d, leaf nodes %0d, section-8 sum %0d", label, fg, leaves,
+             sum8);
+
+    decoder.list_size = 16;
+    decoder.decode(code, chan);
+    sum16_model = decoder.cycles;
+    cost16      = decoder.cost_cycles();
+    check(decoder.status == DEC_DONE && sum16_model == decoder.walk_cycles() &&
+          sum16_model == sum16(decoder), $sformatf(
+          "%s L=16: decode sum %0d, walk %0d, latency rules %0d", label, sum16_model,
+          decoder.walk_cycles(), sum16(decoder)));
+    $display(
+        "cycles %s L=16: %0d splits, section-8 sum %0d, cost model %0d (L = 8: %0d), ratio %0.2f",
+        label, splits, sum16_model, cost16, cost8, real'(cost16) / real'(cost8));
+    check(10 * sum16_model <= 11 * cost16, $sformatf(
+          "%s L=16: section-8 sum %0d is more than 10%% over the cost model %0d", label,
+          sum16_model, cost16));
+    if (budget16 > 0)
+      check(10 * cost16 <= 11 * budget16 && 10 * cost16 >= 9 * budget16, $sformatf(
+            "%s L=16: cost model %0d is not near the budget of about %0d", label, cost16,
+            budget16));
+  endtask
+
   task automatic report_cycles();
     int ks[4] = '{36, 64, 100, 164};
+    int budgets[4] = '{290, 410, 580, 860};
     foreach (ks[i]) begin
       ksc_model_code code = new(ks[i] - CRC_W, 864);
-      ksc_model_scl decoder = new;
-      int fg = 0;
-      int leaves = 0;
-      decoder.code = code;
-      decoder.build_schedule();
-      foreach (decoder.schedule[s]) begin
-        if (decoder.schedule[s].op inside {OP_F, OP_G}) fg++;
-        if (decoder.schedule[s].op == OP_LEAF) leaves++;
-      end
-      begin
-        real chan[];
-        chan = new[code.n];
-        foreach (chan[j]) chan[j] = 8.0;
-        decoder.group_mask = 1;
-        decoder.decode(code, chan);
-      end
-      $display("cycles N=%0d K=%0d: f/g steps %0d, leaf nodes %0d, section-8 sum %0d", code.n,
-               code.k, fg, leaves, decoder.cycles);
+      report_code_cycles(code, $sformatf("N=%0d K=%0d", code.n, code.k), budgets[i]);
     end
   endtask
 
@@ -382,6 +535,7 @@ module tb_model;
   task automatic dump_noisy(int count);
     ksc_model_rng rng = new(55);
     ksc_model_scl decoder = new;
+    decoder.list_size = ksc_model_frame_file::list_size_arg();
     for (int trial = 0; trial < count; trial++) begin
       int al_log = rng.range(0, AL_LOG_MAX);
       int e = CCE_LLRS << al_log;
@@ -413,7 +567,7 @@ module tb_model;
           decoder.cycles,
           decoder.offset
       );
-      foreach (decoder.metric[l])
+      for (int l = 0; l < decoder.list_size; l++)
       line = {line, $sformatf(" %0d:%0.0f", decoder.live[l], decoder.metric[l])};
       foreach (decoder.result[r])
       if (decoder.result[r].found)
@@ -755,7 +909,7 @@ module tb_model;
       foreach (fixed_decoder.schedule[i]) begin
         sched_op_t op = fixed_decoder.schedule[i];
         int size = 1 << op.stage;
-        int list = LIST_SIZE;
+        int list = 8;
         case (op.op)
           OP_F, OP_G: cycles += (size / 2 <= 64) ? 2 : 1 + size / 128;
           OP_LEAF: begin
@@ -781,8 +935,11 @@ module tb_model;
       check(pc_leaves == code.n_pc && pc_inside == 0 && covered == code.n, $sformatf(
             "%s: %0d PC leaves, %0d misplaced, %0d positions covered", name, pc_leaves, pc_inside,
             covered));
+      if (fixed_decoder.list_size == 16) cycles = sum16(fixed_decoder);
       check(fixed_decoder.cycles == cycles, $sformatf(
-            "%s: cycle sum %0d, latency table gives %0d", name, fixed_decoder.cycles, cycles));
+            "%s L=%0d: cycle sum %0d, latency table gives %0d", name, fixed_decoder.list_size,
+            fixed_decoder.cycles, cycles));
+      check_list(fixed_decoder, name);
     end
   endtask
 
@@ -791,7 +948,7 @@ module tb_model;
   task automatic check_uci_survivor(ksc_model_scl decoder, string name);
     int best = -1;
     bit best_pass = 0;
-    for (int l = 0; l < LIST_SIZE; l++) begin
+    for (int l = 0; l < decoder.list_size; l++) begin
       bit bits[];
       bit pass;
       if (!decoder.live[l]) continue;
@@ -912,6 +1069,27 @@ module tb_model;
     check(4 * passed6 <= noise_frames && 20 * passed11 <= noise_frames,
           "UCI noise frames pass the CRC too often");
     uci_awgn(rng, 16, 4.0, fixed_decoder, float_decoder);
+
+    // list size 16
+    begin
+      ksc_model_scl fixed16 = new;
+      ksc_model_scl float16 = new;
+      int picks[6] = '{0, 4, 10, 17, 22, 25};
+      float16.fixed_point = 0;
+      fixed16.list_size = 16;
+      float16.list_size = 16;
+      fixed16.et_en = 1;
+      fixed16.gate_on = 1;
+      foreach (picks[i]) uci_clean(rng, spread[picks[i]][0], spread[picks[i]][1], fixed16, float16);
+      passed6 = 0;
+      for (int trial = 0; trial < 16; trial++) begin
+        uci_noise(rng, rng.range(UCI_A_MIN, UCI_A_PC_MAX), rng.range(40, 300), fixed16, passed6);
+        check_list(fixed16, "UCI noise");
+      end
+      $display("UCI L=16: %0d clean codes, %0d of 16 CRC6 noise frames pass", $size(picks),
+               passed6);
+      uci_awgn(rng, 8, 4.0, fixed16, float16);
+    end
     report_uci_cycles();
   endtask
 
@@ -944,8 +1122,8 @@ module tb_model;
       float_decoder.payload(float_decoder.survivor, decoded);
       float_errors += !(float_decoder.uci_pass && same_bits(decoded, payload));
     end
-    $display("UCI at %0.1f dB: %0d frames, fixed errors %0d, float errors %0d", snr_db, count,
-             fixed_errors, float_errors);
+    $display("UCI at %0.1f dB, L = %0d: %0d frames, fixed errors %0d, float errors %0d", snr_db,
+             fixed_decoder.list_size, count, fixed_errors, float_errors);
     check(fixed_errors == 0 && float_errors == 0, "UCI frames at 4 dB must all decode");
   endtask
 
@@ -968,7 +1146,160 @@ module tb_model;
       check(code.n == N_MAX, $sformatf("UCI K=%0d E=1024: N %0d", code.k, code.n));
       $display("cycles UCI N=%0d K=%0d: f/g steps %0d, leaf nodes %0d, section-8 sum %0d", code.n,
                code.k, fg, leaves, decoder.cycles);
+      decoder.list_size = 16;
+      decoder.build_schedule();
+      $display("cycles UCI N=%0d K=%0d L=16: section-8 sum %0d, cost model %0d", code.n, code.k,
+               decoder.walk_cycles(), decoder.cost_cycles());
+      check(decoder.walk_cycles() == sum16(decoder) &&
+            10 * decoder.walk_cycles() <= 11 * decoder.cost_cycles(), $sformatf(
+            "UCI K=%0d L=16: section-8 sum %0d, latency rules %0d, cost model %0d", code.k,
+            decoder.walk_cycles(), sum16(decoder), decoder.cost_cycles()));
     end
+  endtask
+
+  // ==========================================================================
+  // Selection at both list sizes against a sort
+  // ==========================================================================
+
+  task automatic test_split(int count);
+    ksc_model_rng rng = new(88);
+    ksc_model_scl decoder = new;
+    int ties = 0;
+    int saturated = 0;
+    int full = 0;
+    for (int trial = 0; trial < count; trial++) begin
+      int  list = (trial % 2 == 0) ? 8 : 16;
+      int  style = rng.range(0, 3);
+      real penalty[LIST_MAX][2];
+      int  parent[LIST_MAX];
+      bit  flip[LIST_MAX];
+      int  order[$];
+      real value[2*LIST_MAX];
+      bit  was_live[LIST_MAX];
+      bit  survivor[2*LIST_MAX];
+      bit  taken[LIST_MAX];
+      int  expect_parent[LIST_MAX];
+      bit  expect_flip[LIST_MAX];
+      real expect_metric[LIST_MAX];
+      real smallest;
+      int  bad = 0;
+
+      decoder.list_size = list;
+      decoder.offset = 0.0;
+      decoder.metric_ties = 0;
+      decoder.sat_hits = 0;
+      foreach (decoder.live[l]) begin
+        decoder.live[l] = (l < list) && (style == 3 || rng.range(0, 3) != 0);
+        decoder.metric[l] = real'((style == 0) ? 5 : (style == 1) ? rng.range(1900, 2047) :
+                                  rng.range(0, 40));
+        penalty[l][0] = real'((style == 1) ? rng.range(0, 300) : rng.range(0, 6));
+        penalty[l][1] = real'((style == 2) ? rng.range(0, 2500) : rng.range(0, 6));
+      end
+      decoder.live[rng.range(0, list - 1)] = 1;
+      was_live = decoder.live;
+
+      // candidates in ascending index, stably sorted by saturated metric
+      for (int c = 0; c < 2 * list; c++) begin
+        int place;
+        if (!was_live[c/2]) continue;
+        value[c] = penalty[c/2][c%2];
+        if (value[c] > 2047.0) value[c] = 2047.0;
+        value[c] += decoder.metric[c/2];
+        if (value[c] > 2047.0) value[c] = 2047.0;
+        place = order.size();
+        while (place > 0 && value[order[place-1]] > value[c]) place--;
+        order.insert(place, c);
+      end
+      foreach (survivor[c]) survivor[c] = 0;
+      foreach (order[r]) survivor[order[r]] = (r < list);
+
+      // slot of every survivor, and the rebased metrics
+      foreach (taken[q]) begin
+        taken[q] = 0;
+        expect_parent[q] = -1;
+        expect_flip[q] = 0;
+      end
+      smallest = 4096.0;
+      for (int c = 0; c < 2 * list; c++) begin
+        int slot = c / 2;
+        if (!survivor[c]) continue;
+        if (c % 2 == 1 && survivor[c-1]) begin
+          slot = 0;
+          while (taken[slot] || (was_live[slot] && (survivor[2*slot] || survivor[2*slot+1])))
+            slot++;
+        end
+        taken[slot] = 1;
+        expect_parent[slot] = c / 2;
+        expect_flip[slot] = c % 2;
+        expect_metric[slot] = value[c];
+        if (value[c] < smallest) smallest = value[c];
+      end
+
+      decoder.split(penalty, parent, flip);
+      foreach (taken[q]) begin
+        bad += (decoder.live[q] != taken[q]);
+        if (!taken[q]) continue;
+        bad += (parent[q] != expect_parent[q]) || (flip[q] != expect_flip[q]) ||
+            (decoder.metric[q] != expect_metric[q] - smallest);
+      end
+      bad += (decoder.offset != smallest);
+      check(bad == 0, $sformatf("split %0d L=%0d style %0d: %0d slots differ from the sort", trial,
+                                list, style, bad));
+      ties += (decoder.metric_ties > 0);
+      saturated += (decoder.sat_hits > 0);
+      full += (live_count(decoder) == list);
+    end
+    $display("split: %0d cases at L = 8 and 16, %0d with ties, %0d saturated, %0d full lists",
+             count, ties, saturated, full);
+    check(ties > 0 && saturated > 0 && full > 0, "split cases miss ties, saturation or full lists");
+  endtask
+
+  // Noisy frames at both list sizes: list invariants and full lists at L = 16
+  task automatic test_noisy_lists(int count);
+    ksc_model_rng rng = new(99);
+    ksc_model_scl decoders[2];
+    int errors_of[2] = '{0, 0};
+    int full16 = 0;
+    int rate1_full = 0;
+    int spc_full = 0;
+    foreach (decoders[d]) begin
+      decoders[d] = new;
+      decoders[d].list_size = (d == 0) ? 8 : 16;
+    end
+    for (int trial = 0; trial < count; trial++) begin
+      int al_log = rng.range(1, AL_LOG_MAX);
+      int e = CCE_LLRS << al_log;
+      int a = rng.range(A_MIN, (e - CRC_W < A_MAX) ? e - CRC_W : A_MAX);
+      ksc_model_code code = new(a, e);
+      logic [15:0] table_rnti[NUM_RNTI];
+      bit payload[];
+      bit coded[];
+      bit decoded[];
+      int llr[];
+      real unquantized[];
+      real chan[];
+      random_table(rng, 16'(rng.range(1, 16'hFFFF)), table_rnti);
+      random_payload(rng, a, payload);
+      code.encode(payload, table_rnti[0], coded);
+      ksc_model_frame::channel(coded, -1.0 - 2.0 * al_log, rng, llr, unquantized);
+      code.recover_fixed(llr, chan);
+      foreach (decoders[d]) begin
+        bit ok;
+        decoders[d].rnti_table = table_rnti;
+        decoders[d].group_mask = 16'h000F;
+        ok = decode_index0(decoders[d], code, chan, decoded) && same_bits(decoded, payload);
+        errors_of[d] += !ok;
+        check_list(decoders[d], $sformatf("noisy frame %0d A=%0d E=%0d", trial, a, e));
+      end
+      full16 += (live_count(decoders[1]) == 16);
+      rate1_full += decoders[1].rate1_full_splits;
+      spc_full += decoders[1].spc_full_splits;
+    end
+    $display("noisy lists: %0d frames, block errors L = 8 %0d, L = 16 %0d", count, errors_of[0],
+             errors_of[1]);
+    $display("noisy lists L=16: %0d end with 16 live paths, %0d rate-1 and %0d SPC splits of 16",
+             full16, rate1_full, spc_full);
+    check(full16 > 0 && rate1_full > 0 && spc_full > 0, "L = 16 never filled its list");
   endtask
 
   // ==========================================================================
@@ -991,6 +1322,8 @@ module tb_model;
         report_cycles();
         test_noiseless(count);
         test_clean(count / 2, snr);
+        test_split(4 * count);
+        test_noisy_lists(count / 4);
         test_uci();
       end
       "frames": begin
