@@ -6,9 +6,9 @@
 # the number of processors), MUTANT_TIMEOUT the wall-clock limit of one test run in seconds.
 # PROVE=1 runs the equivalence proofs of dv/mutants/equiv, which are skipped otherwise.
 # BASE_SIM names the log folder of a make test run of this tree, whose passes stand for the runs
-# on the unchanged copy.
+# on the unchanged copy. The copies go to BUILD/mutants (BUILD defaults to build).
 # The rows are deliberate test bugs. Each is applied to its own copy of the tree under
-# build/mutants/ID, and the product sources are never changed. Exits 1 on any row that neither
+# BUILD/mutants/ID, and the product sources are never changed. Exits 1 on any row that neither
 # is killed, nor proved equivalent, nor waived, on a row that does not build and on a test that
 # fails on the unchanged tree.
 set -u
@@ -24,7 +24,7 @@ base_sim=${BASE_SIM:-}
 [[ -z $base_sim ]] || base_sim=$(realpath -m "$base_sim")
 run_sim=tools/run_sim.sh
 root=$PWD
-out=$root/build/mutants
+out=$(realpath -m "${BUILD:-build}")/mutants
 
 # Interpreter of the testbench's frame sets, made absolute because the runs start in a copy
 PYTHON=${PYTHON:-python3}

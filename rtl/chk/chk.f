@@ -11,6 +11,7 @@ rtl/chk/ksc_rate_recovery_chk.sv
 rtl/chk/ksc_front_bind.sv
 rtl/chk/ksc_code_build_chk.sv
 rtl/chk/ksc_code_build_pc_chk.sv
+rtl/chk/ksc_code_build_done_chk.sv
 dv/unit/codebuild/ksc_code_build_bind.sv
 rtl/chk/ksc_sched_chk.sv
 rtl/chk/ksc_sched_bind.sv

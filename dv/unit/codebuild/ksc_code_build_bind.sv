@@ -34,3 +34,19 @@ bind ksc_code_build_pc ksc_code_build_pc_chk u_pc_chk (
     .beat_last_q (beat_last_q),
     .done        (done)
 );
+
+bind ksc_code_build ksc_code_build_done_chk #(
+    .STREAM_LANES(STREAM_LANES)
+) u_done_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .frozen_start(u_frozen.start),
+    .frozen_n_log(u_frozen.n_log),
+    .pick_valid  (u_frozen.pick_valid),
+    .pick_last   (u_frozen.pick_last),
+    .frozen_done (u_frozen.done),
+    .info_start  (u_info.start),
+    .info_a      (u_info.a),
+    .info_valid  (u_info.word_valid),
+    .info_done   (u_info.done)
+);
