@@ -9,10 +9,10 @@ Kouvola-SCL decodes 5G NR PDCCH candidates. The host places one 16-byte descript
 candidate in one of eight carrier rings in memory. The block fetches the descriptors over its AXI4
 master, reads each candidate's soft bits from a slot buffer that the demapper fills over
 AXI4-Stream, rate-recovers them, builds the polar code, decodes it with a CRC-aided list decoder
-(L = 8) and writes one 32-byte record per descriptor into a result ring in memory. Candidates with
-the same CCE start, aggregation level and payload size share one decode. The block also decodes
-PBCH and polar-coded UCI of up to 1,706 bits (section 15). The host programs the block through APB4
-and is signalled by one level interrupt.
+(L = 8 or L = 16, chosen per descriptor) and writes one 32-byte record per descriptor into a result
+ring in memory. Candidates with the same CCE start, aggregation level, payload size and list size
+share one decode. The block also decodes PBCH and polar-coded UCI of up to 1,706 bits (section 15).
+The host programs the block through APB4 and is signalled by one level interrupt.
 
 The decoder arithmetic is specified in the companion document *Kouvola-SCL Decoder Algorithm*.
 This document covers everything seen at the ports and registers.
@@ -42,6 +42,13 @@ BUILD register reports the build.
      - 0, 1
      - 1
      - Reliability gate present. Without it SLOT_CTRL.GATE_EN has no effect
+
+Both list sizes are present in every build, and the LIST field of each descriptor selects one for
+its decode (section 7.1). Every core holds 16 path slots and uses slots 0 to 7 at L = 8. At L = 16
+the core runs each f and g step twice through the same eight-path PE array, once for each half of
+the list, and takes three cycles per path split instead of two, so an L = 16 decode takes longer
+than an L = 8 decode of the same code. The cycles per decode of both list sizes are given in the
+Decoder Algorithm (section 8). An L = 8 decode takes exactly as many cycles as in release 1.1.
 
 2 Ports
 =======
@@ -459,7 +466,7 @@ E = W leaves the bit set.
 5.2 Global registers
 --------------------
 
-The global registers are listed below. The release fields of ID read 1 and 1 in release 1.1.
+The global registers are listed below. The release fields of ID read 1 and 2 in release 1.2.
 
 .. list-table:: Global registers
    :header-rows: 1
@@ -472,7 +479,7 @@ The global registers are listed below. The release fields of ID read 1 and 1 in 
    * - 0x000
      - ID
      - RO
-     - 0x4B534C11
+     - 0x4B534C12
      - [31:8] block identifier 0x4B534C, [7:4] major release, [3:0] minor release
    * - 0x004
      - BUILD
@@ -889,6 +896,9 @@ fields are listed below.
    * - 45:44
      - TYPE
      - 0 DCI, 1 PBCH, 2 UCI, 3 invalid
+   * - 47:46
+     - LIST
+     - List size of the decode: 0 is L = 8, 1 is L = 16, 2 and 3 are invalid
    * - 55:48
      - A
      - DCI payload size, 12 to 140
@@ -908,8 +918,9 @@ fields are listed below.
      - LMAX
      - PBCH L_max: 0 is 4, 1 is 8, 2 is 64
 
-A UCI descriptor (TYPE 2) has CAND_ID, SLOT, CARRIER and TYPE as above and the fields below in place
-of A, AL, CCE and RNTI_MASK. CELL_ID, LMAX and the other bits that no UCI field names are ignored.
+A UCI descriptor (TYPE 2) has CAND_ID, SLOT, CARRIER, TYPE and LIST as above and the fields below
+in place of A, AL, CCE and RNTI_MASK. LIST selects the list size of both segments of a two-segment
+UCI. CELL_ID, LMAX and the other bits that no UCI field names are ignored.
 
 .. list-table:: UCI descriptor fields
    :header-rows: 1
@@ -980,7 +991,7 @@ decides its outcome, and a descriptor that passes every rule is accepted into th
      - Carrier abort pending and the index is below the abort snapshot
      - ABORTED
    * - 3
-     - TYPE invalid or CARRIER differs from the ring. For DCI also A outside 12 .. 140, AL
+     - TYPE invalid, LIST 2 or 3, or CARRIER differs from the ring. For DCI also A outside 12 .. 140, AL
        above 4, RNTI_MASK zero or A + 24 > 108 x 2^AL. For PBCH also LMAX = 3. For UCI also
        UCI_A outside 12 .. 1,706, E_r > 8,192 or K + n_PC > E_r (section 15.1)
      - BAD_DESCRIPTOR
@@ -1008,11 +1019,12 @@ decides its outcome, and a descriptor that passes every rule is accepted into th
 ----------
 
 The table holds 64 accepted candidates. A new DCI candidate is compared with every entry on
-context, carrier, CCE, AL, A and type. A match with a group that has not been dispatched and is not
-cancelled joins that group, and its RNTI mask is ORed into the group's decode mask. Membership
-closes at dispatch, and a later match starts a new group. PBCH and UCI candidates are never merged.
-A group
-is decoded once and every member retires with its own record (Decoder Algorithm, section 7.5).
+context, carrier, CCE, AL, A, LIST and type. A match with a group that has not been dispatched and
+is not cancelled joins that group, and its RNTI mask is ORed into the group's decode mask.
+Membership closes at dispatch, and a later match starts a new group. PBCH and UCI candidates are
+never merged. A group is decoded once at its LIST and every member retires with its own record
+(Decoder Algorithm, section 7.5). Candidates that differ only in LIST are decoded separately, so a
+member's result never depends on the list size of another descriptor.
 
 8.2 Dispatch
 ------------
@@ -1214,7 +1226,7 @@ The rules below follow from these cycles and apply to every candidate, whatever 
 -----------------
 
 A record is 32 bytes, written as one burst of two beats. Beat 0 holds bytes 0 to 15. The fields
-are listed below, and the bits that no field names (62:60 and 127, and 126:124 except in a UCI
+are listed below, and the bits that no field names (62 and 127, and 126:124 except in a UCI
 record) are written as 0.
 
 .. list-table:: Record fields
@@ -1238,6 +1250,10 @@ record) are written as 0.
    * - 59:56
      - RNTI_IDX
      - RNTI table entry of a DCI_FOUND, else 0
+   * - 61:60
+     - LIST
+     - LIST of the descriptor as read, which for a decoded record is the list size of its decode.
+       0 for BUS_ERROR
    * - 63
      - PHASE
      - 1 on the first lap of the ring, flipped on every lap
@@ -1266,7 +1282,7 @@ record) are written as 0.
 Only DCI_FOUND and MIB_FOUND records carry payload and metric, and UCI records as section 15.4
 gives. Records whose code comes from the
 descriptor checks or a cancel carry CAND_ID, CARRIER, RING_IDX and the fields of the descriptor as
-read (a BUS_ERROR record carries CAND_ID 0 and SLOT 0, because the data is not valid).
+read (a BUS_ERROR record carries CAND_ID 0, SLOT 0 and LIST 0, because the data is not valid).
 
 9.2 Ring protocol
 -----------------

@@ -88,7 +88,7 @@
 #define KSC_RING_LOG_MAX        12u
 #define KSC_CARRIER_CAP_MAX     8u
 
-#define KSC_ID_VALUE            0x4B534C11u
+#define KSC_ID_VALUE            0x4B534C12u
 #define KSC_CARRIER_CAP_RESET   8u
 #define KSC_COAL_COUNT_RESET    1u
 #define KSC_SLOT_CTRL_RESET     3u
@@ -106,7 +106,7 @@
 #define KSC_ID_MINOR_MASK           0x0000000Fu
 #define KSC_ID_BLOCK                0x4B534Cu
 #define KSC_ID_MAJOR                1u
-#define KSC_ID_MINOR                1u
+#define KSC_ID_MINOR                2u
 
 /* BUILD */
 #define KSC_BUILD_NUM_CORES_SHIFT   0u
@@ -233,7 +233,7 @@ static inline int ksc_res_is_error(uint32_t code)
  * ============================================================================ */
 
 /* word 0 : CAND_ID
- * word 1 : [7:0] SLOT, [10:8] CARRIER, [13:12] TYPE, [23:16] A, [26:24] AL
+ * word 1 : [7:0] SLOT, [10:8] CARRIER, [13:12] TYPE, [15:14] LIST, [23:16] A, [26:24] AL
  * word 2 : [8:0] CCE, [31:16] RNTI_MASK
  * word 3 : [9:0] CELL_ID, [13:12] LMAX
  * UCI (TYPE 2) in place of A, AL, CCE and RNTI_MASK:
@@ -252,6 +252,9 @@ static inline int ksc_res_is_error(uint32_t code)
 #define KSC_DESC_TYPE_WORD          1u
 #define KSC_DESC_TYPE_SHIFT         12u
 #define KSC_DESC_TYPE_MASK          0x00000003u
+#define KSC_DESC_LIST_WORD          1u
+#define KSC_DESC_LIST_SHIFT         14u
+#define KSC_DESC_LIST_MASK          0x00000003u
 #define KSC_DESC_A_WORD             1u
 #define KSC_DESC_A_SHIFT            16u
 #define KSC_DESC_A_MASK             0x000000FFu
@@ -286,6 +289,8 @@ static inline int ksc_res_is_error(uint32_t code)
 #define KSC_DESC_LMAX_4             0u
 #define KSC_DESC_LMAX_8             1u
 #define KSC_DESC_LMAX_64            2u
+#define KSC_LIST_8                  0u
+#define KSC_LIST_16                 1u
 
 /* UCI limits */
 #define KSC_UCI_A_MIN               12u
@@ -297,7 +302,7 @@ static inline int ksc_res_is_error(uint32_t code)
  * ============================================================================ */
 
 /* word 0 : CAND_ID
- * word 1 : [15:0] SEQ, [20:16] CODE, [23:21] CARRIER, [27:24] RNTI_IDX, [31] PHASE
+ * word 1 : [15:0] SEQ, [20:16] CODE, [23:21] CARRIER, [27:24] RNTI_IDX, [29:28] LIST, [31] PHASE
  * word 2 : [15:0] RING_IDX, [23:16] SLOT, [31:24] A
  * word 3 : [15:0] METRIC, [27:16] payload bits a_128 .. a_139, [30:28] A bits 10:8 (UCI)
  * word 4 .. 7 : payload bits a_0 .. a_127, a_i in bit (i mod 32) of word 4 + i / 32 */
@@ -317,6 +322,9 @@ static inline int ksc_res_is_error(uint32_t code)
 #define KSC_REC_RNTI_IDX_WORD       1u
 #define KSC_REC_RNTI_IDX_SHIFT      24u
 #define KSC_REC_RNTI_IDX_MASK       0x0000000Fu
+#define KSC_REC_LIST_WORD           1u
+#define KSC_REC_LIST_SHIFT          28u
+#define KSC_REC_LIST_MASK           0x00000003u
 #define KSC_REC_PHASE_WORD          1u
 #define KSC_REC_PHASE_SHIFT         31u
 #define KSC_REC_RING_IDX_WORD       2u

@@ -50,7 +50,7 @@ module ksc_sched_formal
     input logic         [NUM_CORES-1:0]                           done_go,
     input dec_status_e  [NUM_CORES-1:0]                           status_in,
     input rnti_result_t [NUM_CORES-1:0][ NUM_RNTI-1:0]            rnti_in,
-    input logic         [NUM_CORES-1:0][LIST_SIZE-1:0][A_MAX-1:0] payload_in,
+    input logic         [NUM_CORES-1:0][ LIST_MAX-1:0][A_MAX-1:0] payload_in,
 
     // result writer
     input logic rec_ready_in,
@@ -369,7 +369,10 @@ module ksc_sched_formal
   logic         [NUM_CORES-1:0][  GROUP_W-1:0]            res_group_q;
   dec_status_e  [NUM_CORES-1:0]                           res_status_q;
   rnti_result_t [NUM_CORES-1:0][ NUM_RNTI-1:0]            res_rnti_q;
-  logic         [NUM_CORES-1:0][LIST_SIZE-1:0][A_MAX-1:0] res_payload_q;
+  logic         [NUM_CORES-1:0][ LIST_MAX-1:0][A_MAX-1:0] res_payload_q;
+  logic         [NUM_CORES-1:0]                           pend_list16_q;
+  logic         [NUM_CORES-1:0]                           run_list16_q;
+  logic         [NUM_CORES-1:0]                           res_list16_q;
   logic         [NUM_CORES-1:0]                           cancel_now;
   logic         [NUM_CORES-1:0]                           res_ready;
 
@@ -384,6 +387,7 @@ module ksc_sched_formal
     assign dec[c].res_valid   = res_valid_q[c];
     assign dec[c].res_group   = res_group_q[c];
     assign dec[c].res_status  = res_status_q[c];
+    assign dec[c].res_list16  = res_list16_q[c];
     assign dec[c].res_rnti    = res_rnti_q[c];
     assign dec[c].res_payload = res_payload_q[c];
     assign dec[c].res_cycles  = '0;
@@ -413,6 +417,7 @@ module ksc_sched_formal
           res_status_q[c]  <= status_in[c];
           res_rnti_q[c]    <= rnti_in[c];
           res_payload_q[c] <= payload_in[c];
+          res_list16_q[c]  <= run_list16_q[c];
         end
 
         // running decode
@@ -431,6 +436,7 @@ module ksc_sched_formal
           pend_q[c]       <= 1'b1;
           full_q[c]       <= 1'b0;
           pend_group_q[c] <= job.group;
+          pend_list16_q[c] <= job.list16;
         end else if (drop_now[c]) begin
           pend_q[c] <= 1'b0;
           full_q[c] <= 1'b0;
@@ -440,6 +446,7 @@ module ksc_sched_formal
           start_q[c]       <= 1'b1;
           run_q[c]         <= 1'b1;
           run_group_q[c]   <= pend_group_q[c];
+          run_list16_q[c]  <= pend_list16_q[c];
           cancel_seen_q[c] <= 1'b0;
           cancel_age_q[c]  <= '0;
         end else if (pend_q[c] && full_go[c]) begin
@@ -1208,6 +1215,8 @@ module ksc_sched_formal
       c_decoded_record : cover (handoff && (rec.rec.code == RES_DCI_FOUND));
 
       c_second_core : cover (start_q[NUM_CORES-1]);
+
+      c_list16_job : cover (job_move && job.list16);
 
       c_drop_retired : cover (drop_seen_q && (drop_left_q == '0));
 

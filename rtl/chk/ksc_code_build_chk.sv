@@ -17,6 +17,7 @@ module ksc_code_build_chk
     input logic       [   AL_LOG_W-1:0] job_al_log,
     input logic       [        A_W-1:0] job_a,
     input logic                         job_uci,
+    input logic                         job_list16,
     input logic       [    UCI_A_W-1:0] job_uci_a,
     input logic       [   UCI_ER_W-1:0] job_uci_e,
     input logic                         code_valid,
@@ -70,6 +71,7 @@ module ksc_code_build_chk
   logic        [            N_MAX-1:0] pc_q;
   logic        [            N_MAX-1:0] pc_now;
   logic                                uci_q;
+  logic                                list16_q;
   logic        [              K_W-1:0] uci_k_q;
   logic                                uci_crc11_q;
   logic        [              K_W-1:0] uci_pc_q;
@@ -141,6 +143,7 @@ module ksc_code_build_chk
       core_q      <= job_core;
       group_q     <= job_group;
       uci_q       <= job_uci;
+      list16_q    <= job_list16;
       uci_crc11_q <= job_crc11;
       uci_k_q     <= K_W'(job_uci_a) + (job_crc11 ? K_W'(CRC11_W) : K_W'(CRC6_W));
       uci_pc_q    <= job_crc11 ? '0 : K_W'(UCI_PC_BITS);
@@ -383,6 +386,11 @@ module ksc_code_build_chk
 
   a_end_high_frozen :
   assert property (@(posedge clk) disable iff (!rst_n) ending && !cancelled |-> high_frozen);
+
+  // The list size travels with the job to the core, also for a cancelled job
+  a_param_list :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   code_valid && code_kind == CODE_PARAM |-> param_now.list16 == list16_q);
 
   a_param_k :
   assert property (@(posedge clk) disable iff (!rst_n)

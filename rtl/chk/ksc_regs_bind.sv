@@ -43,6 +43,7 @@ bind ksc_result_writer ksc_result_writer_chk #(
     .rec_valid   (rec.valid),
     .rec_ready   (rec.ready),
     .rec_slot    (rec.rec.uci && rec.rec.pay_write),
+    .rec_list    (rec.rec.list),
     .slot_aw     (slot_aw_valid),
     .slot_w      (slot_w_valid),
     .slot_b      (slot_b_done),

@@ -13,6 +13,7 @@ module ksc_result_writer_chk
     input logic                                    rec_valid,
     input logic                                    rec_ready,
     input logic                                    rec_slot,
+    input logic [      LIST_W-1:0]                 rec_list,
     // payload bursts among the writes
     input logic                                    slot_aw,
     input logic                                    slot_w,
@@ -85,6 +86,7 @@ module ksc_result_writer_chk
   logic [     SEQ_W-1:0] order_seq_q  [ORDER_DEPTH];
   logic [AXI_ADDR_W-1:0] order_addr_q [ORDER_DEPTH];
   logic                  order_slot_q [ORDER_DEPTH];
+  logic [    LIST_W-1:0] order_list_q [ORDER_DEPTH];
   logic                  slot_open_q;
   logic                  slot_done_q;
   logic                  rec_aw;
@@ -131,6 +133,7 @@ module ksc_result_writer_chk
         order_seq_q[put_slot]  <= accept_idx_q;
         order_addr_q[put_slot] <= accept_addr;
         order_slot_q[put_slot] <= rec_slot;
+        order_list_q[put_slot] <= rec_list;
         order_put_q            <= order_put_q + 1'b1;
         accept_idx_q           <= accept_idx_q + 1'b1;
       end
@@ -315,6 +318,11 @@ module ksc_result_writer_chk
   a_seq_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       w_first |-> order_w_q != order_put_q && w_seq == order_seq_q[order_w_q[ORDER_W-1:0]]);
+
+  // The list size reaches memory as the record carried it
+  a_w_list :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_first |-> wdata[REC_LIST_LSB+:LIST_W] == order_list_q[order_w_q[ORDER_W-1:0]]);
 
   a_addr_order :
   assert property (@(posedge clk) disable iff (!rst_n)

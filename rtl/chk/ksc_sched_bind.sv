@@ -54,6 +54,7 @@ bind ksc_sched ksc_sched_chk #(
     .job_group(job.group),
     .job_dtype(job.dtype),
     .job_mask(job.rnti_mask),
+    .job_list16(job.list16),
     .claimed(u_dispatch.claimed_q),
     .start(core.start),
     .drop(core.drop),
@@ -61,6 +62,9 @@ bind ksc_sched ksc_sched_chk #(
     .res_valid(core.res_valid),
     .res_ready(core.res_ready),
     .head_valid(core.head_valid),
+    .head_members(core.head_members),
+    .res_list16(core.res_list16),
+    .act_core(u_retire.act_core_q),
     .cancel_unexplained(u_retire.p2_valid_q && u_retire.p2_decoded_q && !u_retire.p2_cancel_q &&
                         (u_retire.status_q == ksc_pkg::DEC_CANCELLED)),
     .job_core(job.core),

@@ -71,6 +71,7 @@ module ksc_sched_chk
     input logic       [  GROUP_W-1:0] job_group,
     input logic       [          1:0] job_dtype,
     input logic       [ NUM_RNTI-1:0] job_mask,
+    input logic                       job_list16,
     input logic       [NUM_CORES-1:0] claimed,
     input logic       [NUM_CORES-1:0] start,
     input logic       [NUM_CORES-1:0] drop,
@@ -78,6 +79,9 @@ module ksc_sched_chk
     input logic       [NUM_CORES-1:0] res_valid,
     input logic       [NUM_CORES-1:0] res_ready,
     input logic       [NUM_CORES-1:0] head_valid,
+    input entry_vec_t [NUM_CORES-1:0] head_members,
+    input logic       [NUM_CORES-1:0] res_list16,
+    input logic       [   CORE_W-1:0] act_core,
     input logic                       cancel_unexplained,
 
     // UCI segments
@@ -189,6 +193,15 @@ module ksc_sched_chk
     a_uci_one_segment :
     assert property (@(posedge clk) !rst_n || cand[e].two_segments ||
                      (!seg1_wait[e] && !seg1_out[e]));
+
+    // Candidates of different list sizes never share a decode
+    a_member_same_list :
+    assert property (@(posedge clk) !rst_n || (state[e] != ENT_WAIT) || leader[e] ||
+                     (cand[e].list == cand[gid[e]].list));
+
+    a_table_list_valid :
+    assert property (@(posedge clk) !rst_n || (state[e] != ENT_WAIT) ||
+                     (cand[e].list <= LIST_W'(LIST_16)));
   end
 
   // ==========================================================================
@@ -372,6 +385,20 @@ module ksc_sched_chk
                    ((rec.rnti_idx == '0) && (rec.a == A_W'(PBCH_A)) &&
                     (rec.payload[A_MAX-1:PBCH_A] == '0)));
 
+  // Every job carries the list size of its group, segment 1 of a UCI included
+  a_job_list :
+  assert property (@(posedge clk) !rst_n || !job_valid ||
+                   (job_list16 == (cand[job_group].list == LIST_W'(LIST_16))));
+
+  // A decoded record carries the list size that the core reports for the decode
+  a_rec_list_decoded :
+  assert property (@(posedge clk) !rst_n || !rec_valid || !rec_decoded ||
+                   (rec.list == {1'b0, res_list16[act_core]}));
+
+  a_rec_list :
+  assert property (@(posedge clk) !rst_n || !rec_valid ||
+                   (rec.list == ((rec.code == RES_BUS_ERROR) ? '0 : cand[free_idx].list)));
+
   a_job_pbch :
   assert property (@(posedge clk) !rst_n || !job_valid || (job_dtype != 2'(DESC_PBCH)) ||
                    (PBCH_EN && (job_mask == PBCH_RNTI_MASK)));
@@ -419,6 +446,14 @@ module ksc_sched_chk
 
     a_ready_with_result :
     assert property (@(posedge clk) !rst_n || !res_ready[c] || res_valid[c]);
+
+    // Every dispatched member of the group waiting for a result asked for that list size
+    for (genvar e = 0; e < TABLE_DEPTH; e++) begin : g_result_list
+      a_result_list :
+      assert property (@(posedge clk) !rst_n || !res_valid[c] || !head_valid[c] ||
+                       !head_members[c][e] || (state[e] != ENT_DISP) ||
+                       (cand[e].list == {1'b0, res_list16[c]}));
+    end
   end
 
 

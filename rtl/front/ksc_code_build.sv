@@ -79,6 +79,7 @@ module ksc_code_build
   logic   [     K_W-1:0] k_q;
   logic   [UCI_ER_W-1:0] e_q;
   logic                  uci_q;
+  logic                  list16_q;
   logic                  crc11_q;
   logic                  parity_q;
   logic   [ N_LOG_W-1:0] n_log_q;
@@ -99,6 +100,7 @@ module ksc_code_build
       group_q     <= '0;
       ctx_q       <= '0;
       uci_q       <= 1'b0;
+      list16_q    <= 1'b0;
       dtype_q     <= '0;
       rnti_mask_q <= '0;
       a_q         <= '0;
@@ -108,10 +110,11 @@ module ksc_code_build
       crc11_q     <= 1'b0;
       parity_q    <= 1'b0;
     end else if (accept) begin
-      core_q  <= job.core;
-      group_q <= job.group;
-      ctx_q   <= job.ctx;
-      uci_q   <= job.uci;
+      core_q   <= job.core;
+      group_q  <= job.group;
+      ctx_q    <= job.ctx;
+      uci_q    <= job.uci;
+      list16_q <= job.list16;
       if (job.uci) begin
         dtype_q     <= DESC_UCI;
         rnti_mask_q <= '0;
@@ -318,6 +321,7 @@ module ksc_code_build
     param.rnti_mask = rnti_mask_q;
     param.crc_seed  = seed_q;
     param.uci       = uci_q;
+    param.list16    = list16_q;
     param.crc11     = crc11_q;
   end
 

@@ -375,7 +375,7 @@ package ksc_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_GATE_AL = 12'h2C0;
   localparam int REG_GATE_AL_STRIDE = 'h8;
 
-  // ID fields, release 1.1
+  // ID fields, release 1.2
   localparam int ID_MINOR_LSB = 0;
   localparam int ID_MAJOR_LSB = 4;
   localparam int ID_BLOCK_LSB = 8;
@@ -383,7 +383,7 @@ package ksc_pkg;
   localparam int ID_BLOCK_W = 24;
   localparam logic [ID_BLOCK_W-1:0] ID_BLOCK = 24'h4B_534C;
   localparam logic [ID_RELEASE_W-1:0] ID_MAJOR = 4'd1;
-  localparam logic [ID_RELEASE_W-1:0] ID_MINOR = 4'd1;
+  localparam logic [ID_RELEASE_W-1:0] ID_MINOR = 4'd2;
 
   // CTRL
   localparam int CTRL_ENABLE_BIT = 0;

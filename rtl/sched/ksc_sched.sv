@@ -45,6 +45,7 @@ module ksc_sched
     assign core.busy[c]        = dec[c].busy;
     assign core.res_valid[c]   = dec[c].res_valid;
     assign core.res_status[c]  = dec[c].res_status;
+    assign core.res_list16[c]  = dec[c].res_list16;
     assign core.res_rnti[c]    = dec[c].res_rnti;
     assign core.res_payload[c] = dec[c].res_payload;
     assign dec[c].res_ready    = core.res_ready[c];

@@ -80,6 +80,7 @@ module ksc_sched_check
   always_comb begin
     bad_fields = (d.dtype != DESC_DCI) && (d.dtype != DESC_PBCH) && !is_uci;
     if (d.carrier != beat.ring) bad_fields = 1'b1;
+    if (d.list > LIST_16) bad_fields = 1'b1;
     if (is_uci) begin
       if (uci_bad) bad_fields = 1'b1;
     end else if (!is_pbch) begin
@@ -161,6 +162,7 @@ module ksc_sched_check
       else b1_cand_q.rnti_mask <= pbch_accept ? PBCH_RNTI_MASK : d.rnti_mask;
       b1_cand_q.cell_id <= d.cell_id;
       b1_cand_q.lmax <= d.lmax;
+      b1_cand_q.list <= beat.err ? '0 : d.list;
       b1_cand_q.uci <= !beat.err && is_uci;
       b1_cand_q.two_segments <= uci_two;
       b1_cand_q.uci_a <= beat.err ? '0 : d.uci_a;

@@ -9,24 +9,28 @@ interface ksc_sched_core_if #(
   import ksc_sched_pkg::*;
 
   // core ports
-  logic         [NUM_CORES-1:0]                           start;
-  logic         [NUM_CORES-1:0]                           drop;
-  logic         [NUM_CORES-1:0]                           busy;
-  logic         [NUM_CORES-1:0]                           res_valid;
-  logic         [NUM_CORES-1:0]                           res_ready;
-  dec_status_e  [NUM_CORES-1:0]                           res_status;
-  rnti_result_t [NUM_CORES-1:0][ NUM_RNTI-1:0]            res_rnti;
-  logic         [NUM_CORES-1:0][LIST_SIZE-1:0][A_MAX-1:0] res_payload;
+  logic         [NUM_CORES-1:0]                          start;
+  logic         [NUM_CORES-1:0]                          drop;
+  logic         [NUM_CORES-1:0]                          busy;
+  logic         [NUM_CORES-1:0]                          res_valid;
+  logic         [NUM_CORES-1:0]                          res_ready;
+  dec_status_e  [NUM_CORES-1:0]                          res_status;
+  // The record takes its list size from the table entry. The checker compares the two.
+  // verilator lint_off UNUSEDSIGNAL
+  logic         [NUM_CORES-1:0]                          res_list16;
+  // verilator lint_on UNUSEDSIGNAL
+  rnti_result_t [NUM_CORES-1:0][NUM_RNTI-1:0]            res_rnti;
+  logic         [NUM_CORES-1:0][LIST_MAX-1:0][A_MAX-1:0] res_payload;
 
   // dispatched groups, oldest first per core
-  logic         [NUM_CORES-1:0]                           head_valid;
-  entry_vec_t   [NUM_CORES-1:0]                           head_members;
+  logic         [NUM_CORES-1:0]                          head_valid;
+  entry_vec_t   [NUM_CORES-1:0]                          head_members;
   // Segment 0 of a two-segment UCI, whose result gives no record
-  logic         [NUM_CORES-1:0]                           head_partial;
-  logic         [NUM_CORES-1:0]                           pop;
+  logic         [NUM_CORES-1:0]                          head_partial;
+  logic         [NUM_CORES-1:0]                          pop;
 
   modport top(
-      output start, drop, busy, res_valid, res_status, res_rnti, res_payload,
+      output start, drop, busy, res_valid, res_status, res_list16, res_rnti, res_payload,
       input res_ready
   );
   modport dispatch(

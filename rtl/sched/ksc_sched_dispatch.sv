@@ -58,6 +58,7 @@ module ksc_sched_dispatch
   logic       [NUM_CORES-1:0][     UCI_A_W-1:0] pend_a_q;
   logic       [NUM_CORES-1:0][    UCI_ER_W-1:0] pend_e_q;
   logic       [NUM_CORES-1:0][UCI_OFFSET_W-1:0] pend_base_q;
+  logic       [NUM_CORES-1:0][      LIST_W-1:0] pend_list_q;
   logic       [NUM_CORES-1:0]                   pend_free;
   logic       [NUM_CORES-1:0]                   pend_go;
   logic       [NUM_CORES-1:0]                   pend_live;
@@ -140,6 +141,7 @@ module ksc_sched_dispatch
       pend_a_q       <= '0;
       pend_e_q       <= '0;
       pend_base_q    <= '0;
+      pend_list_q    <= '0;
     end else begin
       for (int c = 0; c < NUM_CORES; c++) begin
         if (load && grp_two && (sel_core_q == CORE_W'(c))) begin
@@ -149,6 +151,7 @@ module ksc_sched_dispatch
           pend_a_q[c]       <= uci_seg_a(disp.grp_cand.uci_a, 1'b1);
           pend_e_q[c]       <= UCI_ER_W'(uci_seg_e(disp.grp_cand.uci_e, 1'b1));
           pend_base_q[c]    <= UCI_OFFSET_W'(disp.grp_cand.uci_row) << LANE_LOG;
+          pend_list_q[c]    <= disp.grp_cand.list;
         end
       end
     end
@@ -173,6 +176,7 @@ module ksc_sched_dispatch
           ctx: pend_ctx_q[seg1_core],
           carrier: pend_carrier_q[seg1_core],
           uci: 1'b1,
+          list: pend_list_q[seg1_core],
           default: '0
       };
       job_mask_q <= '0;
@@ -215,6 +219,7 @@ module ksc_sched_dispatch
   assign job.al_log     = job_key_q.al_log;
   assign job.a          = job_key_q.a;
   assign job.rnti_mask  = job_mask_q;
+  assign job.list16     = job_key_q.list == LIST_16;
   assign job.cancel     = disp.cancel;
   assign job.uci        = job_key_q.uci;
   assign job.uci_seg    = job_seg_q;

@@ -61,6 +61,7 @@ package ksc_sched_pkg;
     logic [NUM_RNTI-1:0]   rnti_mask;
     logic [CELL_ID_W-1:0]  cell_id;
     logic [LMAX_W-1:0]     lmax;
+    logic [LIST_W-1:0]     list;
     logic                  uci;
     logic                  two_segments;
     logic [UCI_A_W-1:0]    uci_a;
@@ -76,6 +77,7 @@ package ksc_sched_pkg;
     logic [CARRIER_W-1:0]  carrier;
     logic [CTX_W-1:0]      ctx;
     logic [UCI_A_W-1:0]    a;
+    logic [LIST_W-1:0]     list;
   } rec_base_t;
 
   // Dedup key of a candidate
@@ -87,6 +89,7 @@ package ksc_sched_pkg;
     logic [CCE_W-1:0]     cce;
     logic [AL_LOG_W-1:0]  al_log;
     logic [A_W-1:0]       a;
+    logic [LIST_W-1:0]    list;
   } group_key_t;
 
   // Key fields only
@@ -100,6 +103,7 @@ package ksc_sched_pkg;
     k.cce     = c.cce;
     k.al_log  = c.al_log;
     k.a       = c.a;
+    k.list    = c.list;
     return k;
   endfunction
   // verilator lint_on UNUSEDSIGNAL

@@ -376,7 +376,7 @@ module ksc_sched_retire
 
   if (PBCH_EN) begin : g_pbch
     logic                            mib_in_valid;
-    logic [LIST_SIZE-1:0][A_MAX-1:0] payload;
+    logic [LIST_MAX-1:0][A_MAX-1:0] payload;
 
     assign mib_in_valid = advance && ret.sel_valid && ret.sel_decoded && ret.sel_pbch &&
         res[0].found;
@@ -467,6 +467,7 @@ module ksc_sched_retire
       out_q.carrier  <= p2_cand_q.carrier;
       out_q.slot     <= p2_cand_q.slot;
       out_q.a        <= p2_cand_q.a;
+      out_q.list     <= p2_cand_q.list;
       out_q.code     <= p2_result;
       out_q.rnti_idx <= p2_payload ? p2_rnti_q : '0;
       out_q.metric   <= (p2_payload || p2_mib || p2_uci_code) ? p2_metric_q : '0;

@@ -314,7 +314,8 @@ module ksc_sched_table
           slot: cand_q[e].slot,
           carrier: cand_q[e].carrier,
           ctx: cand_q[e].ctx,
-          a: cand_q[e].uci ? cand_q[e].uci_a : UCI_A_W'(cand_q[e].a)
+          a: cand_q[e].uci ? cand_q[e].uci_a : UCI_A_W'(cand_q[e].a),
+          list: cand_q[e].list
       };
       ret.sel_uci = ret.sel_uci || (rpick_q[e] && cand_q[e].uci);
       ret.sel_two = ret.sel_two || (rpick_q[e] && cand_q[e].two_segments);

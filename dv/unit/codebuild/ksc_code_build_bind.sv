@@ -15,6 +15,7 @@ bind ksc_code_build ksc_code_build_chk u_chk (
     .job_al_log  (job.al_log),
     .job_a       (job.a),
     .job_uci     (job.uci),
+    .job_list16  (job.list16),
     .job_uci_a   (job.uci_a),
     .job_uci_e   (job.uci_e),
     .code_valid  (code.valid),

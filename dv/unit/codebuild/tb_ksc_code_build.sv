@@ -89,6 +89,7 @@ module tb_ksc_code_build;
     logic       [ GROUP_W-1:0] group;
     logic       [   CTX_W-1:0] ctx;
     logic       [NUM_RNTI-1:0] rnti_mask;
+    logic                      list16;
     longint                    accept_cycle;
     longint                    cancel_cycle  = -1;
     bit                        finished;
@@ -313,6 +314,8 @@ module tb_ksc_code_build;
       end
       if (param.crc_seed != x.seed)
         fail($sformatf("%s: crc_seed %h, expected %h", tag, param.crc_seed, x.seed));
+      if (param.list16 != record.list16)
+        fail($sformatf("%s: list16 %0d, expected %0d", tag, param.list16, record.list16));
       if (param.uci != x.uci || int'(param.crc11) != x.crc11)
         fail($sformatf(
              "%s: uci/crc11 %0d/%0d, expected %0d/%0d", tag, param.uci, param.crc11, x.uci, x.crc11
@@ -408,6 +411,8 @@ module tb_ksc_code_build;
       param = code_param_t'(param_data[$bits(code_param_t)-1:0]);
       if (param.group != record.group)
         fail($sformatf("%s: group %0d, expected %0d", tag, param.group, record.group));
+      if (param.list16 != record.list16)
+        fail($sformatf("%s: list16 %0d, expected %0d", tag, param.list16, record.list16));
     end
     cancel_mask[record.group] = 1'b0;
   endfunction
@@ -505,6 +510,7 @@ module tb_ksc_code_build;
       job.a         <= A_W'($urandom);
       job.rnti_mask <= NUM_RNTI'($urandom);
       job.uci       <= 1'($urandom);
+      job.list16    <= 1'($urandom);
       job.uci_a     <= UCI_A_W'($urandom);
       job.uci_e     <= UCI_ER_W'($urandom);
     end else begin
@@ -514,6 +520,7 @@ module tb_ksc_code_build;
       job.ctx       <= record.ctx;
       job.rnti_mask <= record.rnti_mask;
       job.uci       <= record.expect_code.uci;
+      job.list16    <= record.list16;
       // Fields of the other kind of job are random and must be ignored
       if (record.expect_code.uci) begin
         job.a      <= A_W'($urandom);
@@ -548,6 +555,7 @@ module tb_ksc_code_build;
     record.group       = (group < 0) ? GROUP_W'($urandom) : GROUP_W'(group);
     record.ctx         = CTX_W'($urandom);
     record.rnti_mask   = NUM_RNTI'($urandom);
+    record.list16      = 1'($urandom);
     return record;
   endfunction
 

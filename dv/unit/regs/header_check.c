@@ -28,11 +28,11 @@ _Static_assert(KSC_REG_RNTI(15) == 0x2BCu, "RNTI[15]");
 _Static_assert(KSC_REG_CNT(KSC_CNT_DROPPED) == 0x31Cu, "CNT_DROPPED");
 _Static_assert(KSC_REG_GATE_AL_LO(0) == 0x2C0u, "GATE_AL[0] LO");
 _Static_assert(KSC_REG_GATE_AL_HI(4) == 0x2E4u, "GATE_AL[4] HI");
-_Static_assert(KSC_ID_VALUE == 0x4B534C11u, "ID value");
+_Static_assert(KSC_ID_VALUE == 0x4B534C12u, "ID value");
 _Static_assert(((KSC_ID_VALUE & KSC_ID_BLOCK_MASK) >> KSC_ID_BLOCK_SHIFT) == KSC_ID_BLOCK, "ID block");
 _Static_assert(((KSC_ID_VALUE & KSC_ID_MAJOR_MASK) >> KSC_ID_MAJOR_SHIFT) == 1u, "ID major release");
-_Static_assert(((KSC_ID_VALUE & KSC_ID_MINOR_MASK) >> KSC_ID_MINOR_SHIFT) == 1u, "ID minor release");
-_Static_assert(KSC_ID_BLOCK == 0x4B534Cu && KSC_ID_MAJOR == 1u && KSC_ID_MINOR == 1u, "ID fields");
+_Static_assert(((KSC_ID_VALUE & KSC_ID_MINOR_MASK) >> KSC_ID_MINOR_SHIFT) == 2u, "ID minor release");
+_Static_assert(KSC_ID_BLOCK == 0x4B534Cu && KSC_ID_MAJOR == 1u && KSC_ID_MINOR == 2u, "ID fields");
 _Static_assert(KSC_IRQ_ERROR == 0x8u, "IRQ ERROR bit");
 _Static_assert(KSC_ERR_DESC_INVALID == 0x80u, "ERR DESC_INVALID bit");
 _Static_assert(KSC_ERR_SIZE_IGNORED == 0x100u, "ERR SIZE_IGNORED bit");
@@ -41,6 +41,9 @@ _Static_assert(KSC_RES_UNSUPPORTED == 0x0Fu, "UNSUPPORTED code");
 _Static_assert(KSC_DESC_RNTI_MASK_WORD * 32u + KSC_DESC_RNTI_MASK_SHIFT == 80u, "RNTI_MASK bits 95:80");
 _Static_assert(KSC_DESC_LMAX_WORD * 32u + KSC_DESC_LMAX_SHIFT == 108u, "LMAX bits 109:108");
 _Static_assert(KSC_REC_PHASE_WORD * 32u + KSC_REC_PHASE_SHIFT == 63u, "PHASE bit 63");
+_Static_assert(KSC_DESC_LIST_WORD * 32u + KSC_DESC_LIST_SHIFT == 46u && KSC_DESC_LIST_MASK == 0x3u, "LIST bits 47:46");
+_Static_assert(KSC_REC_LIST_WORD * 32u + KSC_REC_LIST_SHIFT == 60u && KSC_REC_LIST_MASK == 0x3u, "record LIST bits 61:60");
+_Static_assert(KSC_LIST_8 == 0u && KSC_LIST_16 == 1u, "LIST values");
 _Static_assert(KSC_REC_PAYLOAD_HI_WORD * 32u + KSC_REC_PAYLOAD_HI_SHIFT == 112u, "PAYLOAD_HI bits 123:112");
 _Static_assert(KSC_REC_PAYLOAD_WORD * 32u == 128u, "PAYLOAD from bit 128");
 _Static_assert(KSC_REC_BYTES == 32u && KSC_DESC_BYTES == 16u, "sizes");
@@ -190,12 +193,17 @@ static const struct named_value values[] = {
     {"DESC_RNTI_MASK_LSB", LSB(DESC_RNTI_MASK)},
     {"DESC_CELL_ID_LSB", LSB(DESC_CELL_ID)},
     {"DESC_LMAX_LSB", LSB(DESC_LMAX)},
+    {"DESC_LIST_LSB", LSB(DESC_LIST)},
+    {"LIST_W", __builtin_popcount(KSC_DESC_LIST_MASK)},
+    {"LIST_8", KSC_LIST_8},
+    {"LIST_16", KSC_LIST_16},
     {"DESC_BYTES", KSC_DESC_BYTES},
     {"REC_CAND_ID_LSB", KSC_REC_CAND_ID_WORD * 32u},
     {"REC_SEQ_LSB", LSB(REC_SEQ)},
     {"REC_CODE_LSB", LSB(REC_CODE)},
     {"REC_CARRIER_LSB", LSB(REC_CARRIER)},
     {"REC_RNTI_IDX_LSB", LSB(REC_RNTI_IDX)},
+    {"REC_LIST_LSB", LSB(REC_LIST)},
     {"REC_PHASE_BIT", LSB(REC_PHASE)},
     {"REC_RING_IDX_LSB", LSB(REC_RING_IDX)},
     {"REC_SLOT_LSB", LSB(REC_SLOT)},

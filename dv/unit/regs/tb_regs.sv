@@ -24,7 +24,7 @@ module tb_regs #(
   localparam longint WATCHDOG_CYCLES = 20_000;
 
   // expected reset values, from the register tables of the specification
-  localparam logic [31:0] ID_RESET = 32'h4B53_4C11;
+  localparam logic [31:0] ID_RESET = 32'h4B53_4C12;
   localparam logic [31:0] STATUS_RESET = 32'h0000_0001;
   localparam logic [31:0] CARRIER_CAP_RST = 32'd8;
   localparam logic [31:0] COAL_COUNT_RST = 32'd1;

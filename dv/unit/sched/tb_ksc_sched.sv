@@ -83,6 +83,7 @@ module tb_ksc_sched #(
   bit                              rec_block = 1'b0;
   int                              rec_grant = 0;
   bit                              dec_block = 1'b0;
+  int                              p_list16 = 0;
   ksc_unit_report                  report = new("tb_ksc_sched");
 
   // ==========================================================================
@@ -150,17 +151,18 @@ module tb_ksc_sched #(
   // PBCH descriptor with the cell ID and L_max of its vector. The DCI fields are random because
   // PBCH does not use them.
   function automatic logic [AXI_DATA_W-1:0] pbch_desc(
-      input int cand_id, input int slot, input int carrier, input int x, input int cce);
+      input int cand_id, input int slot, input int carrier, input int x, input int cce,
+      input int list = 0);
     pbch_vec_t                  v;
     logic      [AXI_DATA_W-1:0] b;
     int                         a;
     int                         al;
     logic      [  NUM_RNTI-1:0] mask;
-    v    = pbch_vec[pbch_vec_index(pbch_key_of(x, carrier, cce))];
+    v    = pbch_vec[pbch_vec_index(pbch_key_of(x, carrier, cce, list))];
     a    = $urandom_range(255);
     al   = $urandom_range(7);
     mask = NUM_RNTI'($urandom());
-    b    = desc_pack(cand_id, slot, carrier, DESC_PBCH, a, al, cce, mask);
+    b    = desc_pack(cand_id, slot, carrier, DESC_PBCH, a, al, cce, mask, list);
     b[DESC_CELL_ID_LSB+:CELL_ID_W] = CELL_ID_W'(v.cell_id);
     b[DESC_LMAX_LSB+:LMAX_W] = LMAX_W'(v.lmax);
     return b;
@@ -272,6 +274,7 @@ module tb_ksc_sched #(
     logic [NUM_RNTI-1:0] mask;
     int                  cell_id;
     int                  lmax;
+    int                  list;
     code_set_t           allowed;
     longint              retired_at;
     longint              ready_mark;
@@ -326,6 +329,7 @@ module tb_ksc_sched #(
     e.uci_row          = d.uci_row;
     e.cell_id          = d.cell_id;
     e.lmax             = d.lmax;
+    e.list             = d.list;
     e.cand             = d.cand_id;
     e.slot             = d.slot;
     e.a                = e.uci ? int'(d.uci_a) : int'(d.a);
@@ -352,7 +356,15 @@ module tb_ksc_sched #(
     cce = $urandom_range(REGION_CCES / (1 << al) - 1) * (1 << al);
     a   = $urandom_range(12, (108 * (1 << al) - 24 > 140) ? 140 : 108 * (1 << al) - 24);
     next_cand++;
-    return desc_pack(next_cand, slot, c, 0, a, al, cce, NUM_RNTI'($urandom_range(1, 16'hFFFF)));
+    return desc_pack(next_cand, slot, c, 0, a, al, cce, NUM_RNTI'($urandom_range(1, 16'hFFFF)),
+                     pick_list());
+  endfunction
+
+  // L = 16 with probability p_list16 percent. No random number is drawn at 0, which keeps the
+  // stimulus of the L = 8 tests.
+  function automatic int pick_list();
+    if (p_list16 == 0) return 0;
+    return ($urandom_range(99) < p_list16) ? 1 : 0;
   endfunction
 
   // Expected outcome of a PBCH member from the fake rule and the py3gpp vector
@@ -404,6 +416,16 @@ module tb_ksc_sched #(
                  e.allowed
                  ), now);
     exp_a = (r.code == RES_MIB_FOUND) ? PBCH_A : e.a;
+    if (r.list != ((r.code == RES_BUS_ERROR) ? 0 : e.list)) begin
+      fail($sformatf(
+           "ring %0d index %0d: LIST %0d in a %s record, descriptor LIST %0d",
+           r.carrier,
+           r.ring_idx,
+           r.list,
+           code_text,
+           e.list
+           ));
+    end
     if (r.code == RES_BUS_ERROR) begin
       if ((r.cand_id != 0) || (r.slot != 0) || (r.a != 0)) fail("BUS_ERROR record not zeroed");
     end else if ((r.cand_id != e.cand) || (r.slot != e.slot) || (r.a != exp_a)) begin
@@ -444,7 +466,7 @@ module tb_ksc_sched #(
       if (e.pbch) begin
         int unsigned key;
         pbch_vec_t   v;
-        key = pbch_key_of(e.ctx, r.carrier, e.cce);
+        key = pbch_key_of(e.ctx, r.carrier, e.cce, e.list);
         o   = pbch_outcome(key);
         v   = pbch_vec[pbch_vec_index(key)];
         if ((v.cell_id != e.cell_id) || (v.lmax != e.lmax)) begin
@@ -452,7 +474,7 @@ module tb_ksc_sched #(
                ));
         end
       end else begin
-        o = rule_outcome(key_of(e.ctx, r.carrier, e.cce, e.al, e.a), e.mask, e.a);
+        o = rule_outcome(key_of(e.ctx, r.carrier, e.cce, e.al, e.a, e.list), e.mask, e.a);
       end
       payload_note = $sformatf(" (payload %h, expected %h)", r.payload, o.payload);
       if ((o.code != r.code) || (o.rnti_idx != r.rnti_idx) || (o.metric != r.metric) ||
@@ -506,5 +528,6 @@ module tb_ksc_sched #(
   `include "tb_sched_cores.svh"
   `include "tb_sched_tests.svh"
   `include "tb_sched_uci.svh"
+  `include "tb_sched_list.svh"
 
 endmodule

@@ -11,6 +11,7 @@ typedef struct {
   bit                  pbch;
   bit                  uci;
   int                  seg;
+  bit                  list16;
   int unsigned         key;
   logic [NUM_RNTI-1:0] mask;
   longint              ready_at;
@@ -18,6 +19,7 @@ typedef struct {
 
 buf_t        prep             [NUM_CORES] [$];
 int          jobs;
+int          list16_jobs;
 int          pbch_jobs;
 int          starts;
 int          drops;
@@ -39,6 +41,7 @@ always @(posedge clk) begin
       b.pbch  = job.dtype == DESC_PBCH;
       b.uci   = job.dtype == DESC_UCI;
       b.seg   = job.uci_seg;
+      b.list16 = job.list16;
       if (b.uci)
         b.key = uci_job(
           job.core,
@@ -49,10 +52,12 @@ always @(posedge clk) begin
           job.uci_a,
           job.uci_e,
           job.uci_offset,
-          job.rnti_mask
+          job.rnti_mask,
+          job.list16
         );
-      else if (b.pbch) b.key = pbch_key_of(job.ctx, job.carrier, job.cce);
-      else b.key = key_of(job.ctx, job.carrier, job.cce, job.al_log, job.a);
+      else if (b.pbch) b.key = pbch_key_of(job.ctx, job.carrier, job.cce, job.list16);
+      else b.key = key_of(job.ctx, job.carrier, job.cce, job.al_log, job.a, job.list16);
+      if (job.list16) list16_jobs++;
       b.mask = job.rnti_mask;
       b.ready_at = now + $urandom_range(prep_min, prep_max);
       if (b.pbch) begin
@@ -139,6 +144,7 @@ for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
           dec[c].res_status <= cancelled ? DEC_CANCELLED : rule_status(cur_buf.key);
         end
         dec[c].res_cycles <= 16'd0;
+        dec[c].res_list16 <= cur_buf.list16;
         for (int r = 0; r < NUM_RNTI; r++) begin
           rnti_result_t rr;
           rr = rule_rnti(cur_buf.key, r);
@@ -148,7 +154,7 @@ for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
           else if (r == 0) rr = rule_pbch(cur_buf.key);
           dec[c].res_rnti[r] <= rr;
         end
-        for (int p = 0; p < LIST_SIZE; p++) begin
+        for (int p = 0; p < LIST_MAX; p++) begin
           logic [A_MAX-1:0] payload;
           payload = rule_payload(cur_buf.key, p);
           if (cur_buf.pbch && (p == int'(rule_pbch(cur_buf.key).path))) begin

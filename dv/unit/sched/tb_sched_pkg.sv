@@ -20,9 +20,11 @@ package tb_sched_pkg;
     return h;
   endfunction
 
+  // The list size is part of the key, so candidates that differ only in LIST decode to
+  // different outcomes and a wrong merge shows in the records.
   function automatic int unsigned key_of(input int ctx, input int carrier, input int cce,
-                                         input int al_log, input int a);
-    return (ctx << 28) | (carrier << 24) | (cce << 12) | (al_log << 8) | a;
+                                         input int al_log, input int a, input int list = 0);
+    return (list << 29) | (ctx << 28) | (carrier << 24) | (cce << 12) | (al_log << 8) | a;
   endfunction
 
   function automatic dec_status_e rule_status(input int unsigned key);
@@ -61,8 +63,9 @@ package tb_sched_pkg;
   // other indices with DCI-like results that the scheduler must ignore.
   localparam int unsigned PBCH_KEY_BIT = 32'h0080_0000;
 
-  function automatic int unsigned pbch_key_of(input int ctx, input int carrier, input int cce);
-    return key_of(ctx, carrier, cce, 0, 0) | PBCH_KEY_BIT;
+  function automatic int unsigned pbch_key_of(input int ctx, input int carrier, input int cce,
+                                              input int list = 0);
+    return key_of(ctx, carrier, cce, 0, 0, list) | PBCH_KEY_BIT;
   endfunction
 
   function automatic rnti_result_t rule_pbch(input int unsigned key);
@@ -134,7 +137,7 @@ package tb_sched_pkg;
 
   function automatic logic [AXI_DATA_W-1:0] uci_desc(input int cand_id, input int slot,
                                                      input int carrier, input int a, input int row,
-                                                     input int e);
+                                                     input int e, input int list = 0);
     logic [AXI_DATA_W-1:0] b;
     b                              = '0;
     b[DESC_CAND_ID_LSB+:CAND_ID_W] = CAND_ID_W'(cand_id);
@@ -144,6 +147,7 @@ package tb_sched_pkg;
     b[DESC_UCI_A_LSB+:UCI_A_W]     = UCI_A_W'(a);
     b[DESC_UCI_ROW_LSB+:UCI_ROW_W] = UCI_ROW_W'(row);
     b[DESC_UCI_E_LSB+:UCI_E_W]     = UCI_E_W'(e);
+    b[DESC_LIST_LSB+:LIST_W]       = LIST_W'(list);
     return b;
   endfunction
 
@@ -204,7 +208,7 @@ package tb_sched_pkg;
 
   function automatic logic [AXI_DATA_W-1:0] desc_pack(
       input int cand_id, input int slot, input int carrier, input int dtype, input int a,
-      input int al_log, input int cce, input logic [NUM_RNTI-1:0] mask);
+      input int al_log, input int cce, input logic [NUM_RNTI-1:0] mask, input int list = 0);
     logic [AXI_DATA_W-1:0] b;
     b                               = '0;
     b[DESC_CAND_ID_LSB+:CAND_ID_W]  = CAND_ID_W'(cand_id);
@@ -215,6 +219,7 @@ package tb_sched_pkg;
     b[DESC_AL_LSB+:AL_LOG_W]        = AL_LOG_W'(al_log);
     b[DESC_CCE_LSB+:CCE_W]          = CCE_W'(cce);
     b[DESC_RNTI_MASK_LSB+:NUM_RNTI] = mask;
+    b[DESC_LIST_LSB+:LIST_W]        = LIST_W'(list);
     return b;
   endfunction
 

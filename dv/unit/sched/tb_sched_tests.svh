@@ -56,6 +56,7 @@ task automatic clear_model();
   posted    = 0;
   retired   = 0;
   jobs      = 0;
+  list16_jobs = 0;
   pbch_jobs = 0;
   starts    = 0;
   drops     = 0;
@@ -313,8 +314,8 @@ task automatic t_dedup_stream();
     c = $urandom_range(1);
     k = $urandom_range(1);
     next_cand++;
-    post(c, desc_pack(next_cand, 14, c, 0, 30 + k, 1, 8 * k, NUM_RNTI'(1 << $urandom_range(15))), 0,
-         DECODED);
+    post(c, desc_pack(next_cand, 14, c, 0, 30 + k, 1, 8 * k, NUM_RNTI'(1 << $urandom_range(15)),
+                      pick_list()), 0, DECODED);
   end
   wait_retired(posted, "dedup stream");
   $display("descriptors %0d, decodes %0d", posted, jobs);
@@ -1535,6 +1536,11 @@ initial begin
     "uci_reserve":    t_uci_reserve();
     "uci_cancel":     t_uci_cancel();
     "uci_mixed":      t_uci_mixed();
+    "list_checks":    t_list_checks();
+    "list_groups":    t_list_groups();
+    "list_random":    t_list_random();
+    "list_stream":    t_list_stream();
+    "list_uci":       t_list_uci();
     default:          fail($sformatf("unknown test %s", name));
   endcase
   final_checks();

@@ -18,6 +18,7 @@ typedef struct {
   int           streams;
   int           core;
   int           group;
+  int           list;
   bit           forced;
   rnti_result_t chosen[2];
 } uci_info_t;
@@ -58,6 +59,7 @@ function automatic void uci_post(input int x, input int c, input desc_t d);
   i.streams     = 0;
   i.core        = -1;
   i.group       = -1;
+  i.list        = d.list;
   i.forced      = 1'b0;
   i.chosen      = '{default: '0};
   uci_info[key] = i;
@@ -97,7 +99,7 @@ endfunction
 
 function automatic int unsigned uci_job(input int core, input int group, input int x, input int c,
                                         input int seg, input int a, input int e, input int offset,
-                                        input logic [NUM_RNTI-1:0] mask);
+                                        input logic [NUM_RNTI-1:0] mask, input bit list16);
   int          base;
   int unsigned key;
   uci_info_t   i;
@@ -119,6 +121,8 @@ function automatic int unsigned uci_job(input int core, input int group, input i
   if (seg != i.jobs)
     fail($sformatf("UCI %h: job for segment %0d after %0d jobs", key, seg, i.jobs));
   if (seg >= i.segs) fail($sformatf("UCI %h: segment %0d of %0d", key, seg, i.segs));
+  if (list16 != (i.list == 1))
+    fail($sformatf("UCI %h segment %0d: job list16 %0d for LIST %0d", key, seg, list16, i.list));
   if ((a != uci_seg_bits(i.a, i.e)) || (e != uci_seg_llrs(i.a, i.e)) || (mask != '0)) begin
     fail($sformatf(
          "UCI %h segment %0d: a %0d E_r %0d mask %h, expected %0d %0d 0",
@@ -298,7 +302,7 @@ endtask
 task automatic post_uci(input int c, input int x, input int slot, input int a, input int row,
                         input int e, input code_set_t allowed);
   next_cand++;
-  post(c, uci_desc(next_cand, slot, c, a, row, e), x, allowed);
+  post(c, uci_desc(next_cand, slot, c, a, row, e, pick_list()), x, allowed);
 endtask
 
 // Expected set of a UCI under the test's region of cces

@@ -79,6 +79,7 @@ module tb_writer #(
     bits[52:48]   = r.code;
     bits[55:53]   = r.carrier;
     bits[59:56]   = r.rnti_idx;
+    bits[61:60]   = r.list;
     bits[63]      = phase;
     bits[79:64]   = r.ring_idx;
     bits[87:80]   = r.slot;
@@ -98,6 +99,7 @@ module tb_writer #(
     r.slot     = 8'($urandom);
     r.code     = 5'($urandom);
     r.rnti_idx = 4'($urandom);
+    r.list     = 2'($urandom);
     r.metric   = 16'($urandom);
     r.a        = UCI_A_W'(8'($urandom));
     r.payload  = {12'($urandom), 32'($urandom), 32'($urandom), 32'($urandom), 32'($urandom)};
