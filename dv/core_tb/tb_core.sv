@@ -15,7 +15,7 @@ module tb_core;
   localparam logic [CRC_W-1:0] CRC24C_GENERATOR = 24'hB2B117;
   localparam logic [CRC6_W-1:0] CRC6_GENERATOR = 6'h21;
   localparam logic [CRC11_W-1:0] CRC11_GENERATOR = 11'h621;
-  localparam real UCI_BUDGET_MARGIN = 1.1;
+  localparam real BUDGET_MARGIN = 1.1;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -86,9 +86,30 @@ module tb_core;
   bit                          uci_clean_frames = 0;
   int                          uci_checked = 0;
   int                          uci_passed = 0;
-  int                          uci_budget_misses = 0;
   int                          late_cancels = 0;
   int                          late_cancels_streaming = 0;
+  int                          budget_misses = 0;
+  int                          released_misses = 0;
+
+  // List size per job, drawn from a generator of its own so that every other draw stays as at L = 8
+  string                       list_mode;
+  ksc_model_rng                list_rng;
+  int                          list_checked               [          2];
+  int                          long_early_stops = 0;
+  int                          long_sat_hits = 0;
+  int                          long_spc_full_splits = 0;
+  int                          long_rate1_full_splits = 0;
+  int                          long_metric_ties = 0;
+  int                          long_cancels = 0;
+  int                          equal_splits = 0;
+  int                          copy_read_nodes = 0;
+  int                          short_after_long_cancel = 0;
+  int                          switches_up = 0;
+  int                          switches_down = 0;
+  bit                          have_last_start = 0;
+  bit                          last_start_list16;
+  longint                      last_result_seen = 0;
+  bit                          last_long_cancel = 0;
 
   // Payload stream
   ksc_model_rng                pay_rng;
@@ -114,17 +135,20 @@ module tb_core;
   // Watchdog
   // ==========================================================================
 
-  // Every phase starts or finishes a decode at least every few hundred cycles, so a longer quiet
-  // spell is a hang whatever the queues hold
+  // Every phase starts or finishes a decode at least every few hundred cycles beyond the running
+  // decode's own length, so a longer quiet spell is a hang whatever the queues hold. The length
+  // counts because an L = 16 UCI decode can run past 3,000 cycles.
   initial begin
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 3000;
     forever begin
+      longint allowed;
       @(posedge clk);
-      if (cycle - last_progress > longint'(watchdog)) begin
-        $display("TEST FAILED: watchdog after %0d quiet cycles", watchdog);
+      allowed = longint'(watchdog) + ((running.size() != 0) ? longint'(running[0].cycles) : 0);
+      if (cycle - last_progress > allowed) begin
+        $display("TEST FAILED: watchdog after %0d quiet cycles", allowed);
         $fatal(
             1, "watchdog: no start or result for %0d cycles, %0d written, %0d running (%s)",
-            watchdog, written.size(), running.size(),
+            allowed, written.size(), running.size(),
             running.size() != 0 ? running[0].describe() : (written.size() != 0 ? written[0].describe() : "no job"));
       end
     end
@@ -134,10 +158,12 @@ module tb_core;
   // Independent CRC check of a decided word
   // ==========================================================================
 
-  // Shift-register CRC24C over 24 ones and the payload, RNTI on the last 16 CRC bits
-  function automatic bit crc_passes(const ref bit c[], input int a, input logic [RNTI_W-1:0] rnti);
+  // Shift-register CRC24C over 24 ones and the payload, RNTI on the last 16 CRC bits. PBCH has
+  // neither the ones nor the RNTI.
+  function automatic bit crc_passes(const ref bit c[], input int a, input logic [RNTI_W-1:0] rnti,
+                                    input bit pbch);
     logic [CRC_W-1:0] state = '0;
-    for (int m = 0; m < a + CRC_W; m++) begin
+    for (int m = pbch ? CRC_W : 0; m < a + CRC_W; m++) begin
       bit data = (m < CRC_W) ? 1'b1 : c[m-CRC_W];
       bit feedback = data ^ state[CRC_W-1];
       state = state << 1;
@@ -145,7 +171,7 @@ module tb_core;
     end
     for (int j = 0; j < CRC_W; j++) begin
       bit expected = state[CRC_W-1-j];
-      if (j >= CRC_UNMASKED) expected ^= rnti[RNTI_W-1-(j-CRC_UNMASKED)];
+      if (j >= CRC_UNMASKED && !pbch) expected ^= rnti[RNTI_W-1-(j-CRC_UNMASKED)];
       if (c[a+j] != expected) return 0;
     end
     return 1;
@@ -270,6 +296,7 @@ module tb_core;
     int                            word = 0;
     code_param_t                   param = job.code.param(job.group, job.ctx, job.rnti_mask);
 
+    param.list16 = job.list16;
     code_words.push_back(CODE_DATA_W'(param));
     code_kinds.push_back(CODE_PARAM);
     code_addrs.push_back(8'd0);
@@ -371,6 +398,15 @@ module tb_core;
                "start_group %0d, expected %0d for %s", dec_if.start_group, job.group, job.describe()
                ));
         job.start_cycle = cycle;
+
+        // a switch counts when the core starts straight after the previous decode
+        if (have_last_start && job.list16 != last_start_list16 &&
+            (running.size() != 0 || cycle - last_result_seen <= 4)) begin
+          if (job.list16) switches_up++;
+          else switches_down++;
+        end
+        have_last_start   = 1;
+        last_start_list16 = job.list16;
         running.push_back(job);
         last_progress = cycle;
         if (job.cancel) cancel_at[job.group] = cycle + longint'(job.cancel_delay);
@@ -397,21 +433,30 @@ module tb_core;
     string  where = job.describe();
     longint cancel_from;
     decodes_checked++;
+    list_checked[job.list16]++;
     if (int'(dec_if.res_group) != job.group)
       fail($sformatf("%s: res_group %0d", where, dec_if.res_group));
+    if (dec_if.res_list16 !== job.list16)
+      fail($sformatf("%s: res_list16 %b, expected %0d", where, dec_if.res_list16, job.list16));
+
+    // an L = 8 decode that follows a cancelled L = 16 decode
+    if (!job.list16 && !job.cancel && last_long_cancel) short_after_long_cancel++;
+    last_long_cancel = job.cancel && job.list16;
 
     if (job.cancel) begin
       cancels_seen++;
+      if (job.list16) long_cancels++;
       if (dec_if.res_status != DEC_CANCELLED)
         fail($sformatf("%s: status %s, expected DEC_CANCELLED", where, dec_if.res_status.name()));
       // The core may only present its result once the previous one has been released
       cancel_from = (release_cycle > cancel_cycle[job.group]) ? release_cycle : cancel_cycle[job.group];
       if (cycle - cancel_from > longint'(CANCEL_LATENCY))
         fail($sformatf(
-             "%s: result %0d cycles after cancel, limit %0d",
+             "%s: result %0d cycles after cancel, limit %0d (cancel %0d cycles after the start)",
              where,
              cycle - cancel_from,
-             CANCEL_LATENCY
+             CANCEL_LATENCY,
+             cancel_cycle[job.group] - job.start_cycle
              ));
       return;
     end
@@ -420,6 +465,7 @@ module tb_core;
       fail($sformatf(
            "%s: status %s, expected %s", where, dec_if.res_status.name(), job.status.name()));
     if (job.status == DEC_EARLY) early_stops++;
+    if (job.status == DEC_EARLY && job.list16) long_early_stops++;
 
     if (job.code.uci) begin
       check_uci_result(job);
@@ -466,7 +512,7 @@ module tb_core;
           break;
         end
       end
-      if (!crc_passes(job.found_c[expected.path], job.code.a, job.rnti_table[r]))
+      if (!crc_passes(job.found_c[expected.path], job.code.a, job.rnti_table[r], job.code.pbch))
         fail($sformatf("%s: rnti %0d model path %0d fails its demasked CRC", where, r, expected.path
              ));
     end
@@ -486,25 +532,59 @@ module tb_core;
   // with that hold is allowed on top of the overhead
   function automatic void check_cycle_count(ksc_core_job job);
     string where = job.describe();
-    begin
-      int extra = int'(dec_if.res_cycles) - job.cycles;
-      int held = (release_cycle > job.start_cycle) ? int'(release_cycle - job.start_cycle) : 0;
-      if (job.check_cycles || extra < 0 || extra > CYCLE_OVERHEAD + held) begin
-        $display(
-            "cycles: %s: res_cycles %0d, section-8 sum %0d, overhead %0d, previous result held %0d",
-            where, dec_if.res_cycles, job.cycles, extra, held);
-      end
-      if (extra < 0 || extra > CYCLE_OVERHEAD + held) begin
-        cycle_misses++;
+    int    cycles = int'(dec_if.res_cycles);
+    int    extra = cycles - job.cycles;
+    int    held = (release_cycle > job.start_cycle) ? int'(release_cycle - job.start_cycle) : 0;
+    int    overhead = job.code.n_log + 10;
+
+    if (job.check_cycles || extra < 0 || extra > CYCLE_OVERHEAD + held)
+      $display(
+          "cycles: %s: res_cycles %0d, section-8 sum %0d, overhead %0d, previous result held %0d",
+          where, cycles, job.cycles, extra, held);
+    if (extra < 0 || extra > CYCLE_OVERHEAD + held) begin
+      cycle_misses++;
+      fail($sformatf(
+           "%s: %s res_cycles %0d outside section-8 sum %0d plus 0 .. %0d + %0d held (cost model %0d)",
+           where,
+           job.status.name(),
+           cycles,
+           job.cycles,
+           CYCLE_OVERHEAD,
+           held,
+           job.cost_cycles
+           ));
+    end
+
+    // The overhead is exactly n + 10 plus any wait for the previous release
+    if (job.check_cycles && (extra < overhead || extra > overhead + held)) begin
+      cycle_misses++;
+      fail($sformatf(
+           "%s: overhead %0d cycles, expected n + 10 = %0d plus %0d held", where, extra, overhead, held
+           ));
+    end
+
+    if (job.released_cycles > 0 && cycles != job.released_cycles) begin
+      released_misses++;
+      fail($sformatf(
+           "%s: res_cycles %0d, the released L = 8 figure is %0d", where, cycles, job.released_cycles
+           ));
+    end
+
+    if (job.budget > 0) begin
+      real limit = BUDGET_MARGIN * real'(job.budget + CYCLE_OVERHEAD);
+      $display(
+          "%s cycles: L=%0d K=%0d N=%0d res_cycles %0d, section-8 sum %0d, cost model %0d + %0d (walk %0d), ratio %0.2f",
+          job.code.uci ? "uci" : "dci", job.list_size(), job.code.k, job.code.n, cycles,
+          job.cycles, job.budget, CYCLE_OVERHEAD, job.cost_cycles,
+          real'(cycles) / real'(job.budget + CYCLE_OVERHEAD));
+      if (real'(cycles) > limit) begin
+        budget_misses++;
         fail($sformatf(
-             "%s: %s res_cycles %0d outside section-8 sum %0d plus 0 .. %0d + %0d held (whole walk %0d)",
+             "%s: res_cycles %0d more than 10%% above the cost model %0d + %0d",
              where,
-             job.status.name(),
-             dec_if.res_cycles,
-             job.cycles,
-             CYCLE_OVERHEAD,
-             held,
-             job.full_cycles
+             cycles,
+             job.budget,
+             CYCLE_OVERHEAD
              ));
       end
     end
@@ -546,21 +626,6 @@ module tb_core;
     if (job.result[0].found != job.uci_pass || job.result[0].path != job.survivor)
       fail($sformatf("%s: model result[0] disagrees with its survivor", where));
     if (job.uci_pass) uci_passed++;
-    if (job.budget > 0) begin
-      real limit = UCI_BUDGET_MARGIN * real'(job.budget + CYCLE_OVERHEAD);
-      $display("uci cycles: K=%0d N=%0d res_cycles %0d, section-8 sum %0d, cost model %0d + %0d",
-               job.code.k, job.code.n, dec_if.res_cycles, job.cycles, job.budget, CYCLE_OVERHEAD);
-      if (real'(dec_if.res_cycles) > limit) begin
-        uci_budget_misses++;
-        fail($sformatf(
-             "%s: res_cycles %0d more than 10%% above the cost model %0d + %0d",
-             where,
-             dec_if.res_cycles,
-             job.budget,
-             CYCLE_OVERHEAD
-             ));
-      end
-    end
     if (job.clean) begin
       bit good = job.uci_pass;
       foreach (job.tx_payload[i]) if (job.uci_payload[i] != job.tx_payload[i]) good = 0;
@@ -579,12 +644,14 @@ module tb_core;
       ksc_core_job job;
       dec_status_e held_status;
       rnti_result_t [NUM_RNTI-1:0] held_rnti;
-      logic [LIST_SIZE-1:0][A_MAX-1:0] held_payload;
+      logic held_list16;
+      logic [LIST_MAX-1:0][A_MAX-1:0] held_payload;
       logic [15:0] held_cycles;
       logic [GROUP_W-1:0] held_group;
       @(posedge clk);
       if (!rst_n || dec_if.res_valid !== 1'b1) continue;
       last_progress = cycle;
+      last_result_seen = cycle;
 
       // the slot frees only after the previous payload's last beat
       if (uci_results > streams_done ||
@@ -609,6 +676,7 @@ module tb_core;
 
       // result must hold until released
       held_status  = dec_if.res_status;
+      held_list16  = dec_if.res_list16;
       held_rnti    = dec_if.res_rnti;
       held_payload = dec_if.res_payload;
       held_cycles  = dec_if.res_cycles;
@@ -618,7 +686,7 @@ module tb_core;
         last_progress = cycle;
         if (dec_if.res_valid !== 1'b1 || dec_if.res_status !== held_status || dec_if.res_rnti !== held_rnti
             || dec_if.res_payload !== held_payload || dec_if.res_cycles !== held_cycles
-            || dec_if.res_group !== held_group)
+            || dec_if.res_group !== held_group || dec_if.res_list16 !== held_list16)
           fail("result changed before res_ready");
       end
       dec_if.res_ready <= 1'b1;
@@ -654,6 +722,14 @@ module tb_core;
     return group;
   endfunction
 
+  function automatic bit pick_list();
+    case (list_mode)
+      "16":    return 1;
+      "mix":   return list_rng.coin();
+      default: return 0;
+    endcase
+  endfunction
+
   function automatic ksc_core_job make_job(string label, int a, int e, channel_e kind, real snr_db,
                                            int ctx);
     ksc_core_job job = new;
@@ -661,6 +737,7 @@ module tb_core;
     job.id         = jobs_made++;
     job.label      = label;
     job.group      = pick_group();
+    job.list16     = pick_list();
     job.ctx        = ctx;
     job.et_en      = phase_et[ctx];
     job.code       = new(a, e);
@@ -684,6 +761,7 @@ module tb_core;
     real unquantized[];
     real chan_real[];
     job.clean = (kind == CH_AWGN && snr_db >= 10.0);
+    job.zero_channel = kind == CH_ZERO;
     llr = new[job.code.e];
     case (kind)
       CH_AWGN:  ksc_model_frame::channel(coded, snr_db, rng, llr, unquantized);
@@ -707,6 +785,7 @@ module tb_core;
     job.id            = jobs_made++;
     job.label         = label;
     job.group         = pick_group();
+    job.list16        = pick_list();
     job.ctx           = ctx;
     job.et_en         = phase_et[ctx];
     job.code          = new(a, e, 0, 1);
@@ -729,6 +808,7 @@ module tb_core;
     job.id            = jobs_made++;
     job.label         = $sformatf("frame %0d %s", frame.index, frame.kind);
     job.group         = pick_group();
+    job.list16        = pick_list();
     job.ctx           = 0;
     job.et_en         = phase_et[0];
     job.code          = new(frame.a, frame.e);
@@ -750,6 +830,7 @@ module tb_core;
     job.id            = jobs_made++;
     job.label         = $sformatf("frame %0d %s", frame.index, frame.kind);
     job.group         = pick_group();
+    job.list16        = pick_list();
     job.ctx           = rng.range(0, 1);
     job.et_en         = phase_et[job.ctx];
     job.code          = new(frame.a, frame.e, 0, 1);
@@ -775,12 +856,32 @@ module tb_core;
   endfunction
 
   task automatic run(ksc_core_job job);
-    job.predict(decoder);
+    if (!job.predicted) job.predict(decoder);
+    if (job.budget < 0) job.budget = job.cost_cycles;
     if (job.cancel && job.cancel_delay < 0)
       job.cancel_delay = rng.range(10, (job.cycles > 22) ? job.cycles / 2 : 11);
     spc_full_splits += job.spc_full_splits;
     metric_ties += job.metric_ties;
     sat_hits += job.sat_hits;
+    if (job.list16) begin
+      long_spc_full_splits += job.spc_full_splits;
+      long_rate1_full_splits += job.rate1_full_splits;
+      long_metric_ties += job.metric_ties;
+      long_sat_hits += job.sat_hits;
+    end
+    if (job.zero_channel && job.status == DEC_DONE) begin
+      if (job.filled_splits != job.spc_full_splits + job.rate1_full_splits)
+        fail($sformatf(
+             "%s: %0d full rate-1 and SPC splits expected from the schedule, model counts %0d",
+             job.describe(),
+             job.filled_splits,
+             job.spc_full_splits + job.rate1_full_splits
+             ));
+      if (job.list16) begin
+        equal_splits += job.filled_splits;
+        copy_read_nodes += job.copy_read_nodes;
+      end
+    end
     submit(job);
   endtask
 
@@ -824,15 +925,25 @@ module tb_core;
   // Phases
   // ==========================================================================
 
-  task automatic phase_cycles();
-    int payloads[4] = '{12, 40, 76, 140};
-    new_phase("cycles", 0, 0);
-    foreach (payloads[i]) begin
-      ksc_core_job job = make_job("cycles", payloads[i], 864, CH_AWGN, 20.0, 0);
+  // N = 512 codes of K = 36, 64, 100 and 164. The L = 8 figures are those of the release and may
+  // not move. The L = 16 budgets are the cost model of the architecture.
+  localparam int CYCLES_POINTS = 4;
+  localparam int CYCLES_A[CYCLES_POINTS] = '{12, 40, 76, 140};
+  localparam int CYCLES_RELEASED[CYCLES_POINTS] = '{219, 298, 422, 609};
+  localparam int CYCLES_BUDGET_LONG[CYCLES_POINTS] = '{290, 410, 580, 860};
+
+  task automatic phase_cycles(bit list16);
+    new_phase(list16 ? "cycles_l16" : "cycles", 0, 0);
+    for (int i = 0; i < CYCLES_POINTS; i++) begin
+      ksc_core_job job = make_job("cycles", CYCLES_A[i], 864, CH_AWGN, 20.0, 0);
+      job.list16        = list16;
       job.check_cycles  = 1;
       job.release_delay = 0;
+      if (list16) job.budget = CYCLES_BUDGET_LONG[i];
+      else job.released_cycles = CYCLES_RELEASED[i];
       run(job);
     end
+    drain();
   endtask
 
   task automatic phase_sweep_n();
@@ -959,6 +1070,7 @@ module tb_core;
   localparam int UCI_BUDGET_POINTS = 6;
   localparam int UCI_BUDGET_K[UCI_BUDGET_POINTS] = '{100, 300, 500, 700, 875, 1023};
   localparam int UCI_BUDGET_CYCLES[UCI_BUDGET_POINTS] = '{460, 1020, 1540, 1950, 2270, 2460};
+  localparam int UCI_RELEASED[UCI_BUDGET_POINTS] = '{477, 1043, 1557, 1972, 2294, 2482};
   localparam int UCI_BUDGET_E = 1024;
 
   // Payload, E_r and Es/N0 spread over every code size, centred near the code rate's threshold
@@ -984,16 +1096,23 @@ module tb_core;
     return make_uci_job($sformatf("%s_%s", label, kind.name()), a, e, kind, snr, ctx);
   endfunction
 
-  task automatic phase_uci_cycles();
-    new_phase("uci_cycles", 0, 0);
+  // The architecture gives no L = 16 table for UCI, so its budget is the cost model of the walk
+  task automatic phase_uci_cycles(bit list16);
+    new_phase(list16 ? "uci_cycles_l16" : "uci_cycles", 0, 0);
     pay_ready_percent = 100;
     for (int i = 0; i < UCI_BUDGET_POINTS; i++) begin
       ksc_core_job job = make_uci_job(
           "uci_cycles", UCI_BUDGET_K[i] - CRC11_W, UCI_BUDGET_E, CH_AWGN, 20.0, 0
       );
+      job.list16        = list16;
       job.check_cycles  = 1;
       job.release_delay = 0;
-      job.budget        = UCI_BUDGET_CYCLES[i];
+      if (list16) begin
+        job.budget = -1;
+      end else begin
+        job.budget          = UCI_BUDGET_CYCLES[i];
+        job.released_cycles = UCI_RELEASED[i];
+      end
       run(job);
     end
     drain();
@@ -1057,8 +1176,273 @@ module tb_core;
   endtask
 
   // ==========================================================================
+  // List size phases
+  // ==========================================================================
+
+  // L = 8 and L = 16 decodes follow each other straight away, in both orders
+  task automatic phase_list_order();
+    bit order[8] = '{0, 1, 0, 1, 1, 0, 0, 1};
+    new_phase("list_order", 0, 1);
+    pay_ready_percent = 100;
+    for (int c = 0; c < 4; c++) begin
+      foreach (order[i]) begin
+        ksc_core_job job;
+        real snr = rng.coin() ? 20.0 : -4.0 + 6.0 * rng.uniform();
+        case (c)
+          0: job = make_job("list_order", rng.range(A_MIN, A_MAX), 864, CH_AWGN, snr, rng.range(0, 1));
+          1: job = make_job("list_order", rng.range(A_MIN, a_top(e_of(0))), e_of(0), CH_AWGN, snr, rng.range(0, 1));
+          2: job = make_uci_job("list_order_uci", rng.range(UCI_A_MIN, 400), UCI_BUDGET_E, CH_AWGN, snr, 0);
+          default: job = random_uci_job("list_order_uci", rng.range(0, 1));
+        endcase
+        job.list16        = order[i];
+        job.release_delay = rng.range(0, 2);
+        run(job);
+      end
+    end
+    drain();
+    $display("list_order: %0d switches from L = 8 to 16, %0d from 16 to 8", switches_up,
+             switches_down);
+    if (switches_up == 0 || switches_down == 0)
+      fail("L = 8 and L = 16 decodes did not follow each other in both orders");
+  endtask
+
+  // A cancel inside an L = 16 decode, then L = 8 and L = 16 decodes of the same core
+  task automatic phase_cancel_long();
+    new_phase("cancel_l16", 0, 0);
+    pay_ready_percent = 50;
+    for (int i = 0; i < 4; i++) begin
+      ksc_core_job job;
+      if (i % 2 == 0) job = make_job("cancel_l16", 60 + 25 * i, 864, CH_AWGN, 20.0, 0);
+      else
+        job = make_uci_job("cancel_l16_uci", rng.range(100, 900), UCI_BUDGET_E, CH_AWGN, 20.0, 0);
+      job.list16       = 1;
+      job.cancel       = 1;
+      job.cancel_delay = -1;
+      run(job);
+      job = make_job("after_cancel_l8", rng.range(A_MIN, A_MAX), 864, CH_AWGN, 20.0, 0);
+      job.list16 = 0;
+      run(job);
+      job = make_job("after_cancel_l16", rng.range(A_MIN, A_MAX), 864, CH_AWGN, 20.0, 0);
+      job.list16 = 1;
+      run(job);
+    end
+    drain();
+    if (long_cancels == 0 || short_after_long_cancel == 0)
+      fail("no L = 8 decode followed a cancelled L = 16 decode");
+  endtask
+
+  // Corner cases of the list at L = 16, each counted by the model
+  task automatic phase_corners_long(int jobs);
+    channel_e kinds[6] = '{CH_ZERO, CH_SAT, CH_SAT_CHAN, CH_NOISE, CH_AWGN, CH_AWGN};
+    new_phase("corners_l16", 0, 1);
+    pay_ready_percent = 100;
+    for (int i = 0; i < jobs; i++) begin
+      ksc_core_job job;
+      channel_e kind = kinds[i%6];
+      real snr = (i % 6 == 4) ? -6.0 + 4.0 * rng.uniform() : 1.0 + 3.0 * rng.uniform();
+      if (i % 7 == 6)
+        job = make_uci_job($sformatf("corner_uci_%s", kind.name()), rng.range(200, 900),
+                           UCI_BUDGET_E, kind, snr, 0);
+      else
+        job = make_job($sformatf("corner_%s", kind.name()), rng.range(60, A_MAX), 864, kind, snr,
+                       (i / 6) % 2 == 0);
+      job.list16 = 1;
+      run(job);
+    end
+    drain();
+    $display(
+        "corners_l16: %0d early stops, %0d metric saturations, %0d SPC and %0d rate-1 splits with 16 live paths, %0d metric ties",
+        long_early_stops, long_sat_hits, long_spc_full_splits, long_rate1_full_splits,
+        long_metric_ties);
+    if (long_early_stops == 0) fail("no L = 16 decode stopped early with all 16 paths failed");
+    if (long_sat_hits == 0) fail("no L = 16 metric saturated");
+    if (long_spc_full_splits == 0) fail("no SPC split with 16 live paths");
+    if (long_rate1_full_splits == 0) fail("no rate-1 split with 16 live paths");
+    $display("corners_l16: %0d splits of 32 equal candidates, %0d size-8 nodes reading copies",
+             equal_splits, copy_read_nodes);
+    if (equal_splits == 0) fail("no split of 32 equal candidates at L = 16");
+    if (copy_read_nodes == 0)
+      fail("no size-8 rate-1 or SPC node whose next split reads a copied slot at L = 16");
+  endtask
+
+  // ==========================================================================
+  // Frame sets of the core unit testbench
+  // ==========================================================================
+
+  // These files hold code tables instead of a code, so each frame's code is found among the
+  // model's codes of its size by comparing the tables
+  function automatic ksc_model_code unit_code(int n_log, int a, int k, bit pbch,
+                                              logic [CRC_W-1:0] seed,
+                                              const ref logic [CODE_DATA_W-1:0] frozen[],
+                                              const ref logic [CODE_DATA_W-1:0] info[]);
+    int e_list[$];
+    if (pbch) e_list.push_back(PBCH_E);
+    else begin
+      for (int al_log = 0; al_log <= AL_LOG_MAX; al_log++) e_list.push_back(e_of(al_log));
+      e_list.push_back(1 << n_log);
+    end
+    foreach (e_list[i]) begin
+      ksc_model_code code;
+      bit            same;
+      if (e_list[i] < k) continue;
+      code = new(a, e_list[i], pbch);
+      same = code.n_log == n_log && code.k == k && code.seed == seed &&
+          code.info_words() == info.size();
+      for (int w = 0; same && w < code.frozen_words(); w++)
+      same = code.frozen_word(w) == frozen[w];
+      foreach (info[w]) if (same && code.info_word(w) != info[w]) same = 0;
+      if (same) return code;
+    end
+    return null;
+  endfunction
+
+  task automatic phase_unit_frames(string path);
+    int fd;
+    int count;
+    int cross_checked = 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    if ($fscanf(fd, "%d", count) != 1) $fatal(1, "%s: no frame count", path);
+    $display("phase unit_frames at cycle %0d: %0d frames from %s", cycle, count, path);
+    phase_gate[0] = 0;
+    phase_gate[1] = 0;
+    for (int f = 0; f < count; f++) begin
+      string                  tag;
+      int                     n_log;
+      int                     a;
+      int                     k;
+      int                     dtype;
+      logic [NUM_RNTI-1:0]    mask;
+      logic [   CRC_W-1:0]    seed;
+      int                     group;
+      int                     ctx;
+      int                     et_en;
+      int                     rnti_index;
+      int                     words;
+      int                     file_status;
+      int                     file_cycles;
+      int                     gate_fields[6];
+      bit                     gated = 0;
+      logic [  RNTI_W-1:0]    table_values[NUM_RNTI];
+      logic [CODE_DATA_W-1:0] frozen      [];
+      logic [CODE_DATA_W-1:0] info        [];
+      logic [     LLR_W-1:0]  llr;
+      int                     found       [NUM_RNTI];
+      int                     path_index  [NUM_RNTI];
+      int                     metric      [NUM_RNTI];
+      logic [     A_MAX-1:0]  payload     [NUM_RNTI];
+      bit                     reload = 0;
+      ksc_core_job            job;
+
+      // header, tables, LLRs and the file's own results
+      if ($fscanf(
+              fd,
+              "%s %d %d %d %d %h %h %h %d %d %d %d %d %d",
+              tag,
+              n_log,
+              a,
+              k,
+              dtype,
+              mask,
+              seed,
+              group,
+              ctx,
+              et_en,
+              rnti_index,
+              words,
+              file_status,
+              file_cycles
+          ) != 14 || tag != "frame")
+        $fatal(1, "%s: frame %0d: bad header", path, f);
+      void'($fscanf(fd, "%s", tag));
+      if (tag == "gate") begin
+        foreach (gate_fields[g]) void'($fscanf(fd, "%d", gate_fields[g]));
+        gated = gate_fields[0] != 0;
+        void'($fscanf(fd, "%s", tag));
+      end
+      if (tag != "rnti") $fatal(1, "%s: frame %0d: bad rnti tag %s", path, f, tag);
+      foreach (table_values[r]) void'($fscanf(fd, "%h", table_values[r]));
+      void'($fscanf(fd, "%s", tag));
+      frozen = new[N_DCI_MAX / CODE_DATA_W];
+      foreach (frozen[w]) void'($fscanf(fd, "%h", frozen[w]));
+      void'($fscanf(fd, "%s", tag));
+      info = new[words];
+      foreach (info[w]) void'($fscanf(fd, "%h", info[w]));
+      void'($fscanf(fd, "%s", tag));
+      if (tag != "llr") $fatal(1, "%s: frame %0d: bad llr tag %s", path, f, tag);
+
+      job       = new;
+      job.code  = unit_code(n_log, a, k, dtype == DESC_PBCH, seed, frozen, info);
+      job.chan  = new[1 << n_log];
+      foreach (job.chan[i]) begin
+        void'($fscanf(fd, "%h", llr));
+        job.chan[i] = int'(signed'(llr));
+      end
+      for (int r = 0; r < NUM_RNTI; r++) begin
+        if ($fscanf(fd, "%s %d %d %d %h", tag, found[r], path_index[r], metric[r], payload[r]) != 5 ||
+            tag != "r")
+          $fatal(1, "%s: frame %0d: bad result line", path, f);
+      end
+      if (job.code == null) $fatal(1, "%s: frame %0d: no model code has its tables", path, f);
+
+      // table and early termination per context
+      foreach (table_values[r]) if (phase_table[r] != table_values[r]) reload = 1;
+      if (reload || f == 0) begin
+        phase_table = table_values;
+        load_table(0, 1);
+      end
+
+      job.id            = jobs_made++;
+      job.label         = $sformatf("unit frame %0d", f);
+      job.group         = pick_group();
+      job.list16        = pick_list();
+      job.ctx           = et_en;
+      job.et_en         = phase_et[job.ctx];
+      job.rnti_table    = phase_table;
+      job.tx_index      = rnti_index;
+      job.rnti_mask     = mask;
+      job.release_delay = rng.range(0, 3);
+      job.clean         = 0;
+      job.predict(decoder);
+
+      // the file's results come from an independent L = 8 decoder without the gate
+      if (!job.list16 && !gated) begin
+        cross_checked++;
+        if (int'(job.status) != file_status)
+          fail($sformatf("%s: model status %s, frame file %0d", job.describe(), job.status.name(),
+                         file_status));
+        for (int r = 0; r < NUM_RNTI; r++) begin
+          bit same = job.result[r].found == found[r];
+          if (same && found[r]) begin
+            same = job.result[r].path == path_index[r] && int'(job.result[r].metric) == metric[r];
+            for (int i = 0; same && i < a; i++)
+            same = job.found_payload[job.result[r].path][i] == payload[r][i];
+          end
+          if (!same)
+            fail($sformatf("%s: model and frame file disagree on rnti %0d", job.describe(), r));
+        end
+      end
+      run(job);
+    end
+    $fclose(fd);
+    drain();
+    $display("unit_frames: %0d frames, %0d L = 8 frames against the file's own results", count,
+             cross_checked);
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
+
+  function automatic void split_list(string text, ref string items[$]);
+    int from = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == ",") begin
+        if (i > from) items.push_back(text.substr(from, i - 1));
+        from = i + 1;
+      end
+    end
+  endfunction
 
   initial begin
     string phases;
@@ -1067,11 +1451,14 @@ module tb_core;
     if (!$value$plusargs("count=%d", count)) count = 40;
     if (!$value$plusargs("phases=%s", phases)) phases = "all";
     if (!$value$plusargs("pay_ready=%d", pay_ready_percent)) pay_ready_percent = 100;
+    if (!$value$plusargs("list=%s", list_mode)) list_mode = "8";
+    if (!(list_mode inside {"8", "16", "mix"})) $fatal(1, "+list=%s, expected 8, 16 or mix", list_mode);
     uci_clean_frames = $test$plusargs("uci_clean");
     rng              = new(longint'(seed));
     pay_rng          = new(longint'(seed) + 64'd7919);
+    list_rng         = new(longint'(seed) + 64'd104729);
     decoder          = new;
-    $display("tb_core: seed %0d count %0d phases %s", seed, count, phases);
+    $display("tb_core: seed %0d count %0d phases %s list %s", seed, count, phases, list_mode);
 
     foreach (phase_gate[c]) phase_gate[c] = 0;
     foreach (cancel_at[g]) begin
@@ -1092,28 +1479,46 @@ module tb_core;
     @(posedge clk);
     ctx_if.open <= '0;
 
-    if (phases == "all" || phases == "cycles") phase_cycles();
+    if (phases == "all" || phases == "cycles") begin
+      if (list_mode != "16") phase_cycles(0);
+      if (list_mode != "8") phase_cycles(1);
+    end
     if (phases == "all" || phases == "sweep_n") phase_sweep_n();
     if (phases == "all" || phases == "k_range") phase_k_range();
     if (phases == "all" || phases == "modes") phase_modes();
     if (phases == "all" || phases == "cancel") phase_cancel();
     if (phases == "all" || phases == "hostile") phase_hostile(count);
     if (phases == "all" || phases == "random") phase_random(count);
-    if (phases == "uci" || phases == "uci_cycles") phase_uci_cycles();
+    if (phases == "uci" || phases == "uci_cycles") begin
+      if (list_mode != "16") phase_uci_cycles(0);
+      if (list_mode != "8") phase_uci_cycles(1);
+    end
     if (phases == "uci" || phases == "uci_random") phase_uci_random(count);
     if (phases == "uci" || phases == "uci_mix") phase_uci_mix(count);
     if (phases == "uci" || phases == "uci_cancel") phase_uci_cancel();
-    if ($value$plusargs("frames=%s", path)) phase_frames(path);
+    if (phases == "list" || phases == "list_order") phase_list_order();
+    if (phases == "list" || phases == "cancel_l16") phase_cancel_long();
+    if (phases == "list" || phases == "corners_l16") phase_corners_long(count);
+    if ($value$plusargs("frames=%s", path)) begin
+      string paths[$];
+      split_list(path, paths);
+      foreach (paths[i]) phase_frames(paths[i]);
+    end
+    if ($value$plusargs("unit_frames=%s", path)) begin
+      string paths[$];
+      split_list(path, paths);
+      foreach (paths[i]) phase_unit_frames(paths[i]);
+    end
     drain();
 
     $display(
         "tb_core: %0d decodes checked, %0d found RNTI results, %0d early stops, %0d cancels, %0d cycle misses",
         decodes_checked, found_checked, early_stops, cancels_seen, cycle_misses);
     $display(
-        "tb_core: model saw %0d SPC splits with 8 live paths, %0d metric ties, %0d metric saturations",
+        "tb_core: model saw %0d SPC splits with a full list, %0d metric ties, %0d metric saturations",
         spc_full_splits, metric_ties, sat_hits);
     if (phases == "all") begin
-      if (spc_full_splits == 0) fail("no SPC split with 8 live paths was exercised");
+      if (spc_full_splits == 0) fail("no SPC split with a full list was exercised");
       if (sat_hits == 0) fail("no metric saturation at 2047 was exercised");
       if (cancels_seen == 0 || early_stops == 0)
         fail("cancel or early termination was not exercised");
@@ -1121,7 +1526,7 @@ module tb_core;
     $display(
         "tb_core: %0d UCI results checked, %0d passed their CRC, %0d payload streams, %0d stall cycles, %0d late cancels (%0d while streaming), %0d over the cycle budget",
         uci_checked, uci_passed, streams_done, pay_stalls, late_cancels, late_cancels_streaming,
-        uci_budget_misses);
+        budget_misses);
     if (pay_jobs.size() != 0 || pay_streams.size() != 0 || pay_in_stream)
       fail($sformatf(
            "%0d UCI results without a payload, %0d payloads without a UCI result",
@@ -1133,6 +1538,11 @@ module tb_core;
     if (phases.substr(0, 2) == "uci" && uci_checked == 0) fail("no UCI result was checked");
     if ((phases == "uci" || phases == "uci_random" || phases == "uci_mix") && pay_stalls == 0)
       fail("the payload stream was never held by ready");
+    $display("tb_core: %0d decodes at L = 8 and %0d at L = 16, %0d released-figure misses",
+             list_checked[0], list_checked[1], released_misses);
+    if (list_mode == "16" && list_checked[1] == 0) fail("no L = 16 decode under +list=16");
+    if (list_mode == "mix" && (list_checked[0] == 0 || list_checked[1] == 0))
+      fail("+list=mix ran only one list size");
     if (decodes_checked != jobs_made)
       fail($sformatf("%0d jobs but %0d results", jobs_made, decodes_checked));
     if (errors != 0 || decodes_checked == 0) $fatal(1, "tb_core: FAIL, %0d errors", errors);

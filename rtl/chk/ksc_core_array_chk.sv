@@ -1,29 +1,37 @@
 // ----------------------------------------------------------------------------
-// ksc_core_array_chk.sv : LLR bank ownership and lineage checks
+// ksc_core_array_chk.sv : LLR bank ownership and lazy-copy checks
 // ----------------------------------------------------------------------------
 
-// Each bank carries a write count, and each path row records the count that its lineage
+// Each bank carries a write count, and each slot row records the count that its lineage
 // wrote. A read through a pointer whose bank was written since then has lost its data.
 module ksc_core_array_chk
   import ksc_pkg::*;
   import ksc_core_pkg::*;
 (
-    input logic                                            clk,
-    input logic                                            rst_n,
-    input logic [   N_LOG_W-1:0]                           n_log,
-    input logic                                            step_valid,
-    input logic                                            step_first,
-    input logic [   N_LOG_W-1:0]                           step_stage,
-    input logic                                            pe_valid,
-    input logic [   N_LOG_W-1:0]                           pe_stage,
-    input logic                                            copy_valid,
-    input logic [ LIST_SIZE-1:0][  PATH_W-1:0]             copy_parent,
-    input logic [ LIST_SIZE-1:0]                           live,
-    input logic [ LIST_SIZE-1:0][  STAGES-1:0][PATH_W-1:0] ptr,
-    input logic                                            chan_write,
-    input logic [CHAN_ROW_W-1:0]                           chan_row,
-    input llr_t [     N_MAX-1:0]                           chan_stored,
-    input llr_t [ LIST_SIZE-1:0][PE_COUNT-1:0]             pe_out
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic [    N_LOG_W-1:0]                            n_log,
+    input logic                                              list16,
+    input logic                                              step_valid,
+    input logic                                              step_first,
+    input logic [    N_LOG_W-1:0]                            step_stage,
+    input logic [STEP_BEAT_W-1:0]                            step_beat,
+    input logic                                              step_pass,
+    input logic                                              pe_valid,
+    input logic [    N_LOG_W-1:0]                            pe_stage,
+    input logic [STEP_BEAT_W-1:0]                            pe_beat,
+    input logic                                              pe_pass,
+    input logic [   LIST_MAX-1:0]                            bank_write,
+    input logic                                              copy_valid,
+    input logic [   LIST_MAX-1:0][    PATH_W-1:0]            copy_parent,
+    input logic [   LIST_MAX-1:0]                            live,
+    input logic [   LIST_MAX-1:0][    STAGES-1:0][PATH_W-1:0] ptr,
+    input logic                                              chan_write,
+    input logic [ CHAN_ROW_W-1:0]                            chan_row,
+    input llr_t [      N_MAX-1:0]                            chan_stored,
+    input llr_t [ PASS_PATHS-1:0][  PE_COUNT-1:0]            pe_a,
+    input llr_t [ PASS_PATHS-1:0][  PE_COUNT-1:0]            pe_b,
+    input llr_t [ PASS_PATHS-1:0][  PE_COUNT-1:0]            pe_out
 );
 
   default clocking cb @(posedge clk);
@@ -32,20 +40,26 @@ module ksc_core_array_chk
   default disable iff (!rst_n);
 
   localparam int VERSION_W = 16;
+  localparam int PE_LOG = $clog2(PE_COUNT);
 
   typedef logic [VERSION_W-1:0] version_t;
 
-  version_t bank_version[LIST_SIZE][STAGES];
-  version_t path_version[LIST_SIZE][STAGES];
-  logic     path_valid  [LIST_SIZE][STAGES];
+  // Slot served by port l in a pass
+  function automatic int slot_of(input logic pass, input int l);
+    return PASS_PATHS * int'(pass) + l;
+  endfunction
 
   // ==========================================================================
   // Shadow versions
   // ==========================================================================
 
+  version_t bank_version[LIST_MAX][STAGES];
+  version_t path_version[LIST_MAX][STAGES];
+  logic     path_valid  [LIST_MAX][STAGES];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int q = 0; q < LIST_SIZE; q++) begin
+      for (int q = 0; q < LIST_MAX; q++) begin
         for (int s = 0; s < STAGES; s++) begin
           bank_version[q][s] <= '0;
           path_version[q][s] <= '0;
@@ -53,14 +67,14 @@ module ksc_core_array_chk
         end
       end
     end else if (copy_valid) begin
-      for (int l = 0; l < LIST_SIZE; l++) begin
+      for (int l = 0; l < LIST_MAX; l++) begin
         if (live[l]) begin
           path_version[l] <= path_version[copy_parent[l]];
           path_valid[l]   <= path_valid[copy_parent[l]];
         end
       end
     end else if (step_valid && step_first) begin
-      for (int l = 0; l < LIST_SIZE; l++) begin
+      for (int l = 0; l < LIST_MAX; l++) begin
         if (live[l]) begin
           bank_version[l][step_stage] <= bank_version[l][step_stage] + VERSION_W'(1);
           path_version[l][step_stage] <= bank_version[l][step_stage] + VERSION_W'(1);
@@ -71,56 +85,92 @@ module ksc_core_array_chk
   end
 
   // ==========================================================================
-  // Reads and writes
+  // Reads of a pass
   // ==========================================================================
 
-  logic               own_reads;
   logic [N_LOG_W-1:0] parent;
+  logic               own_reads;
+  logic               reads_unwritten;
 
   assign parent = step_stage + N_LOG_W'(1);
 
+  // A live slot of the reading pass finds its lineage's data in the parent-stage bank that its
+  // pointer names, and no pass writes that bank in the same cycle.
   always_comb begin
-    own_reads = 1'b1;
-    if (step_valid && (parent != n_log)) begin
-      for (int l = 0; l < LIST_SIZE; l++) begin
-        if (live[l] && (!path_valid[l][parent] ||
-                        (bank_version[ptr[l][parent]][parent] != path_version[l][parent]))) begin
-          own_reads = 1'b0;
-        end
+    own_reads       = 1'b1;
+    reads_unwritten = 1'b1;
+    for (int l = 0; l < PASS_PATHS; l++) begin
+      int                q;
+      logic [PATH_W-1:0] bank;
+      logic              checked;
+      q       = slot_of(step_pass, l);
+      bank    = ptr[q][parent];
+      checked = step_valid && (parent != n_log) && live[q];
+      if (checked && (!path_valid[q][parent] ||
+                      (bank_version[bank][parent] != path_version[q][parent]))) begin
+        own_reads = 1'b0;
       end
+      if (checked && bank_write[bank] && (pe_stage == parent)) reads_unwritten = 1'b0;
     end
   end
 
   a_own_lineage :
   assert property (own_reads);
 
-  // After a step every live path points at its own bank for the stage it wrote, so no bank
-  // has two live writers.
+  a_read_not_written :
+  assert property (reads_unwritten)
+  else $error("a pass reads a stage-%0d bank that the PE cycle writes", parent);
+
+  // ==========================================================================
+  // Writes of a pass
+  // ==========================================================================
+
+  // After a step's first beat every live slot points at its own bank for the stage it writes,
+  // so no bank has two live writers. Every live slot of the PE pass writes, and no other.
   logic own_writes;
+  logic pass_writes;
+  logic write_distinct;
 
   always_comb begin
-    own_writes = 1'b1;
-    for (int l = 0; l < LIST_SIZE; l++) begin
+    own_writes     = 1'b1;
+    pass_writes    = 1'b1;
+    write_distinct = 1'b1;
+    for (int l = 0; l < LIST_MAX; l++) begin
       if (live[l] && (ptr[l][pe_stage] != PATH_W'(l))) own_writes = 1'b0;
+      if (bank_write[l] != (pe_valid && live[l] && (l / PASS_PATHS == int'(pe_pass)))) begin
+        pass_writes = 1'b0;
+      end
+      for (int m = l + 1; m < LIST_MAX; m++) begin
+        if (live[l] && live[m] && (ptr[l][pe_stage] == ptr[m][pe_stage])) write_distinct = 1'b0;
+      end
     end
   end
 
   a_own_writes :
   assert property (pe_valid |-> own_writes);
 
+  a_pass_writes :
+  assert property (pass_writes)
+  else $error("bank writes %h, live %h, PE pass %0d", bank_write, live, pe_pass);
+
+  a_write_exclusive :
+  assert property (pe_valid |-> write_distinct);
+
   a_copy_apart :
   assert property (copy_valid |-> !step_valid && !pe_valid);
 
   // ==========================================================================
-  // Step beats
+  // Beats and passes of a step
   // ==========================================================================
 
-  // A bank is written 64 LLRs a beat, so a step that ends early leaves stale LLRs in the upper
-  // part of a stage 7, 8 or 9 bank that no lineage check sees.
-  localparam int PE_LOG = $clog2(PE_COUNT);
-
-  logic [STEP_BEAT_W-1:0] beats_left_q;
+  // Beats follow in consecutive cycles, pass A's then at L = 16 pass B's, all at the stage of
+  // the first beat. A step that ends early leaves stale LLRs in a bank that no lineage check sees.
+  logic [STEP_BEAT_W-1:0] beat_last_q;
+  logic [STEP_BEAT_W-1:0] beat_next_q;
+  logic                   pass_next_q;
+  logic                   beats_open_q;
   logic [    N_LOG_W-1:0] beat_stage_q;
+  logic [    N_LOG_W-1:0] write_stage_q;
 
   function automatic logic [STEP_BEAT_W-1:0] last_beat(input logic [N_LOG_W-1:0] stage);
     if (stage <= N_LOG_W'(PE_LOG)) return '0;
@@ -128,23 +178,133 @@ module ksc_core_array_chk
   endfunction
 
   always_ff @(posedge clk) begin
+    logic [STEP_BEAT_W-1:0] beat;
+    logic                   pass;
     if (!rst_n) begin
-      beats_left_q <= '0;
-      beat_stage_q <= '0;
-    end else if (step_valid && step_first) begin
-      beats_left_q <= last_beat(step_stage);
-      beat_stage_q <= step_stage;
-    end else if (beats_left_q != '0) begin
-      beats_left_q <= beats_left_q - STEP_BEAT_W'(1);
+      beat_last_q   <= '0;
+      beat_next_q   <= '0;
+      pass_next_q   <= 1'b0;
+      beats_open_q  <= 1'b0;
+      beat_stage_q  <= '0;
+      write_stage_q <= '0;
+    end else if (step_valid) begin
+      if (step_first) begin
+        beat_last_q   <= last_beat(step_stage);
+        beat_stage_q  <= step_stage;
+        write_stage_q <= step_stage;
+        beat          = '0;
+        pass          = 1'b0;
+      end else begin
+        beat = beat_next_q;
+        pass = pass_next_q;
+      end
+      if (beat != (step_first ? last_beat(step_stage) : beat_last_q)) begin
+        beat_next_q  <= beat + STEP_BEAT_W'(1);
+        pass_next_q  <= pass;
+        beats_open_q <= 1'b1;
+      end else if (list16 && !pass) begin
+        beat_next_q  <= '0;
+        pass_next_q  <= 1'b1;
+        beats_open_q <= 1'b1;
+      end else begin
+        beats_open_q <= 1'b0;
+      end
     end
   end
 
   a_beats_follow :
-  assert property ((beats_left_q != '0) |->
-                   step_valid && !step_first && (step_stage == beat_stage_q));
+  assert property (beats_open_q |->
+                   step_valid && !step_first && (step_stage == beat_stage_q) &&
+                   (step_beat == beat_next_q) && (step_pass == pass_next_q))
+  else $error("beat %0d of pass %0d expected at stage %0d", beat_next_q, pass_next_q, beat_stage_q);
 
   a_beats_end :
-  assert property (step_valid && !step_first |-> (beats_left_q != '0));
+  assert property (step_valid && !step_first |-> beats_open_q);
+
+  a_first_in_pass_a :
+  assert property (step_valid && step_first |-> (step_beat == '0) && !step_pass);
+
+  a_pass_b_wide :
+  assert property (step_valid && step_pass |-> list16);
+
+  // Both passes of a step write the step's stage
+  a_same_stage :
+  assert property (pe_valid |-> (pe_stage == write_stage_q))
+  else $error("PE pass %0d writes stage %0d in a step of stage %0d", pe_pass, pe_stage,
+              write_stage_q);
+
+  // ==========================================================================
+  // Operands against the written LLRs
+  // ==========================================================================
+
+  // Every bank write is kept here, and the operands of a live slot must be the two halves of its
+  // pointer's parent-stage bank at the read beat. Reads of the channel are not checked.
+  llr_t shadow[LIST_MAX][STAGES][N_MAX/2];
+
+  always_ff @(posedge clk) begin
+    if (pe_valid) begin
+      for (int q = 0; q < LIST_MAX; q++) begin
+        if (bank_write[q]) begin
+          for (int i = 0; i < PE_COUNT; i++) begin
+            if (PE_COUNT * int'(pe_beat) + i < (1 << pe_stage)) begin
+              shadow[q][pe_stage][PE_COUNT*int'(pe_beat)+i] <= pe_out[q%PASS_PATHS][i];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  logic                                             read_check_q;
+  logic [ PASS_PATHS-1:0]                           read_live_q;
+  llr_t [ PASS_PATHS-1:0][PE_COUNT-1:0]             expect_a_q;
+  llr_t [ PASS_PATHS-1:0][PE_COUNT-1:0]             expect_b_q;
+  logic [ PASS_PATHS-1:0][PE_COUNT-1:0]             lane_used_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_check_q <= 1'b0;
+    end else begin
+      read_check_q <= step_valid && (parent != n_log);
+      for (int l = 0; l < PASS_PATHS; l++) begin
+        int                q;
+        int                half;
+        logic [PATH_W-1:0] bank;
+        q              = slot_of(step_pass, l);
+        bank           = ptr[q][parent];
+        half           = (1 << parent) / 2;
+        read_live_q[l] <= live[q];
+        for (int i = 0; i < PE_COUNT; i++) begin
+          int k;
+          k = PE_COUNT * int'(step_beat) + i;
+          lane_used_q[l][i] <= k < half;
+          if (k < half) begin
+            expect_a_q[l][i] <= shadow[bank][parent][k];
+            expect_b_q[l][i] <= shadow[bank][parent][half+k];
+          end
+        end
+      end
+    end
+  end
+
+  logic operands_match;
+
+  always_comb begin
+    operands_match = 1'b1;
+    for (int l = 0; l < PASS_PATHS; l++) begin
+      for (int i = 0; i < PE_COUNT; i++) begin
+        if (read_live_q[l] && lane_used_q[l][i] &&
+            ((pe_a[l][i] != expect_a_q[l][i]) || (pe_b[l][i] != expect_b_q[l][i]))) begin
+          operands_match = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_operands_from_lineage :
+  assert property (read_check_q |-> operands_match)
+  else $error("PE operands of pass %0d differ from the parent-stage bank of the slot's pointer",
+              $sampled(pe_pass));
 
   // ==========================================================================
   // Internal LLR range
@@ -168,7 +328,7 @@ module ksc_core_array_chk
       if (chan_stored[CHAN_ROW_LLRS*int'(chan_row_q)+i] == LLR_OUTSIDE) row_in_range = 1'b0;
     end
     pe_in_range = 1'b1;
-    for (int l = 0; l < LIST_SIZE; l++) begin
+    for (int l = 0; l < PASS_PATHS; l++) begin
       for (int i = 0; i < PE_COUNT; i++) begin
         if (pe_out[l][i] == LLR_OUTSIDE) pe_in_range = 1'b0;
       end
@@ -188,21 +348,8 @@ module ksc_core_array_chk
   // ==========================================================================
 
   // Properties proved on the array alone by the formal harness, repeated here for simulation.
-  // a_own_lineage and a_own_writes above are the lineage and own-bank properties.
-  logic write_distinct;
-
-  always_comb begin
-    write_distinct = 1'b1;
-    for (int l = 0; l < LIST_SIZE; l++) begin
-      for (int m = l + 1; m < LIST_SIZE; m++) begin
-        if (live[l] && live[m] && (ptr[l][pe_stage] == ptr[m][pe_stage])) write_distinct = 1'b0;
-      end
-    end
-  end
-
-  a_write_exclusive :
-  assert property (pe_valid |-> write_distinct);
-
+  // a_own_lineage, a_own_writes and a_write_exclusive above are the lineage and own-bank
+  // properties.
   a_read_below_channel :
   assert property (step_valid |-> (step_stage < n_log));
 

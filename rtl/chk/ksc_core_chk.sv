@@ -14,6 +14,9 @@ module ksc_core_chk
     input logic                           next_cancel,
     input logic                           chan_write,
     input logic                           code_write,
+    input logic                           param_write,
+    input logic                           param_list16,
+    input logic                           list16,
     input logic         [    GROUP_W-1:0] group_next,
     input logic                           busy,
     input logic                           running,
@@ -23,6 +26,7 @@ module ksc_core_chk
     input logic                           res_ready,
     input logic         [    GROUP_W-1:0] res_group,
     input dec_status_e                    res_status,
+    input logic                           res_list16,
     input rnti_result_t [   NUM_RNTI-1:0] res_rnti,
     input logic         [DEC_CYCLE_W-1:0] res_cycles,
     input logic                           res_load,
@@ -97,13 +101,15 @@ module ksc_core_chk
   ) && $stable(
       res_status
   ) && $stable(
+      res_list16
+  ) && $stable(
       res_rnti
   ) && $stable(
       res_cycles
   ));
 
   a_res_known :
-  assert property (res_valid |-> !$isunknown({res_group, res_status, res_rnti}));
+  assert property (res_valid |-> !$isunknown({res_group, res_status, res_list16, res_rnti}));
 
   a_res_busy :
   assert property (res_valid |-> busy);
@@ -112,6 +118,54 @@ module ksc_core_chk
   a_res_found :
   assert property (res_valid && (res_status != DEC_DONE) |->
                                 (res_rnti[0].found == 1'b0) && (res_rnti[NUM_RNTI-1].found == 1'b0));
+
+  // ==========================================================================
+  // List size
+  // ==========================================================================
+
+  // The list size of the buffered job is taken from its parameter word, and the running decode
+  // and its result keep the size of the job that started it.
+  logic buffered_list16_q;
+  logic job_list16_q;
+  logic job_known_q;
+
+  always_ff @(posedge clk) begin
+    if (param_write) buffered_list16_q <= param_list16;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_known_q <= 1'b0;
+    end else if (start) begin
+      job_known_q  <= 1'b1;
+      job_list16_q <= buffered_list16_q;
+    end
+  end
+
+  a_list16_decode :
+  assert property (job_known_q |-> list16 == job_list16_q);
+
+  a_list16_result :
+  assert property (res_load |=> res_list16 == $past(job_list16_q));
+
+  // An L = 8 decode reports slots 0 to 7 only
+  logic upper_path;
+
+  always_comb begin
+    upper_path = 1'b0;
+    for (int r = 0; r < NUM_RNTI; r++) begin
+      if (res_rnti[r].path >= PATH_W'(PASS_PATHS)) upper_path = 1'b1;
+    end
+  end
+
+  a_list8_slots :
+  assert property (res_valid && !res_list16 |-> !upper_path);
+
+  c_list16_result :
+  cover property (res_valid && res_list16 && (res_status == DEC_DONE));
+
+  c_list16_upper :
+  cover property (res_valid && res_list16 && upper_path);
 
   // ==========================================================================
   // Cancel

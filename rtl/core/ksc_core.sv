@@ -53,6 +53,7 @@ module ksc_core
   logic                          uci_next_q;
   logic                          crc11_next_q;
   logic        [        K_W-1:0] uci_k_next_q;
+  logic                          list16_next_q;
   info_table_t                   info_next_q;
   logic        [    N_LOG_W-1:0] n_log_q;
   logic                          pbch_q;
@@ -64,6 +65,7 @@ module ksc_core
   logic                          uci_q;
   logic                          crc11_q;
   logic        [        K_W-1:0] uci_k_q;
+  logic                          list16_q;
   info_table_t                   info_q;
 
   always_ff @(posedge clk) begin
@@ -102,6 +104,7 @@ module ksc_core
       uci_next_q       <= 1'b0;
       crc11_next_q     <= 1'b0;
       uci_k_next_q     <= '0;
+      list16_next_q    <= 1'b0;
     end else if (code_valid_q && (code_kind_q == CODE_PARAM)) begin
       group_next_q     <= code_param.group;
       dtype_next_q     <= code_param.dtype;
@@ -112,6 +115,7 @@ module ksc_core
       uci_next_q       <= code_param.uci;
       crc11_next_q     <= code_param.crc11;
       uci_k_next_q     <= code_param.k;
+      list16_next_q    <= code_param.list16;
     end
   end
 
@@ -242,6 +246,7 @@ module ksc_core
       uci_q       <= 1'b0;
       crc11_q     <= 1'b0;
       uci_k_q     <= '0;
+      list16_q    <= 1'b0;
     end else if (start) begin
       n_log_q     <= n_log_next_q;
       pbch_q      <= dtype_next_q == DTYPE_W'(DESC_PBCH);
@@ -251,6 +256,7 @@ module ksc_core
       uci_q       <= uci_next_q;
       crc11_q     <= crc11_next_q;
       uci_k_q     <= uci_k_next_q;
+      list16_q    <= list16_next_q;
     end
   end
 
@@ -363,6 +369,7 @@ module ksc_core
     if (result_load) begin
       dec.res_group   <= group_q;
       dec.res_status  <= status;
+      dec.res_list16  <= list16_q;
       dec.res_cycles  <= (cycles_q == '1) ? cycles_q : cycles_q + DEC_CYCLE_W'(1);
       dec.res_payload <= uci_q ? '0 : final_res.payload;
       for (int r = 0; r < NUM_RNTI; r++) begin
@@ -444,6 +451,7 @@ module ksc_core
   assign ctl.crc11     = crc11_q;
   assign ctl.uci_k     = uci_k_q;
   assign ctl.pc        = pc_q;
+  assign ctl.list16    = list16_q;
 
   // Info entries of the issued node. Bank b holds the entries k with k mod NODE_BITS = b,
   // so the node's entries are one row per bank followed by a rotation.
@@ -468,6 +476,7 @@ module ksc_core
       for (int e = 0; e < NODE_BITS; e++) begin
         info.entry[e] <= bank_entry[BANK_W'(e)+node.k0[BANK_W-1:0]];
       end
+      info.count <= NODE_COUNT_W'(node_info_bits(node.kind, node.stage));
     end
   end
 
@@ -503,13 +512,9 @@ module ksc_core
         .crc_failed (bits.all_failed && ((state_q == CORE_RUN) || (state_q == CORE_FINAL))),
         .reject     (gate_reject)
     );
-
-    // Frozen count unused
-    logic unused_frozen;
-    assign unused_frozen = ^node.frozen;
   end else begin : g_no_gate
     logic unused_boundary;
-    assign unused_boundary = ^{node.done, node.frozen, node.best};
+    assign unused_boundary = ^{node.done, node.best};
     assign gate_reject     = 1'b0;
   end
 

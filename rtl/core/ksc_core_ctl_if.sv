@@ -3,8 +3,9 @@
 // ----------------------------------------------------------------------------
 
 // init pulses once per decode, in the cycle after the code tables have moved to current. The
-// fields hold for the whole decode. list16 selects L = 16 over L = 8. For UCI, pc marks the parity-check positions (never frozen),
-// uci_k counts the payload and CRC bits and crc11 selects CRC11 over CRC6.
+// fields hold for the whole decode. list16 selects L = 16 over L = 8. For UCI, pc marks the
+// parity-check positions (never frozen), uci_k counts the payload and CRC bits and crc11 selects
+// CRC11 over CRC6.
 interface ksc_core_ctl_if;
   import ksc_pkg::*;
 

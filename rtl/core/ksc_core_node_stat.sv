@@ -1,26 +1,29 @@
 // ----------------------------------------------------------------------------
-// ksc_core_node_stat.sv : penalty sums and reliability order of one path
+// ksc_core_node_stat.sv : penalty sums and reliability order of one lane
 // ----------------------------------------------------------------------------
 
 module ksc_core_node_stat
   import ksc_pkg::*;
   import ksc_core_pkg::*;
-(
-    input  logic                                     clk,
-    input  logic                                     load,
-    input  llr_abs_t [NODE_BITS-1:0]                 magnitude,
-    input  logic     [ PE_COUNT-1:0]                 negative,
-    input  llr_abs_t [ PE_COUNT-1:0]                 neg_magnitude,
-    input  llr_abs_t [ PE_COUNT-1:0]                 pos_magnitude,
-    input  logic     [  N_LOG_W-1:0]                 stage,
-    output logic     [    SUM_W-1:0]                 neg_sum,
-    output logic     [    SUM_W-1:0]                 pos_sum,
-    output logic     [NODE_BITS-1:0]                 hard,
-    output logic     [NODE_BITS-1:0][NODE_POS_W-1:0] order,
-    output llr_abs_t [NODE_BITS-1:0]                 order_abs,
-    output llr_abs_t                                 least_abs,
-    output logic                                     parity,
-    output llr_abs_t                                 parity_abs
+#(
+    localparam int PASSES = LIST_MAX / PASS_PATHS
+) (
+    input  logic                                                  clk,
+    input  logic                                                  load,
+    input  logic                                                  pass,
+    input  llr_abs_t [NODE_BITS-1:0]                              magnitude,
+    input  logic     [ PE_COUNT-1:0]                              negative,
+    input  llr_abs_t [ PE_COUNT-1:0]                              neg_magnitude,
+    input  llr_abs_t [ PE_COUNT-1:0]                              pos_magnitude,
+    input  logic     [  N_LOG_W-1:0]                              stage,
+    output logic     [    SUM_W-1:0]                              neg_sum,
+    output logic     [    SUM_W-1:0]                              pos_sum,
+    output logic     [   PASSES-1:0][NODE_BITS-1:0]                 hard,
+    output logic     [   PASSES-1:0][NODE_BITS-1:0][NODE_POS_W-1:0] order,
+    output llr_abs_t [   PASSES-1:0][NODE_BITS-1:0]                 order_abs,
+    output llr_abs_t [   PASSES-1:0]                              least_abs,
+    output logic     [   PASSES-1:0]                              parity,
+    output llr_abs_t [   PASSES-1:0]                              parity_abs
 );
 
   localparam int REP_LANES = REP_MAX;
@@ -119,21 +122,29 @@ module ksc_core_node_stat
     end
   end
 
-  part_t [NEG_GROUPS-1:0]                neg_part_q;
-  part_t [POS_GROUPS-1:0]                pos_part_q;
-  logic  [ NODE_BITS-1:0][      ABS_W:0] key_q;
-  logic  [ NODE_BITS-1:0][NODE_BITS-1:0] ahead_q;
+  part_t [NEG_GROUPS-1:0]                                neg_part_q;
+  part_t [POS_GROUPS-1:0]                                pos_part_q;
+  logic  [    PASSES-1:0][NODE_BITS-1:0][      ABS_W:0] key_q;
+  logic  [    PASSES-1:0][NODE_BITS-1:0][NODE_BITS-1:0] ahead_q;
 
   always_ff @(posedge clk) begin
     if (load) begin
       neg_part_q <= neg_part;
       pos_part_q <= pos_part;
-      key_q      <= key;
-      ahead_q    <= ahead;
-      hard       <= negative[NODE_BITS-1:0];
-      least_abs  <= least;
-      parity     <= odd;
-      parity_abs <= odd ? least : '0;
+    end
+  end
+
+  // One register set per pass, so pass A's order stays in place while pass B is in the PE cycle
+  for (genvar p = 0; p < PASSES; p++) begin : g_pass
+    always_ff @(posedge clk) begin
+      if (load && (pass == 1'(p))) begin
+        key_q[p]      <= key;
+        ahead_q[p]    <= ahead;
+        hard[p]       <= negative[NODE_BITS-1:0];
+        least_abs[p]  <= least;
+        parity[p]     <= odd;
+        parity_abs[p] <= odd ? least : '0;
+      end
     end
   end
 
@@ -153,19 +164,21 @@ module ksc_core_node_stat
   end
 
   always_comb begin
-    logic [NODE_BITS-1:0][NODE_POS_W-1:0] rank;
-    for (int i = 0; i < NODE_BITS; i++) begin
-      logic [NODE_BITS-1:0] beaten_by;
-      for (int j = 0; j < NODE_BITS; j++) beaten_by[j] = ahead_q[j][i];
-      rank[i] = NODE_POS_W'($countones(beaten_by));
-    end
-    for (int r = 0; r < NODE_BITS; r++) begin
-      order[r]     = '0;
-      order_abs[r] = '0;
+    for (int p = 0; p < PASSES; p++) begin
+      logic [NODE_BITS-1:0][NODE_POS_W-1:0] rank;
       for (int i = 0; i < NODE_BITS; i++) begin
-        if (rank[i] == NODE_POS_W'(r)) begin
-          order[r]     = order[r] | NODE_POS_W'(i);
-          order_abs[r] = order_abs[r] | key_q[i][ABS_W-1:0];
+        logic [NODE_BITS-1:0] beaten_by;
+        for (int j = 0; j < NODE_BITS; j++) beaten_by[j] = ahead_q[p][j][i];
+        rank[i] = NODE_POS_W'($countones(beaten_by));
+      end
+      for (int r = 0; r < NODE_BITS; r++) begin
+        order[p][r]     = '0;
+        order_abs[p][r] = '0;
+        for (int i = 0; i < NODE_BITS; i++) begin
+          if (rank[i] == NODE_POS_W'(r)) begin
+            order[p][r]     = order[p][r] | NODE_POS_W'(i);
+            order_abs[p][r] = order_abs[p][r] | key_q[p][i][ABS_W-1:0];
+          end
         end
       end
     end

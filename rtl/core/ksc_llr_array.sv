@@ -60,9 +60,10 @@ module ksc_llr_array
   // Path pointers
   // ==========================================================================
 
-  // Bank set per path and stage
-  logic [LIST_SIZE-1:0][STAGES-1:0][PATH_W-1:0] ptr_q;
-  logic [  N_LOG_W-1:0]                         parent_stage;
+  // Bank set per slot and stage. A copy moves whole rows, and the first beat of pass A makes
+  // every slot the owner of its own bank at the step's stage.
+  logic [LIST_MAX-1:0][STAGES-1:0][PATH_W-1:0] ptr_q;
+  logic [ N_LOG_W-1:0]                         parent_stage;
 
   assign parent_stage = step.stage + N_LOG_W'(1);
 
@@ -70,11 +71,11 @@ module ksc_llr_array
     if (!rst_n) begin
       ptr_q <= '0;
     end else if (path.copy_valid) begin
-      for (int l = 0; l < LIST_SIZE; l++) begin
+      for (int l = 0; l < LIST_MAX; l++) begin
         if (path.live[l]) ptr_q[l] <= ptr_q[path.copy_parent[l]];
       end
     end else if (step.valid && step.first) begin
-      for (int l = 0; l < LIST_SIZE; l++) ptr_q[l][step.stage] <= PATH_W'(l);
+      for (int l = 0; l < LIST_MAX; l++) ptr_q[l][step.stage] <= PATH_W'(l);
     end
   end
 
@@ -82,24 +83,36 @@ module ksc_llr_array
   // Stage banks and read windows
   // ==========================================================================
 
-  // PE stage registers. pe_gstep_q is kept once per path to split its fan-out over the PEs.
-  logic                                               pe_valid_q;
-  logic     [  LIST_SIZE-1:0]                         pe_gstep_q;
-  logic     [    N_LOG_W-1:0]                         pe_stage_q;
-  logic     [STEP_BEAT_W-1:0]                         pe_beat_q;
-  logic                                               pe_first_q;
-  llr_t     [  LIST_SIZE-1:0][ PE_COUNT-1:0]          pe_a_q;
-  llr_t     [  LIST_SIZE-1:0][ PE_COUNT-1:0]          pe_b_q;
-  llr_t     [  LIST_SIZE-1:0][ PE_COUNT-1:0]          pe_out;
+  // PE stage registers. pe_gstep_q is kept once per lane to split its fan-out over the PEs.
+  logic                                                pe_valid_q;
+  logic     [ PASS_PATHS-1:0]                          pe_gstep_q;
+  logic     [    N_LOG_W-1:0]                          pe_stage_q;
+  logic     [STEP_BEAT_W-1:0]                          pe_beat_q;
+  logic                                                pe_first_q;
+  logic                                                pe_pass_q;
+  llr_t     [ PASS_PATHS-1:0][ PE_COUNT-1:0]           pe_a_q;
+  llr_t     [ PASS_PATHS-1:0][ PE_COUNT-1:0]           pe_b_q;
+  llr_t     [ PASS_PATHS-1:0][ PE_COUNT-1:0]           pe_out;
 
   // Operand magnitudes of the ordered lanes
-  llr_abs_t [  LIST_SIZE-1:0][NODE_BITS-1:0]          pe_a_abs_q;
-  llr_abs_t [  LIST_SIZE-1:0][NODE_BITS-1:0]          pe_b_abs_q;
+  llr_abs_t [ PASS_PATHS-1:0][NODE_BITS-1:0]           pe_a_abs_q;
+  llr_abs_t [ PASS_PATHS-1:0][NODE_BITS-1:0]           pe_b_abs_q;
 
   // Stage 0 is never a parent, so leaf LLRs are kept only in the PE output register
-  llr_t     [     STAGES-1:0][LIST_SIZE-1:0][WIN-1:0] win;
+  llr_t     [     STAGES-1:0][ LIST_MAX-1:0][WIN-1:0] win;
 
-  assign win[0] = '0;
+  // Banks written in the PE cycle, those of the live slots of the PE pass
+  logic     [   LIST_MAX-1:0]                          bank_write;
+
+  always_comb begin
+    for (int q = 0; q < LIST_MAX; q++) begin
+      bank_write[q] = pe_valid_q && (pe_pass_q == 1'(q / PASS_PATHS)) && path.live[q];
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < LIST_MAX; q++) win[0][q] = '0;
+  end
 
   for (genvar s = 1; s < STAGES; s++) begin : g_bank
     localparam int SIZE = 1 << s;
@@ -107,16 +120,18 @@ module ksc_llr_array
     localparam int PE_LANES = (SIZE < PE_COUNT) ? SIZE : PE_COUNT;
     localparam int BEATS = (SIZE + PE_COUNT - 1) / PE_COUNT;
 
-    llr_t mem[LIST_SIZE][SIZE];
+    llr_t mem[LIST_MAX][SIZE];
 
     // Write own bank
     always_ff @(posedge clk) begin
-      if (pe_valid_q && (pe_stage_q == N_LOG_W'(s))) begin
-        for (int l = 0; l < LIST_SIZE; l++) begin
-          if (path.live[l]) begin
+      if (pe_stage_q == N_LOG_W'(s)) begin
+        for (int q = 0; q < LIST_MAX; q++) begin
+          if (bank_write[q]) begin
             for (int b = 0; b < BEATS; b++) begin
               if (pe_beat_q == STEP_BEAT_W'(b)) begin
-                for (int i = 0; i < PE_LANES; i++) mem[l][PE_COUNT*b+i] <= pe_out[l][i];
+                for (int i = 0; i < PE_LANES; i++) begin
+                  mem[q][PE_COUNT*b+i] <= pe_out[q%PASS_PATHS][i];
+                end
               end
             end
           end
@@ -127,8 +142,8 @@ module ksc_llr_array
     // Read window
     if (SIZE <= WIN) begin : g_small
       always_comb begin
-        win[s] = '0;
-        for (int q = 0; q < LIST_SIZE; q++) begin
+        for (int q = 0; q < LIST_MAX; q++) begin
+          win[s][q] = '0;
           for (int i = 0; i < HALF; i++) begin
             win[s][q][i]          = mem[q][i];
             win[s][q][PE_COUNT+i] = mem[q][HALF+i];
@@ -137,8 +152,8 @@ module ksc_llr_array
       end
     end else begin : g_wide
       always_comb begin
-        win[s] = '0;
-        for (int q = 0; q < LIST_SIZE; q++) begin
+        for (int q = 0; q < LIST_MAX; q++) begin
+          win[s][q] = '0;
           for (int b = 0; b < HALF / PE_COUNT; b++) begin
             if (step.beat == STEP_BEAT_W'(b)) begin
               for (int i = 0; i < PE_COUNT; i++) begin
@@ -171,24 +186,28 @@ module ksc_llr_array
     end
   end
 
-  // Stage select and crossbar
-  llr_t [LIST_SIZE-1:0][WIN-1:0] stage_win;
-  llr_t [LIST_SIZE-1:0][WIN-1:0] path_win;
+  // Stage select and crossbar. Port l serves slot l in pass A and slot 8 + l in pass B, and
+  // after a copy it may read a bank of either half, so each port selects among 16 banks. The
+  // pointer row is picked by the pass first, because step.pass comes straight from a register.
+  llr_t [  LIST_MAX-1:0][   WIN-1:0] stage_win;
+  logic [PASS_PATHS-1:0][PATH_W-1:0] read_bank;
+  llr_t [PASS_PATHS-1:0][   WIN-1:0] path_win;
 
   always_comb begin
-    for (int q = 0; q < LIST_SIZE; q++) begin
+    for (int q = 0; q < LIST_MAX; q++) begin
       stage_win[q] = '0;
       for (int s = 1; s < STAGES; s++) begin
         if (parent_stage == N_LOG_W'(s)) stage_win[q] = win[s][q];
       end
     end
-    for (int l = 0; l < LIST_SIZE; l++) begin
-      logic [PATH_W-1:0] bank;
-      bank = '0;
+    for (int l = 0; l < PASS_PATHS; l++) begin
+      logic [STAGES-1:0][PATH_W-1:0] row;
+      row          = step.pass ? ptr_q[PASS_PATHS+l] : ptr_q[l];
+      read_bank[l] = '0;
       for (int s = 1; s < STAGES; s++) begin
-        if (parent_stage == N_LOG_W'(s)) bank = ptr_q[l][s];
+        if (parent_stage == N_LOG_W'(s)) read_bank[l] = row[s];
       end
-      path_win[l] = (parent_stage == ctl.n_log) ? chan_win : stage_win[bank];
+      path_win[l] = (parent_stage == ctl.n_log) ? chan_win : stage_win[read_bank[l]];
     end
   end
 
@@ -203,18 +222,20 @@ module ksc_llr_array
       pe_stage_q <= '0;
       pe_beat_q  <= '0;
       pe_first_q <= 1'b0;
+      pe_pass_q  <= 1'b0;
     end else begin
       pe_valid_q <= step.valid;
-      pe_gstep_q <= {LIST_SIZE{step.gstep}};
+      pe_gstep_q <= {PASS_PATHS{step.gstep}};
       pe_stage_q <= step.stage;
       pe_beat_q  <= step.beat;
-      pe_first_q <= step.first;
+      pe_first_q <= step.beat == '0;
+      pe_pass_q  <= step.pass;
     end
   end
 
   always_ff @(posedge clk) begin
     if (step.valid) begin
-      for (int l = 0; l < LIST_SIZE; l++) begin
+      for (int l = 0; l < PASS_PATHS; l++) begin
         pe_a_q[l] <= path_win[l][PE_COUNT-1:0];
         pe_b_q[l] <= path_win[l][WIN-1:PE_COUNT];
         for (int i = 0; i < NODE_BITS; i++) begin
@@ -230,17 +251,17 @@ module ksc_llr_array
   // ==========================================================================
 
   // Outputs and statistics inputs
-  llr_abs_t [LIST_SIZE-1:0][PE_COUNT-1:0] pe_mag;
-  logic     [LIST_SIZE-1:0][PE_COUNT-1:0] pe_neg;
-  llr_abs_t [LIST_SIZE-1:0][PE_COUNT-1:0] pe_neg_mag;
-  llr_abs_t [LIST_SIZE-1:0][PE_COUNT-1:0] pe_pos_mag;
-  logic     [LIST_SIZE-1:0][PE_COUNT-1:0] pe_sign;
+  llr_abs_t [PASS_PATHS-1:0][PE_COUNT-1:0] pe_mag;
+  logic     [PASS_PATHS-1:0][PE_COUNT-1:0] pe_neg;
+  llr_abs_t [PASS_PATHS-1:0][PE_COUNT-1:0] pe_neg_mag;
+  llr_abs_t [PASS_PATHS-1:0][PE_COUNT-1:0] pe_pos_mag;
+  logic     [PASS_PATHS-1:0][PE_COUNT-1:0] pe_sign;
 
   // beta arrives late, so both outputs of every PE are formed from the registers and beta makes
   // only the last pick. The f step splits its sums by pe_sign, which can be set on a zero output
   // and saves the zero test there, while pe_neg is the exact sign for the hard decisions.
   always_comb begin
-    for (int l = 0; l < LIST_SIZE; l++) begin
+    for (int l = 0; l < PASS_PATHS; l++) begin
       for (int i = 0; i < PE_COUNT; i++) begin
         llr_t                              a;
         llr_t                              b;
@@ -303,10 +324,10 @@ module ksc_llr_array
   // the signs agree after beta and as their difference otherwise, so the reliability order does
   // not wait for the g carry chain and its absolute value. This equals pe_mag because no internal
   // LLR is -128.
-  llr_abs_t [LIST_SIZE-1:0][NODE_BITS-1:0] order_mag;
+  llr_abs_t [PASS_PATHS-1:0][NODE_BITS-1:0] order_mag;
 
   always_comb begin
-    for (int l = 0; l < LIST_SIZE; l++) begin
+    for (int l = 0; l < PASS_PATHS; l++) begin
       for (int i = 0; i < NODE_BITS; i++) begin
         llr_abs_t           a_abs;
         llr_abs_t           b_abs;
@@ -346,19 +367,32 @@ module ksc_llr_array
   assign path.step_valid = step.valid;
   assign path.step_stage = step.stage;
   assign path.step_beat  = step.beat;
+  assign path.step_pass  = step.pass;
   assign path.pe_valid   = pe_valid_q;
   assign path.pe_gstep   = pe_gstep_q[0];
   assign path.pe_stage   = pe_stage_q;
+  assign path.pe_pass    = pe_pass_q;
 
   // ==========================================================================
   // Node statistics
   // ==========================================================================
 
-  // Finished in the node's first cycle
-  for (genvar l = 0; l < LIST_SIZE; l++) begin : g_stat
+  // Lane l forms the statistics of slot l in pass A and of slot 8 + l in pass B, and keeps the
+  // order of each pass in its own registers until the node issues.
+  localparam int PASSES = LIST_MAX / PASS_PATHS;
+
+  for (genvar l = 0; l < PASS_PATHS; l++) begin : g_stat
+    logic     [PASSES-1:0][NODE_BITS-1:0]                 hard;
+    logic     [PASSES-1:0][NODE_BITS-1:0][NODE_POS_W-1:0] order;
+    llr_abs_t [PASSES-1:0][NODE_BITS-1:0]                 order_abs;
+    llr_abs_t [PASSES-1:0]                                least_abs;
+    logic     [PASSES-1:0]                                parity;
+    llr_abs_t [PASSES-1:0]                                parity_abs;
+
     ksc_core_node_stat u_stat (
         .clk          (clk),
         .load         (pe_valid_q),
+        .pass         (pe_pass_q),
         .magnitude    (order_mag[l]),
         .negative     (pe_neg[l]),
         .neg_magnitude(pe_neg_mag[l]),
@@ -366,29 +400,43 @@ module ksc_llr_array
         .stage        (pe_stage_q),
         .neg_sum      (path.neg_sum[l]),
         .pos_sum      (path.pos_sum[l]),
-        .hard         (path.hard[l]),
-        .order        (path.order[l]),
-        .order_abs    (path.order_abs[l]),
-        .least_abs    (path.least_abs[l]),
-        .parity       (path.parity[l]),
-        .parity_abs   (path.parity_abs[l])
+        .hard         (hard),
+        .order        (order),
+        .order_abs    (order_abs),
+        .least_abs    (least_abs),
+        .parity       (parity),
+        .parity_abs   (parity_abs)
     );
+
+    for (genvar p = 0; p < PASSES; p++) begin : g_slot
+      assign path.hard[PASS_PATHS*p+l]       = hard[p];
+      assign path.order[PASS_PATHS*p+l]      = order[p];
+      assign path.order_abs[PASS_PATHS*p+l]  = order_abs[p];
+      assign path.least_abs[PASS_PATHS*p+l]  = least_abs[p];
+      assign path.parity[PASS_PATHS*p+l]     = parity[p];
+      assign path.parity_abs[PASS_PATHS*p+l] = parity_abs[p];
+    end
   end
 
+  // Beat sums of the pass a cycle after its PE cycle
   logic alpha_valid_q;
   logic alpha_first_q;
+  logic alpha_pass_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       alpha_valid_q <= 1'b0;
       alpha_first_q <= 1'b0;
+      alpha_pass_q  <= 1'b0;
     end else begin
       alpha_valid_q <= pe_valid_q;
       alpha_first_q <= pe_first_q;
+      alpha_pass_q  <= pe_pass_q;
     end
   end
 
   assign path.alpha_valid = alpha_valid_q;
   assign path.alpha_first = alpha_first_q;
+  assign path.alpha_pass  = alpha_pass_q;
 
 endmodule

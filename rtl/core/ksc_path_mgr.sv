@@ -20,16 +20,19 @@ module ksc_path_mgr
   // Path state
   // ==========================================================================
 
-  logic        [ LIST_SIZE-1:0]                                live_q;
-  metric_t     [ LIST_SIZE-1:0]                                metric_q;
-  metric_t     [ LIST_SIZE-1:0]                                room_q;
+  logic        [  LIST_MAX-1:0]                                live_q;
+  metric_t     [  LIST_MAX-1:0]                                metric_q;
+  metric_t     [  LIST_MAX-1:0]                                room_q;
   metric_abs_t                                                 offset_q;
 
-  // Node context
-  logic        [ LIST_SIZE-1:0][NODE_BITS-1:0]                 word_q;
-  logic        [ LIST_SIZE-1:0][NODE_BITS-1:0][NODE_POS_W-1:0] order_q;
-  llr_abs_t    [ LIST_SIZE-1:0][NODE_BITS-1:0]                 order_abs_q;
-  logic        [ LIST_SIZE-1:0]                                flip0_q;
+  // Node context. The orders stay in the slot that issued them until the node ends, and
+  // origin_q names that slot for every path, so a commit moves four bits per slot instead of the
+  // orders and they are current in the cycle after the commit.
+  logic        [  LIST_MAX-1:0][NODE_BITS-1:0]                 word_q;
+  logic        [  LIST_MAX-1:0][NODE_BITS-1:0][NODE_POS_W-1:0] order_q;
+  llr_abs_t    [  LIST_MAX-1:0][NODE_BITS-1:0]                 order_abs_q;
+  logic        [  LIST_MAX-1:0][   PATH_W-1:0]                 origin_q;
+  logic        [  LIST_MAX-1:0]                                flip0_q;
 
   // ==========================================================================
   // Node sequence
@@ -43,12 +46,13 @@ module ksc_path_mgr
   logic                                                        c1_sched_q;
   logic        [NODE_POS_W-1:0]                                c2_split_q;
   logic                                                        c2_end_q;
+  logic                                                        rank_q;
 
   logic                                                        c1_fire;
   logic        [NODE_POS_W-1:0]                                c1_split;
   logic        [NODE_POS_W-1:0]                                c1_last;
   logic                                                        c1_sched_next;
-  logic        [ LIST_SIZE-1:0]                                sched_copy_q;
+  logic        [  LIST_MAX-1:0]                                sched_copy_q;
 
   // A rate-1 node of one or two leaves splits in its issue cycle, every other split comes from
   // c1_sched_q
@@ -56,14 +60,17 @@ module ksc_path_mgr
   assign c1_split = c1_sched_q ? split_q : '0;
   assign c1_last = c1_sched_q ? split_last_q : NODE_POS_W'(node.stage != '0);
 
-  // Index of the last split
+  // Index of the last split. A node of size 8 at L = 16 makes eight rate-1 splits, one per
+  // position, and at L = 8 seven.
   function automatic logic [NODE_POS_W-1:0] last_split(input node_e kind,
-                                                       input logic [N_LOG_W-1:0] stage);
+                                                       input logic [N_LOG_W-1:0] stage,
+                                                       input logic list16);
     case (kind)
       NODE_RATE1:
-      return (stage >= N_LOG_W'(NODE_POS_W)) ? NODE_POS_W'(LIST_SIZE - 2) : NODE_POS_W'((1 << stage) - 1);
+      return ((stage >= N_LOG_W'(NODE_POS_W)) && !list16) ? NODE_POS_W'(PASS_PATHS - 2) :
+          NODE_POS_W'((1 << stage) - 1);
       NODE_SPC:
-      return (stage >= N_LOG_W'(NODE_POS_W)) ? NODE_POS_W'(LIST_SIZE - 1) : NODE_POS_W'((1 << stage) - 1);
+      return (stage >= N_LOG_W'(NODE_POS_W)) ? NODE_POS_W'(NODE_BITS - 1) : NODE_POS_W'((1 << stage) - 1);
       default: return '0;
     endcase
   endfunction
@@ -72,32 +79,44 @@ module ksc_path_mgr
   // Penalties
   // ==========================================================================
 
-  metric_t [LIST_SIZE-1:0]             pen0_q;
-  metric_t [LIST_SIZE-1:0]             pen1_q;
-  metric_t [LIST_SIZE-1:0]             next_plus;
-  metric_t [LIST_SIZE-1:0]             next_minus;
-  logic    [LIST_SIZE-1:0][ ACC_W-1:0] zero_acc_q;
-  logic    [LIST_SIZE-1:0]             zero_over_q;
-  metric_t [LIST_SIZE-1:0]             zero_pen_q;
-  logic                                zero_sum_q;
-  logic    [LIST_SIZE-1:0][METRIC_W:0] zero_total_q;
-  logic                                zero_add_q;
+  metric_t [LIST_MAX-1:0]             pen0_q;
+  metric_t [LIST_MAX-1:0]             pen1_q;
+  metric_t [LIST_MAX-1:0]             next_plus;
+  metric_t [LIST_MAX-1:0]             next_minus;
+  logic    [LIST_MAX-1:0][ ACC_W-1:0] zero_acc_q;
+  logic    [LIST_MAX-1:0]             zero_over_q;
+  logic    [LIST_MAX-1:0][ SUM_W-1:0] pos_q;
+  metric_t [LIST_MAX-1:0]             zero_pen_q;
+  logic                               zero_sum_q;
+  logic    [LIST_MAX-1:0][METRIC_W:0] zero_total_q;
+  logic                               zero_add_q;
 
   // First split of a small rate-1 node. pen0_q is zero there, because only a repetition node
   // sets it.
-  metric_t [LIST_SIZE-1:0]             first_pen1;
+  metric_t [LIST_MAX-1:0]             first_pen1;
 
   always_comb begin
-    for (int l = 0; l < LIST_SIZE; l++) first_pen1[l] = metric_t'(path.least_abs[l]);
+    for (int l = 0; l < LIST_MAX; l++) first_pen1[l] = metric_t'(path.least_abs[l]);
+  end
+
+  // Orders of each path's node statistics
+  logic     [LIST_MAX-1:0][NODE_BITS-1:0][NODE_POS_W-1:0] node_order;
+  llr_abs_t [LIST_MAX-1:0][NODE_BITS-1:0]                 node_abs;
+
+  always_comb begin
+    for (int l = 0; l < LIST_MAX; l++) begin
+      node_order[l] = order_q[origin_q[l]];
+      node_abs[l]   = order_abs_q[origin_q[l]];
+    end
   end
 
   // Next split's flip penalty
   always_comb begin
-    for (int l = 0; l < LIST_SIZE; l++) begin
+    for (int l = 0; l < LIST_MAX; l++) begin
       metric_t next_abs;
       metric_t least_abs;
-      next_abs      = metric_t'(order_abs_q[l][c2_split_q+NODE_POS_W'(1)]);
-      least_abs     = metric_t'(order_abs_q[l][0]);
+      next_abs      = metric_t'(node_abs[l][c2_split_q+NODE_POS_W'(1)]);
+      least_abs     = metric_t'(node_abs[l][0]);
       next_plus[l]  = (kind_q == NODE_SPC) ? next_abs + least_abs : next_abs;
       next_minus[l] = next_abs - least_abs;
     end
@@ -108,17 +127,20 @@ module ksc_path_mgr
   logic    [CANDS-1:0][NODE_BITS-1:0] cand_word;
   logic    [CANDS-1:0]                cand_flip0;
   metric_t [CANDS-1:0]                cand_pen1;
+  logic    [CANDS-1:0][   PATH_W-1:0] cand_origin;
 
   always_comb begin
-    for (int l = 0; l < LIST_SIZE; l++) begin
+    for (int l = 0; l < LIST_MAX; l++) begin
       logic [NODE_BITS-1:0] flip;
       flip = '0;
-      flip[order_q[l][c2_split_q]] = 1'b1;
-      if (kind_q == NODE_SPC) flip[order_q[l][0]] = 1'b1;
-      cand_word[2*l]    = (kind_q == NODE_REP) ? '0 : word_q[l];
-      cand_word[2*l+1]  = (kind_q == NODE_REP) ? '1 : word_q[l] ^ flip;
-      cand_flip0[2*l]   = flip0_q[l];
-      cand_flip0[2*l+1] = flip0_q[l] ^ (kind_q == NODE_SPC);
+      flip[node_order[l][c2_split_q]] = 1'b1;
+      if (kind_q == NODE_SPC) flip[node_order[l][0]] = 1'b1;
+      cand_word[2*l]     = (kind_q == NODE_REP) ? '0 : word_q[l];
+      cand_word[2*l+1]   = (kind_q == NODE_REP) ? '1 : word_q[l] ^ flip;
+      cand_flip0[2*l]    = flip0_q[l];
+      cand_flip0[2*l+1]  = flip0_q[l] ^ (kind_q == NODE_SPC);
+      cand_origin[2*l]   = origin_q[l];
+      cand_origin[2*l+1] = origin_q[l];
       for (int b = 0; b < 2; b++) begin
         cand_pen1[2*l+b] = ((kind_q == NODE_SPC) && cand_flip0[2*l+b]) ? next_minus[l] : next_plus[l];
       end
@@ -129,16 +151,17 @@ module ksc_path_mgr
   // Selection
   // ==========================================================================
 
-  logic                                commit;
-  logic    [LIST_SIZE-1:0]             new_live;
-  logic    [LIST_SIZE-1:0][PATH_W-1:0] new_parent;
-  logic    [LIST_SIZE-1:0][ CANDS-1:0] new_take;
-  metric_t [LIST_SIZE-1:0]             new_metric;
-  metric_t                             min_metric;
+  logic                               commit;
+  logic    [LIST_MAX-1:0]             new_live;
+  logic    [LIST_MAX-1:0][PATH_W-1:0] new_parent;
+  logic    [LIST_MAX-1:0][ CANDS-1:0] new_take;
+  metric_t [LIST_MAX-1:0]             new_metric;
+  metric_t                            min_metric;
 
   ksc_core_select u_select (
       .clk           (clk),
       .rst_n         (rst_n),
+      .list16        (ctl.list16),
       .start         (c1_fire),
       .live          (live_q),
       .metric        (metric_q),
@@ -158,13 +181,13 @@ module ksc_path_mgr
   // Penalty add with rebasing (rate-0 and the SPC parity fix)
   // ==========================================================================
 
-  logic                    add_now;
-  metric_t [LIST_SIZE-1:0] add_room;
-  logic    [LIST_SIZE-1:0] add_full;
-  logic    [LIST_SIZE-1:0] add_least;
-  metric_t [LIST_SIZE-1:0] add_metric;
-  metric_t                 add_min;
-  logic                    spc_start;
+  logic                   add_now;
+  metric_t [LIST_MAX-1:0] add_room;
+  logic    [LIST_MAX-1:0] add_full;
+  logic    [LIST_MAX-1:0] add_least;
+  metric_t [LIST_MAX-1:0] add_metric;
+  metric_t                add_min;
+  logic                   spc_start;
 
   assign spc_start = node.valid && (node.kind == NODE_SPC);
   assign add_now   = zero_add_q || spc_start;
@@ -174,23 +197,23 @@ module ksc_path_mgr
   // zero_add_q has a large fanout. The SPC sums are read through the headroom room_q to keep the
   // fanout of metric_q off the compares.
   always_comb begin
-    logic        [LIST_SIZE-1:0][LIST_SIZE-1:0]               add_ge;
-    logic signed [LIST_SIZE-1:0][LIST_SIZE-1:0][METRIC_W+1:0] zero_diff;
-    logic signed [LIST_SIZE-1:0][LIST_SIZE-1:0][METRIC_W+1:0] spc_diff;
-    logic signed [LIST_SIZE-1:0][LIST_SIZE-1:0][METRIC_W+1:0] diff;
-    logic        [LIST_SIZE-1:0][    ABS_W-1:0]               spc_pen;
-    for (int l = 0; l < LIST_SIZE; l++) begin
+    logic        [LIST_MAX-1:0][LIST_MAX-1:0]               add_ge;
+    logic signed [LIST_MAX-1:0][LIST_MAX-1:0][METRIC_W+1:0] zero_diff;
+    logic signed [LIST_MAX-1:0][LIST_MAX-1:0][METRIC_W+1:0] spc_diff;
+    logic signed [LIST_MAX-1:0][LIST_MAX-1:0][METRIC_W+1:0] diff;
+    logic        [LIST_MAX-1:0][   ABS_W-1:0]               spc_pen;
+    for (int l = 0; l < LIST_MAX; l++) begin
       spc_pen[l] = path.parity_abs[l];
     end
     // Pairwise differences
-    for (int l = 0; l < LIST_SIZE; l++) begin
-      for (int m = 0; m < LIST_SIZE; m++) begin
+    for (int l = 0; l < LIST_MAX; l++) begin
+      for (int m = 0; m < LIST_MAX; m++) begin
         zero_diff[l][m] = (METRIC_W + 2)'(zero_total_q[l]) - (METRIC_W + 2)'(zero_total_q[m]);
         spc_diff[l][m] = (METRIC_W + 2)'(room_q[m]) + (METRIC_W + 2)'(spc_pen[l]) -
             (METRIC_W + 2)'(room_q[l]) - (METRIC_W + 2)'(spc_pen[m]);
       end
     end
-    for (int l = 0; l < LIST_SIZE; l++) begin
+    for (int l = 0; l < LIST_MAX; l++) begin
       add_room[l]  = zero_add_q ? metric_t'(METRIC_MAX) - zero_total_q[l][METRIC_W-1:0] :
           room_q[l] - metric_t'(spc_pen[l]);
       add_full[l]  = zero_add_q ? (zero_total_q[l] >= (METRIC_W + 1)'(METRIC_MAX)) :
@@ -199,7 +222,7 @@ module ksc_path_mgr
     end
     // Pairwise compares
     add_ge = '0;
-    for (int l = 0; l < LIST_SIZE; l++) begin
+    for (int l = 0; l < LIST_MAX; l++) begin
       for (int m = 0; m < l; m++) begin
         logic spc_ge;
         spc_ge = prefix_ge(prefix_add(room_q[m], metric_t'(spc_pen[l])),
@@ -208,9 +231,9 @@ module ksc_path_mgr
       end
     end
     add_min = '0;
-    for (int l = 0; l < LIST_SIZE; l++) begin
+    for (int l = 0; l < LIST_MAX; l++) begin
       add_least[l] = live_q[l];
-      for (int m = 0; m < LIST_SIZE; m++) begin
+      for (int m = 0; m < LIST_MAX; m++) begin
         if ((m < l) && live_q[m] && (add_ge[l][m] || add_full[l])) begin
           add_least[l] = 1'b0;
         end
@@ -222,9 +245,9 @@ module ksc_path_mgr
         add_min = add_min | (add_full[l] ? metric_t'(METRIC_MAX) : ~add_room[l]);
       end
     end
-    for (int l = 0; l < LIST_SIZE; l++) begin
+    for (int l = 0; l < LIST_MAX; l++) begin
       add_metric[l] = '0;
-      for (int m = 0; m < LIST_SIZE; m++) begin
+      for (int m = 0; m < LIST_MAX; m++) begin
         if (add_least[m] && !add_full[m] && (m != l)) begin
           add_metric[l] = add_metric[l] | (add_full[l] ? add_room[m] : diff[l][m][METRIC_W-1:0]);
         end
@@ -278,11 +301,12 @@ module ksc_path_mgr
       sched_copy_q  <= '0;
       c2_split_q    <= '0;
       c2_end_q      <= 1'b0;
+      rank_q        <= 1'b0;
       zero_sum_q    <= 1'b0;
       zero_add_q    <= 1'b0;
       offset_wait_q <= 1'b0;
     end else if (ctl.init) begin
-      live_q        <= LIST_SIZE'(1);
+      live_q        <= LIST_MAX'(1);
       metric_q      <= '0;
       offset_q      <= '0;
       c1_sched_q    <= 1'b0;
@@ -294,14 +318,15 @@ module ksc_path_mgr
       zero_sum_q    <= 1'b0;
       zero_add_q    <= zero_sum_q;
       offset_wait_q <= add_now;
+      rank_q        <= c1_fire && ctl.list16;
       c1_sched_q    <= c1_sched_next;
-      sched_copy_q  <= {LIST_SIZE{c1_sched_next}} & path.live;
+      sched_copy_q  <= {LIST_MAX{c1_sched_next}} & path.live;
 
       if (node.valid) begin
         kind_q <= node.kind;
         stage_q <= node.stage;
         leaf_q <= node.leaf;
-        split_last_q <= last_split(node.kind, node.stage);
+        split_last_q <= last_split(node.kind, node.stage, ctl.list16);
         split_q <= NODE_POS_W'(node.kind == NODE_SPC);
         zero_sum_q <= (node.kind == NODE_RATE0) || (node.kind == NODE_PC);
       end
@@ -328,53 +353,78 @@ module ksc_path_mgr
   end
 
   // Parity-check register of every path, and the bit of a parity-check leaf
-  logic [LIST_SIZE-1:0][PC_REG_W-1:0] parity_reg;
-  logic [LIST_SIZE-1:0]               pc_bit;
+  logic [LIST_MAX-1:0][PC_REG_W-1:0] parity_reg;
+  logic [LIST_MAX-1:0]               pc_bit;
+
+  // Beat sums per slot. Lane l of a beat of pass p belongs to slot PASS_PATHS x p + l.
+  logic    [LIST_MAX-1:0]            beat_own;
+  logic    [LIST_MAX-1:0][ACC_W-1:0] neg_total;
+  logic    [LIST_MAX-1:0]            neg_over;
+  metric_t [LIST_MAX-1:0]            neg_pen;
+  metric_t [LIST_MAX-1:0]            pos_pen;
 
   // Rate-0 and parity-check sums. A rate-0 node of stage 9 sums up to 65,024, but only a sum up
   // to METRIC_MAX reaches the metric, so the carry out of the accumulator is kept as a sticky
-  // overflow bit that saturates the penalty.
+  // overflow bit that saturates the penalty. At L = 16 the node issues with pass B's last beat,
+  // so pass A's slots take their sums from the registers.
+  always_comb begin
+    for (int l = 0; l < LIST_MAX; l++) begin
+      logic [  ACC_W:0] total;
+      logic [SUM_W-1:0] pos;
+      beat_own[l] = path.alpha_valid && (path.alpha_pass == (l >= PASS_PATHS));
+      total       = {1'b0, (path.alpha_first ? '0 : zero_acc_q[l])} +
+          (ACC_W + 1)'(path.neg_sum[l%PASS_PATHS]);
+      neg_over[l] = total[ACC_W] || (!path.alpha_first && zero_over_q[l]);
+      pos         = path.pos_sum[l%PASS_PATHS];
+      if (!beat_own[l]) begin
+        total       = {1'b0, zero_acc_q[l]};
+        neg_over[l] = zero_over_q[l];
+        pos         = pos_q[l];
+      end
+      neg_total[l] = total[ACC_W-1:0];
+      neg_pen[l]   = sat_metric({neg_over[l], neg_total[l]});
+      pos_pen[l]   = sat_metric((ACC_W + 1)'(pos));
+    end
+  end
+
   always_ff @(posedge clk) begin
-    for (int l = 0; l < LIST_SIZE; l++) begin
-      logic [ACC_W:0] total;
-      logic           over;
-      total = {1'b0, (path.alpha_first ? '0 : zero_acc_q[l])} + (ACC_W + 1)'(path.neg_sum[l]);
-      over  = total[ACC_W] || (!path.alpha_first && zero_over_q[l]);
-      if (path.alpha_valid) begin
-        zero_acc_q[l]  <= total[ACC_W-1:0];
-        zero_over_q[l] <= over;
+    for (int l = 0; l < LIST_MAX; l++) begin
+      if (beat_own[l]) begin
+        zero_acc_q[l]  <= neg_total[l];
+        zero_over_q[l] <= neg_over[l];
+        pos_q[l]       <= path.pos_sum[l%PASS_PATHS];
       end
       if (node.valid) begin
-        zero_pen_q[l] <= ((node.kind == NODE_PC) && pc_bit[l]) ?
-            sat_metric((ACC_W + 1)'(path.pos_sum[l])) : sat_metric({over, total[ACC_W-1:0]});
+        zero_pen_q[l] <= ((node.kind == NODE_PC) && pc_bit[l]) ? pos_pen[l] : neg_pen[l];
       end
       if (zero_sum_q) zero_total_q[l] <= {1'b0, metric_q[l]} + {1'b0, zero_pen_q[l]};
     end
   end
 
   // Copy stage A registers
-  logic                             a_valid_q;
-  logic [LIST_SIZE-1:0][PATH_W-1:0] a_parent_q;
-  logic [LIST_SIZE-1:0]             a_live_q;
-  logic                             a_end_q;
+  logic                            a_valid_q;
+  logic [LIST_MAX-1:0][PATH_W-1:0] a_parent_q;
+  logic [LIST_MAX-1:0]             a_live_q;
+  logic                            a_end_q;
 
-  // The orders are copied one cycle after the commit, from the registered parents. Nothing reads
-  // them in that cycle, because neither a commit nor a node start follows a commit directly.
+  // Node context. The next split reads it in the cycle after the commit, so it commits with the
+  // metrics.
   always_ff @(posedge clk) begin
     if (ctl.init) begin
       pen0_q <= '0;
     end else if (node.valid) begin
-      for (int l = 0; l < LIST_SIZE; l++) begin
+      for (int l = 0; l < LIST_MAX; l++) begin
         order_q[l]     <= path.order[l];
         order_abs_q[l] <= path.order_abs[l];
+        origin_q[l]    <= PATH_W'(l);
         word_q[l]      <= path.hard[l];
         flip0_q[l]     <= 1'b0;
         pen0_q[l]      <= '0;
         pen1_q[l]      <= metric_t'(path.least_abs[l]);
         case (node.kind)
           NODE_REP: begin
-            pen0_q[l] <= sat_metric((ACC_W + 1)'(path.neg_sum[l]));
-            pen1_q[l] <= sat_metric((ACC_W + 1)'(path.pos_sum[l]));
+            pen0_q[l] <= neg_pen[l];
+            pen1_q[l] <= pos_pen[l];
           end
           NODE_SPC: begin
             flip0_q[l] <= path.parity[l];
@@ -388,29 +438,28 @@ module ksc_path_mgr
         endcase
       end
     end else if (commit) begin
-      for (int t = 0; t < LIST_SIZE; t++) begin
+      for (int t = 0; t < LIST_MAX; t++) begin
         logic    [NODE_BITS-1:0] word;
         logic                    flip0;
         metric_t                 pen1;
-        word  = '0;
-        flip0 = 1'b0;
-        pen1  = '0;
+        logic    [   PATH_W-1:0] origin;
+        word   = '0;
+        flip0  = 1'b0;
+        pen1   = '0;
+        origin = '0;
         for (int c = 0; c < CANDS; c++) begin
           if (new_take[t][c]) begin
-            word  = word | cand_word[c];
-            flip0 = flip0 | cand_flip0[c];
-            pen1  = pen1 | cand_pen1[c];
+            word   = word | cand_word[c];
+            flip0  = flip0 | cand_flip0[c];
+            pen1   = pen1 | cand_pen1[c];
+            origin = origin | cand_origin[c];
           end
         end
-        word_q[t]  <= word;
-        flip0_q[t] <= flip0;
-        pen0_q[t]  <= '0;
-        pen1_q[t]  <= pen1;
-      end
-    end else if (a_valid_q) begin
-      for (int t = 0; t < LIST_SIZE; t++) begin
-        order_q[t]     <= order_q[a_parent_q[t]];
-        order_abs_q[t] <= order_abs_q[a_parent_q[t]];
+        word_q[t]   <= word;
+        flip0_q[t]  <= flip0;
+        pen0_q[t]   <= '0;
+        pen1_q[t]   <= pen1;
+        origin_q[t] <= origin;
       end
     end
   end
@@ -435,7 +484,7 @@ module ksc_path_mgr
       a_valid_q <= commit || pc_start;
       a_end_q   <= c2_end_q || pc_start;
       if (pc_start) begin
-        for (int l = 0; l < LIST_SIZE; l++) a_parent_q[l] <= PATH_W'(l);
+        for (int l = 0; l < LIST_MAX; l++) a_parent_q[l] <= PATH_W'(l);
         a_live_q <= live_q;
       end else begin
         a_parent_q <= new_parent;
@@ -444,8 +493,8 @@ module ksc_path_mgr
     end
   end
 
-  logic [   LIST_SIZE-1:0][NODE_WORD-1:0] end_word;
-  logic [   LIST_SIZE-1:0][NODE_BITS-1:0] end_bits;
+  logic [    LIST_MAX-1:0][NODE_WORD-1:0] end_word;
+  logic [    LIST_MAX-1:0][NODE_BITS-1:0] end_bits;
   logic [NODE_COUNT_W-1:0]                end_count;
   logic [   NODE_BITS-1:0]                word_mask;
 
@@ -458,7 +507,7 @@ module ksc_path_mgr
       NODE_REP:   end_count = NODE_COUNT_W'(1);
       default:    end_count = '0;
     endcase
-    for (int l = 0; l < LIST_SIZE; l++) begin
+    for (int l = 0; l < LIST_MAX; l++) begin
       end_word[l] = (kind_q == NODE_REP) ? {NODE_WORD{word_q[l][0]}} : NODE_WORD'(word_q[l]);
       end_bits[l] = polar8(word_q[l] & word_mask);
       if (kind_q == NODE_SPC) end_bits[l] = end_bits[l] >> 1;
@@ -476,9 +525,11 @@ module ksc_path_mgr
       .node_word  (end_word),
       .clear      (path.pe_valid && !path.pe_gstep),
       .clear_stage(path.pe_stage),
+      .clear_pass (path.pe_pass),
       .read_valid (path.step_valid),
       .read_stage (path.step_stage),
       .read_beat  (path.step_beat),
+      .read_pass  (path.step_pass),
       .beta       (path.beta)
   );
 
@@ -487,11 +538,11 @@ module ksc_path_mgr
   // ==========================================================================
 
   logic                                   b_valid_q;
-  logic [   LIST_SIZE-1:0][   PATH_W-1:0] b_parent_q;
-  logic [   LIST_SIZE-1:0]                b_live_q;
+  logic [    LIST_MAX-1:0][   PATH_W-1:0] b_parent_q;
+  logic [    LIST_MAX-1:0]                b_live_q;
   logic                                   b_end_q;
   logic [NODE_COUNT_W-1:0]                b_count_q;
-  logic [   LIST_SIZE-1:0][NODE_BITS-1:0] b_bits_q;
+  logic [    LIST_MAX-1:0][NODE_BITS-1:0] b_bits_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -522,7 +573,7 @@ module ksc_path_mgr
 
   // Payload bits
   logic [NODE_BITS-1:0][A_MAX-1:0] pay_hit;
-  logic [LIST_SIZE-1:0][A_MAX-1:0] payload_q;
+  logic [ LIST_MAX-1:0][A_MAX-1:0] payload_q;
 
   always_comb begin
     for (int e = 0; e < NODE_BITS; e++) begin
@@ -539,7 +590,7 @@ module ksc_path_mgr
     if (ctl.init) begin
       payload_q <= '0;
     end else if (b_valid_q) begin
-      for (int t = 0; t < LIST_SIZE; t++) begin
+      for (int t = 0; t < LIST_MAX; t++) begin
         logic [A_MAX-1:0] next;
         next = payload_q[b_parent_q[t]];
         for (int e = 0; e < NODE_BITS; e++) begin
@@ -566,7 +617,7 @@ module ksc_path_mgr
 
   // The leaf's bit is y0 after its rotation
   always_comb begin
-    for (int l = 0; l < LIST_SIZE; l++) pc_bit[l] = parity_reg[l][1];
+    for (int l = 0; l < LIST_MAX; l++) pc_bit[l] = parity_reg[l][1];
   end
 
   ksc_core_uci_path u_uci_path (
@@ -595,8 +646,7 @@ module ksc_path_mgr
   // ==========================================================================
 
   // After a rebasing the offset is updated one cycle late, so best adds the pending amount
-  logic             done_q;
-  logic [POS_W-1:0] frozen_q;
+  logic done_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -606,15 +656,7 @@ module ksc_path_mgr
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (node.valid) begin
-      frozen_q <= POS_W'((POS_W + 1)'(node.leaf) + ((POS_W + 1)'(1) << node.stage) - (POS_W + 1)'(node.k0) -
-                         (POS_W + 1)'(node_info_bits(node.kind, node.stage)));
-    end
-  end
-
   assign node.done = done_q;
-  assign node.frozen = frozen_q;
   assign node.best = offset_wait_q ? offset_add(offset_q, offset_amount_q) : offset_q;
 
   // ==========================================================================
@@ -627,6 +669,7 @@ module ksc_path_mgr
 
   // A pending offset update does not hold off idle, because the survivor choice reads the offset
   // a cycle later at the earliest
-  assign node.idle = !node.valid && !c1_sched_q && !commit && !zero_sum_q && !zero_add_q && !a_valid_q && !b_valid_q;
+  assign node.idle = !node.valid && !c1_sched_q && !rank_q && !commit && !zero_sum_q && !zero_add_q && !a_valid_q &&
+      !b_valid_q;
 
 endmodule

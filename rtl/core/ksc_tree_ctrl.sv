@@ -145,9 +145,9 @@ module ksc_tree_ctrl
     ACT_ADVANCE = 1'b1
   } walk_act_e;
 
-  localparam int WAIT_W = 4;
+  localparam int WAIT_W = 5;
 
-  // Node latencies
+  // Node latencies, L = 8
   localparam int SPLIT_CYCLES = 1;
   localparam int RATE0_CYCLES = 1;
   localparam int PC_CYCLES = 1;
@@ -159,6 +159,15 @@ module ksc_tree_ctrl
   localparam int SPC_4_CYCLES = 7;
   localparam int SPC_8_CYCLES = 15;
 
+  // Node latencies after the issue, L = 16
+  localparam int REP_16_CYCLES = 4;
+  localparam int RATE1_1_16_CYCLES = 3;
+  localparam int RATE1_2_16_CYCLES = 6;
+  localparam int RATE1_4_16_CYCLES = 13;
+  localparam int RATE1_8_16_CYCLES = 25;
+  localparam int SPC_4_16_CYCLES = 10;
+  localparam int SPC_8_16_CYCLES = 22;
+
   walk_state_e                   state_q;
   walk_act_e                     act_q;
   logic        [    N_LOG_W-1:0] cur_stage_q;
@@ -168,11 +177,15 @@ module ksc_tree_ctrl
   logic        [     WAIT_W-1:0] wait_q;
   logic        [STEP_BEAT_W-1:0] beat_q;
   logic        [STEP_BEAT_W-1:0] beat_last_q;
+  logic                          beat_pass_q;
   logic                          beat_gstep_q;
   logic        [    N_LOG_W-1:0] beat_stage_q;
   logic                          beat_busy_q;
   logic        [        K_W-1:0] k_q;
   logic        [     WAIT_W-1:0] map_wait_q;
+  logic                          list16;
+
+  assign list16 = ctl.list16;
 
   // Last beat of a step
   function automatic logic [STEP_BEAT_W-1:0] step_last_beat(input logic [N_LOG_W-1:0] stage);
@@ -182,22 +195,36 @@ module ksc_tree_ctrl
     return STEP_BEAT_W'(0);
   endfunction
 
+  // Wait after a step's first beat. At L = 16 both passes take b cycles, and a node child waits
+  // one cycle more so that pass B's statistics are registered before the node issues.
+  function automatic logic [WAIT_W-1:0] step_wait(input logic [N_LOG_W-1:0] stage,
+                                                  input logic wide, input logic to_node);
+    logic [WAIT_W-1:0] beats;
+    beats = WAIT_W'(step_last_beat(stage)) + WAIT_W'(1);
+    if (!wide) return beats;
+    return (beats << 1) - WAIT_W'(1) + WAIT_W'(to_node);
+  endfunction
+
   // Node latency in cycles
   function automatic logic [WAIT_W-1:0] node_latency(input node_e kind,
-                                                     input logic [N_LOG_W-1:0] stage);
+                                                     input logic [N_LOG_W-1:0] stage,
+                                                     input logic wide);
     case (kind)
       NODE_RATE0: return WAIT_W'(RATE0_CYCLES);
       NODE_PC:    return WAIT_W'(PC_CYCLES);
-      NODE_REP:   return WAIT_W'(REP_CYCLES);
+      NODE_REP:   return wide ? WAIT_W'(REP_16_CYCLES) : WAIT_W'(REP_CYCLES);
       NODE_RATE1: begin
         case (stage)
-          N_LOG_W'(0): return WAIT_W'(RATE1_1_CYCLES);
-          N_LOG_W'(1): return WAIT_W'(RATE1_2_CYCLES);
-          N_LOG_W'(2): return WAIT_W'(RATE1_4_CYCLES);
-          default:     return WAIT_W'(RATE1_8_CYCLES);
+          N_LOG_W'(0): return wide ? WAIT_W'(RATE1_1_16_CYCLES) : WAIT_W'(RATE1_1_CYCLES);
+          N_LOG_W'(1): return wide ? WAIT_W'(RATE1_2_16_CYCLES) : WAIT_W'(RATE1_2_CYCLES);
+          N_LOG_W'(2): return wide ? WAIT_W'(RATE1_4_16_CYCLES) : WAIT_W'(RATE1_4_CYCLES);
+          default:     return wide ? WAIT_W'(RATE1_8_16_CYCLES) : WAIT_W'(RATE1_8_CYCLES);
         endcase
       end
-      NODE_SPC:   return (stage == N_LOG_W'(2)) ? WAIT_W'(SPC_4_CYCLES) : WAIT_W'(SPC_8_CYCLES);
+      NODE_SPC: begin
+        if (stage == N_LOG_W'(2)) return wide ? WAIT_W'(SPC_4_16_CYCLES) : WAIT_W'(SPC_4_CYCLES);
+        return wide ? WAIT_W'(SPC_8_16_CYCLES) : WAIT_W'(SPC_8_CYCLES);
+      end
       default:    return WAIT_W'(SPLIT_CYCLES);
     endcase
   endfunction
@@ -255,6 +282,7 @@ module ksc_tree_ctrl
       wait_q       <= '0;
       beat_q       <= '0;
       beat_last_q  <= '0;
+      beat_pass_q  <= 1'b0;
       beat_gstep_q <= 1'b0;
       beat_stage_q <= '0;
       beat_busy_q  <= 1'b0;
@@ -262,9 +290,17 @@ module ksc_tree_ctrl
       map_wait_q   <= '0;
     end else begin
       if (wait_q != '0) wait_q <= wait_q - WAIT_W'(1);
+
+      // Later beats, then pass B's beats at L = 16
       if (beat_busy_q) begin
-        beat_q <= beat_q + STEP_BEAT_W'(1);
-        if (beat_q + STEP_BEAT_W'(1) == beat_last_q) beat_busy_q <= 1'b0;
+        if (beat_q != beat_last_q) begin
+          beat_q <= beat_q + STEP_BEAT_W'(1);
+        end else if (list16 && !beat_pass_q) begin
+          beat_q      <= '0;
+          beat_pass_q <= 1'b1;
+        end else begin
+          beat_busy_q <= 1'b0;
+        end
       end
 
       case (state_q)
@@ -298,15 +334,16 @@ module ksc_tree_ctrl
               cur_stage_q <= look_stage;
               if (issue_g) cur_leaf_q <= next_leaf_q;
               cur_type_q   <= look_type;
-              wait_q       <= WAIT_W'(step_last_beat(look_stage)) + WAIT_W'(1);
-              beat_q       <= '0;
+              wait_q       <= step_wait(look_stage, list16, look_type != NODE_SPLIT);
+              beat_q       <= (step_last_beat(look_stage) != '0) ? STEP_BEAT_W'(1) : '0;
               beat_last_q  <= step_last_beat(look_stage);
+              beat_pass_q  <= step_last_beat(look_stage) == '0;
               beat_gstep_q <= issue_g;
               beat_stage_q <= look_stage;
-              beat_busy_q  <= step_last_beat(look_stage) != '0;
+              beat_busy_q  <= list16 || (step_last_beat(look_stage) != '0);
             end else begin
               act_q  <= ACT_ADVANCE;
-              wait_q <= node_latency(cur_type_q, cur_stage_q) - WAIT_W'(1);
+              wait_q <= node_latency(cur_type_q, cur_stage_q, list16) - WAIT_W'(1);
               k_q    <= k_q + node_info_bits(cur_type_q, cur_stage_q);
             end
           end
@@ -330,8 +367,9 @@ module ksc_tree_ctrl
   assign step.valid = issue_f || issue_g || beat_busy_q;
   assign step.gstep = beat_busy_q ? beat_gstep_q : (act_q == ACT_ADVANCE);
   assign step.stage = beat_busy_q ? beat_stage_q : look_stage;
-  assign step.beat  = beat_busy_q ? beat_q + STEP_BEAT_W'(1) : '0;
+  assign step.beat  = beat_busy_q ? beat_q : '0;
   assign step.first = !beat_busy_q;
+  assign step.pass  = beat_busy_q && beat_pass_q;
 
   assign node.valid = issue_node;
   assign node.kind  = cur_type_q;

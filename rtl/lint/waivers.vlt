@@ -24,3 +24,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ksc_job_if.sv" -match "*'cancel'*"
 
 // Rate recovery is given each UCI segment's first LLR, so the segment index serves the scheduler's own units only.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ksc_job_if.sv" -match "*'uci_seg'*"
+
+// The CRC stage takes a node's bit count from the info interface a cycle ahead, so the path
+// manager's count on the bits interface is read only by the CRC checker, which compares the two.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/core/ksc_core_bits_if.sv" -match "*'count'*"

@@ -18,6 +18,7 @@ module ksc_path_mgr_flat
     input  logic        [    NUM_RNTI-1:0][   RNTI_W-1:0]            rnti,
     input  logic                                                     et_en,
     input  logic        [       N_MAX-1:0]                           frozen,
+    input  logic                                                     list16,
     input  logic                                                     node_valid,
     input  node_e                                                    node_kind,
     input  logic        [     N_LOG_W-1:0]                           node_stage,
@@ -25,39 +26,41 @@ module ksc_path_mgr_flat
     input  logic        [         K_W-1:0]                           node_k0,
     output logic                                                     node_idle,
     output logic                                                     node_done,
-    output logic        [       POS_W-1:0]                           node_frozen,
     output metric_abs_t                                              node_best,
     input  logic                                                     step_valid,
     input  logic        [     N_LOG_W-1:0]                           step_stage,
     input  logic        [             1:0]                           step_beat,
+    input  logic                                                     step_pass,
     input  logic                                                     pe_valid,
     input  logic                                                     pe_gstep,
     input  logic        [     N_LOG_W-1:0]                           pe_stage,
+    input  logic                                                     pe_pass,
     input  logic                                                     alpha_valid,
     input  logic                                                     alpha_first,
-    input  logic        [   LIST_SIZE-1:0][    SUM_W-1:0]            neg_sum,
-    input  logic        [   LIST_SIZE-1:0][    SUM_W-1:0]            pos_sum,
-    input  logic        [   LIST_SIZE-1:0][NODE_BITS-1:0]            hard,
-    input  logic        [   LIST_SIZE-1:0][NODE_BITS-1:0][      2:0] order,
-    input  logic        [   LIST_SIZE-1:0][NODE_BITS-1:0][LLR_W-2:0] order_abs,
-    input  logic        [   LIST_SIZE-1:0][    LLR_W-2:0]            least_abs,
-    input  logic        [   LIST_SIZE-1:0]                           parity,
-    input  logic        [   LIST_SIZE-1:0][    LLR_W-2:0]            parity_abs,
-    output logic        [   LIST_SIZE-1:0][ PE_COUNT-1:0]            beta,
+    input  logic                                                     alpha_pass,
+    input  logic        [  PASS_PATHS-1:0][    SUM_W-1:0]            neg_sum,
+    input  logic        [  PASS_PATHS-1:0][    SUM_W-1:0]            pos_sum,
+    input  logic        [    LIST_MAX-1:0][NODE_BITS-1:0]            hard,
+    input  logic        [    LIST_MAX-1:0][NODE_BITS-1:0][      2:0] order,
+    input  logic        [    LIST_MAX-1:0][NODE_BITS-1:0][LLR_W-2:0] order_abs,
+    input  logic        [    LIST_MAX-1:0][    LLR_W-2:0]            least_abs,
+    input  logic        [    LIST_MAX-1:0]                           parity,
+    input  logic        [    LIST_MAX-1:0][    LLR_W-2:0]            parity_abs,
+    output logic        [  PASS_PATHS-1:0][ PE_COUNT-1:0]            beta,
     output logic                                                     copy_valid,
-    output logic        [   LIST_SIZE-1:0][   PATH_W-1:0]            copy_parent,
-    output logic        [   LIST_SIZE-1:0]                           live,
+    output logic        [    LIST_MAX-1:0][   PATH_W-1:0]            copy_parent,
+    output logic        [    LIST_MAX-1:0]                           live,
     output logic                                                     bits_valid,
-    output logic        [   LIST_SIZE-1:0][   PATH_W-1:0]            bits_parent,
-    output logic        [   LIST_SIZE-1:0]                           bits_live,
+    output logic        [    LIST_MAX-1:0][   PATH_W-1:0]            bits_parent,
+    output logic        [    LIST_MAX-1:0]                           bits_live,
     output logic                                                     bits_node_end,
     output logic        [             3:0]                           bits_count,
-    output logic        [   LIST_SIZE-1:0][          7:0]            bits_dbits,
-    output logic        [   LIST_SIZE-1:0][ METRIC_W-1:0]            bits_metric,
+    output logic        [    LIST_MAX-1:0][          7:0]            bits_dbits,
+    output logic        [    LIST_MAX-1:0][ METRIC_W-1:0]            bits_metric,
     output logic        [METRIC_ABS_W-1:0]                           bits_offset,
     input  logic                                                     all_failed,
     input  info_entry_t [   NODE_BITS-1:0]                           entry,
-    output logic        [   LIST_SIZE-1:0][    A_MAX-1:0]            payload
+    output logic        [    LIST_MAX-1:0][    A_MAX-1:0]            payload
 );
 
   ksc_core_ctl_if ctl ();
@@ -75,6 +78,7 @@ module ksc_path_mgr_flat
   assign ctl.rnti         = rnti;
   assign ctl.et_en        = et_en;
   assign ctl.frozen       = frozen;
+  assign ctl.list16       = list16;
   assign node.valid       = node_valid;
   assign node.kind        = node_kind;
   assign node.stage       = node_stage;
@@ -82,16 +86,18 @@ module ksc_path_mgr_flat
   assign node.k0          = node_k0;
   assign node_idle        = node.idle;
   assign node_done        = node.done;
-  assign node_frozen      = node.frozen;
   assign node_best        = node.best;
   assign path.step_valid  = step_valid;
   assign path.step_stage  = step_stage;
   assign path.step_beat   = step_beat;
+  assign path.step_pass   = step_pass;
   assign path.pe_valid    = pe_valid;
   assign path.pe_gstep    = pe_gstep;
   assign path.pe_stage    = pe_stage;
+  assign path.pe_pass     = pe_pass;
   assign path.alpha_valid = alpha_valid;
   assign path.alpha_first = alpha_first;
+  assign path.alpha_pass  = alpha_pass;
   assign path.neg_sum     = neg_sum;
   assign path.pos_sum     = pos_sum;
   assign path.hard        = hard;

@@ -211,6 +211,7 @@ module ksc_core_unit_tb;
     param.al_log    = AL_LOG_W'(fr.gate_al_log);
     param.rnti_mask = fr.rnti_mask;
     param.crc_seed  = fr.crc_seed;
+    param.list16    = 1'b0;
 
     for (int r = 0; r < NUM_RNTI; r++) ctx.cfg[fr.ctx].rnti[r] = fr.rnti[r];
     ctx.cfg[fr.ctx].et_en   = fr.et_en[0];
@@ -389,6 +390,10 @@ module ksc_core_unit_tb;
 
     if (dec.res_group != fr.group) begin
       $error("frame %0d: group %0d, expected %0d", index, dec.res_group, fr.group);
+      bad++;
+    end
+    if (dec.res_list16 !== 1'b0) begin
+      $error("frame %0d: res_list16 %b, the frame files hold L = 8 decodes", index, dec.res_list16);
       bad++;
     end
     if (int'(dec.res_status) != fr.exp_status) begin

@@ -13,10 +13,11 @@ module tb_ksc_core_select;
   // ==========================================================================
 
   localparam int CASES = 10000;
-  localparam longint WATCHDOG_CYCLES = 100_000;
-  localparam int STYLES = 6;
+  localparam longint WATCHDOG_CYCLES = 200_000;
+  localparam int STYLES = 7;
+  localparam int SIZES = 2;
 
-  // Each of these kinds of case must occur at least this often in a run
+  // Each corner must occur in at least this share of the cases of its list size
   localparam int MIN_SHARE = 50;
 
   typedef enum int {
@@ -25,30 +26,61 @@ module tb_ksc_core_select;
     STYLE_NEAR_FULL,
     STYLE_REBASED,
     STYLE_BOUNDARY,
-    STYLE_EQUAL
+    STYLE_EQUAL,
+    STYLE_CLUSTER
   } style_e;
+
+  typedef enum int {
+    CORNER_TIE,
+    CORNER_TIE_CUT,
+    CORNER_TIE_BELOW_CUT,
+    CORNER_SATURATED,
+    CORNER_BOUNDARY,
+    CORNER_ALL_EQUAL,
+    CORNER_FULL_LIST,
+    CORNER_SINGLE_PATH,
+    CORNER_FIRST_SPLIT,
+    CORNER_BACK_TO_BACK,
+    CORNER_SIZE_CHANGE,
+    CORNERS
+  } corner_e;
+
+  localparam string CORNER_NAMES[CORNERS] = '{
+      "ties",
+      "ties across the survivor cut",
+      "ties one rank below the cut",
+      "saturated candidates",
+      "sums at the saturation boundary",
+      "every candidate equal",
+      "every slot live",
+      "one live path",
+      "first splits",
+      "back-to-back starts",
+      "starts that change the list size"
+  };
 
   // ==========================================================================
   // Design under test
   // ==========================================================================
 
-  logic                                clk;
-  logic                                rst_n;
-  logic                                start;
-  logic    [LIST_SIZE-1:0]             live;
-  metric_t [LIST_SIZE-1:0]             metric;
-  metric_t [LIST_SIZE-1:0]             penalty0;
-  metric_t [LIST_SIZE-1:0]             penalty1;
-  logic    [LIST_SIZE-1:0]             scheduled;
-  metric_t [LIST_SIZE-1:0]             first_penalty1;
-  logic                                commit;
-  logic    [LIST_SIZE-1:0]             new_live;
-  logic    [LIST_SIZE-1:0][PATH_W-1:0] new_parent;
-  logic    [LIST_SIZE-1:0][ CANDS-1:0] new_take;
-  metric_t [LIST_SIZE-1:0]             new_metric;
-  metric_t                             min_metric;
+  logic                               clk;
+  logic                               rst_n;
+  logic                               list16;
+  logic                               start;
+  logic    [LIST_MAX-1:0]             live;
+  metric_t [LIST_MAX-1:0]             metric;
+  metric_t [LIST_MAX-1:0]             penalty0;
+  metric_t [LIST_MAX-1:0]             penalty1;
+  logic    [LIST_MAX-1:0]             scheduled;
+  metric_t [LIST_MAX-1:0]             first_penalty1;
+  logic                               commit;
+  logic    [LIST_MAX-1:0]             new_live;
+  logic    [LIST_MAX-1:0][PATH_W-1:0] new_parent;
+  logic    [LIST_MAX-1:0][ CANDS-1:0] new_take;
+  metric_t [LIST_MAX-1:0]             new_metric;
+  metric_t                            min_metric;
 
-  longint                              cycle;
+  longint                             cycle;
 
   ksc_unit_clock #(
       .MAX_CYCLES(WATCHDOG_CYCLES)
@@ -60,6 +92,7 @@ module tb_ksc_core_select;
   ksc_core_select u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
+      .list16        (list16),
       .start         (start),
       .live          (live),
       .metric        (metric),
@@ -106,39 +139,47 @@ module tb_ksc_core_select;
       STYLE_REBASED:   return metric_t'(pick(0, (1 << ABS_W) - 1));
       STYLE_BOUNDARY:  return clip(METRIC_MAX - int'(m) + pick(-2, 2));
       STYLE_EQUAL:     return '0;
+      STYLE_CLUSTER:   return metric_t'(pick(0, 2));
       default:         return metric_t'(pick(0, METRIC_MAX));
     endcase
   endfunction
 
-  task automatic draw_case(input style_e style);
-    int floor_metric;
-    int shape;
-    shape = int'($urandom_range(7));
+  // Slots 8-15 are never live at L = 8, but they carry values that the selection must ignore
+  task automatic draw_case(input style_e style, input bit size16);
+    int                  floor_metric;
+    int                  shape;
+    int                  slots;
+    logic [LIST_MAX-1:0] usable;
+    slots  = size16 ? LIST_MAX : PASS_PATHS;
+    usable = size16 ? '1 : LIST_MAX'((1 << PASS_PATHS) - 1);
+    shape  = int'($urandom_range(7));
     case (shape)
-      0, 1:    live = '1;
-      2:       live = LIST_SIZE'(1) << $urandom_range(LIST_SIZE - 1);
-      default: live = LIST_SIZE'($urandom);
+      0, 1:    live = usable;
+      2:       live = LIST_MAX'(1) << $urandom_range(slots - 1);
+      3:       live = ~(LIST_MAX'(1) << $urandom_range(slots - 1)) & usable;
+      default: live = LIST_MAX'($urandom) & usable;
     endcase
-    if (live == '0) live = LIST_SIZE'(1);
+    if (live == '0) live = LIST_MAX'(1);
     floor_metric = METRIC_MAX;
-    for (int l = 0; l < LIST_SIZE; l++) begin
+    for (int l = 0; l < LIST_MAX; l++) begin
       case (style)
         STYLE_SMALL:     metric[l] = metric_t'(pick(0, 7));
         STYLE_NEAR_FULL: metric[l] = metric_t'(pick(1900, METRIC_MAX));
         STYLE_REBASED:   metric[l] = metric_t'(pick(0, 300));
         STYLE_EQUAL:     metric[l] = metric_t'(pick(0, 3) == 0 ? METRIC_MAX : 100);
+        STYLE_CLUSTER:   metric[l] = metric_t'(pick(0, 3));
         default:         metric[l] = metric_t'(pick(0, METRIC_MAX));
       endcase
       if (live[l] && (int'(metric[l]) < floor_metric)) floor_metric = int'(metric[l]);
     end
-    if (style == STYLE_EQUAL) metric = {LIST_SIZE{metric[0]}};
+    if (style == STYLE_EQUAL) metric = {LIST_MAX{metric[0]}};
     // The path manager holds rebased metrics, with the best live path at zero
     if (style == STYLE_REBASED) begin
-      for (int l = 0; l < LIST_SIZE; l++) begin
+      for (int l = 0; l < LIST_MAX; l++) begin
         if (live[l]) metric[l] = metric[l] - metric_t'(floor_metric);
       end
     end
-    for (int l = 0; l < LIST_SIZE; l++) begin
+    for (int l = 0; l < LIST_MAX; l++) begin
       penalty0[l]       = draw_penalty(style, metric[l]);
       penalty1[l]       = draw_penalty(style, metric[l]);
       first_penalty1[l] = draw_penalty(style, metric[l]);
@@ -148,13 +189,21 @@ module tb_ksc_core_select;
         first_penalty1[l] = metric_t'(pick(0, (1 << ABS_W) - 1));
       end
     end
+    if (!size16) begin
+      for (int l = PASS_PATHS; l < LIST_MAX; l++) begin
+        metric[l]   = metric_t'($urandom);
+        penalty0[l] = metric_t'($urandom);
+        penalty1[l] = metric_t'($urandom);
+      end
+    end
   endtask
 
-  // Values a correct selection must not look at in its second cycle
+  // Values a correct selection must not look at after its start
   task automatic scramble_inputs();
-    live      = LIST_SIZE'($urandom);
-    scheduled = LIST_SIZE'($urandom);
-    for (int l = 0; l < LIST_SIZE; l++) begin
+    live      = LIST_MAX'($urandom);
+    scheduled = LIST_MAX'($urandom);
+    list16    = 1'($urandom);
+    for (int l = 0; l < LIST_MAX; l++) begin
       metric[l]         = metric_t'($urandom);
       penalty0[l]       = metric_t'($urandom);
       penalty1[l]       = metric_t'($urandom);
@@ -166,50 +215,66 @@ module tb_ksc_core_select;
   // Expected selection from the model
   // ==========================================================================
 
-  bit      expect_live    [LIST_SIZE];
-  int      expect_parent  [LIST_SIZE];
-  bit      expect_flip    [LIST_SIZE];
-  metric_t expect_metric  [LIST_SIZE];
+  bit      expect_live  [LIST_MAX];
+  int      expect_parent[LIST_MAX];
+  bit      expect_flip  [LIST_MAX];
+  metric_t expect_metric[LIST_MAX];
   metric_t expect_min;
-  bit      case_tie;
-  bit      case_saturated;
-  bit      case_boundary;
+  bit      hit          [ CORNERS];
 
-  function automatic void predict();
-    real penalty[LIST_SIZE][2];
+  function automatic void predict(input bit size16);
+    real penalty[LIST_MAX][2];
+    model.list_size = size16 ? LIST_MAX : PASS_PATHS;
     foreach (model.live[l]) begin
       model.live[l]   = live[l];
       model.metric[l] = real'(metric[l]);
       penalty[l][0]   = real'(penalty0[l]);
       penalty[l][1]   = real'(scheduled[l] ? penalty1[l] : first_penalty1[l]);
     end
-    model.offset      = 0.0;
-    model.metric_ties = 0;
-    model.sat_hits    = 0;
+    model.offset = 0.0;
     model.split(penalty, expect_parent, expect_flip);
     foreach (model.live[l]) begin
       expect_live[l]   = model.live[l];
       expect_metric[l] = metric_t'(int'(model.metric[l]));
     end
-    expect_min     = metric_t'(int'(model.offset));
-    case_tie       = model.metric_ties > 0;
-    case_saturated = model.sat_hits > 0;
-    case_boundary  = 1'b0;
-    foreach (model.live[l]) begin
-      for (int b = 0; b < 2; b++) begin
-        int sum;
-        sum = int'(metric[l]) + int'(penalty[l][b]);
-        if (live[l] && (sum >= METRIC_MAX - 1) && (sum <= METRIC_MAX + 1)) case_boundary = 1'b1;
-      end
-    end
+    expect_min = metric_t'(int'(model.offset));
   endfunction
 
-  function automatic void check_outputs(input int index);
+  // Corners are measured on the stimulus, apart from the model
+  function automatic void classify(input bit size16);
+    int sums[$];
+    int cut;
+    cut = size16 ? LIST_MAX : PASS_PATHS;
+    hit = '{default: 1'b0};
+    for (int l = 0; l < LIST_MAX; l++) begin
+      if (!live[l]) continue;
+      for (int b = 0; b < 2; b++) begin
+        metric_t penalty;
+        int      sum;
+        if (b == 0) penalty = penalty0[l];
+        else penalty = scheduled[l] ? penalty1[l] : first_penalty1[l];
+        sum = int'(metric[l]) + int'(penalty);
+        if (sum > METRIC_MAX) hit[CORNER_SATURATED] = 1'b1;
+        if ((sum >= METRIC_MAX - 1) && (sum <= METRIC_MAX + 1)) hit[CORNER_BOUNDARY] = 1'b1;
+        sums.push_back((sum > METRIC_MAX) ? METRIC_MAX : sum);
+      end
+    end
+    sums.sort();
+    for (int i = 1; i < sums.size(); i++) if (sums[i] == sums[i-1]) hit[CORNER_TIE] = 1'b1;
+    if (sums.size() > cut) hit[CORNER_TIE_CUT] = sums[cut-1] == sums[cut];
+    if (sums.size() > cut + 1) hit[CORNER_TIE_BELOW_CUT] = sums[cut] == sums[cut+1];
+    hit[CORNER_ALL_EQUAL]   = (sums.size() == 2 * cut) && (sums[0] == sums[2*cut-1]);
+    hit[CORNER_FULL_LIST]   = $countones(live) == cut;
+    hit[CORNER_SINGLE_PATH] = $countones(live) == 1;
+    hit[CORNER_FIRST_SPLIT] = (scheduled & live) != live;
+  endfunction
+
+  function automatic void check_outputs(input int index, input bit size16);
     string context_text;
-    context_text = $sformatf("case %0d", index);
-    report.check(commit === 1'b1, {context_text, ": no commit after start"}, cycle);
+    context_text = $sformatf("case %0d (L = %0d)", index, size16 ? LIST_MAX : PASS_PATHS);
+    report.check(commit === 1'b1, {context_text, ": no commit"}, cycle);
     report.check_eq(64'(min_metric), 64'(expect_min), {context_text, ": min_metric"}, cycle);
-    for (int t = 0; t < LIST_SIZE; t++) begin
+    for (int t = 0; t < LIST_MAX; t++) begin
       string             slot_text;
       logic  [CANDS-1:0] take;
       slot_text = $sformatf("%s slot %0d", context_text, t);
@@ -233,57 +298,91 @@ module tb_ksc_core_select;
   // ==========================================================================
 
   int cases;
-  int ties;
-  int saturated;
-  int boundaries;
-  int full_lists;
-  int single_paths;
-  int first_splits;
-  int back_to_back;
+  int size_cases  [SIZES];
+  int corner_count[SIZES] [CORNERS];
+
+  // Start in this cycle, then idle until the commit cycle, in which the outputs are checked. At
+  // L = 16 the two cycles in between carry fresh values on every input.
+  task automatic run_case(input int index, input bit size16);
+    start  = 1'b1;
+    list16 = size16;
+    tick();
+    start = 1'b0;
+    scramble_inputs();
+    if (size16) begin
+      report.check(commit === 1'b0, $sformatf(
+                   "case %0d: commit one cycle after an L = 16 start", index), cycle);
+      tick();
+      scramble_inputs();
+    end
+    check_outputs(index, size16);
+  endtask
+
+  // A reset in the middle of an L = 16 selection leaves no commit behind
+  task automatic reset_in_flight(input int index);
+    draw_case(STYLE_UNIFORM, 1'b1);
+    start  = 1'b1;
+    list16 = 1'b1;
+    tick();
+    start = 1'b0;
+    rst_n = 1'b0;
+    tick();
+    rst_n = 1'b1;
+    repeat (3) begin
+      report.check((commit === 1'b0) && (new_live === '0), $sformatf(
+                   "case %0d: selection outputs after a reset in flight", index), cycle);
+      tick();
+    end
+  endtask
 
   initial begin
     int reset_case;
+    int flight_case;
     int idle;
     bit pending;
+    bit last_size16;
     if (!$value$plusargs("cases=%d", cases)) cases = CASES;
-    rst_n = 1'b0;
-    start = 1'b0;
+    rst_n  = 1'b0;
+    start  = 1'b0;
+    list16 = 1'b0;
     scramble_inputs();
     repeat (3) tick();
     rst_n = 1'b1;
     report.check(!$isunknown({commit, new_live, new_take}) && (commit == 1'b0) && (new_live == '0),
                  "selection outputs after reset", cycle);
 
-    reset_case = cases / 2;
-    pending    = 1'b0;
+    reset_case  = cases / 2;
+    flight_case = cases / 3;
+    pending     = 1'b0;
+    last_size16 = 1'b0;
     for (int index = 0; index < cases; index++) begin
       style_e style;
-      style = style_e'(index % STYLES);
-      draw_case(style);
-      predict();
-      if (case_tie) ties++;
-      if (case_saturated) saturated++;
-      if (case_boundary) boundaries++;
-      if (live == '1) full_lists++;
-      if ($countones(live) == 1) single_paths++;
-      if ((scheduled & live) != live) first_splits++;
-      if (pending) back_to_back++;
+      bit     size16;
+      style  = style_e'(index % STYLES);
+      size16 = 1'($urandom);
+      draw_case(style, size16);
+      predict(size16);
+      classify(size16);
+      hit[CORNER_BACK_TO_BACK] = pending;
+      hit[CORNER_SIZE_CHANGE]  = pending && (size16 != last_size16);
+      size_cases[size16]++;
+      for (int k = 0; k < CORNERS; k++) if (hit[k]) corner_count[size16][k]++;
 
-      start = 1'b1;
-      tick();
-      start = 1'b0;
-      check_outputs(index);
-      pending = $urandom_range(3) == 0;
+      run_case(index, size16);
+      last_size16 = size16;
+
+      // The next start may come in the commit cycle
+      pending = $urandom_range(2) == 0;
       if (!pending) begin
-        scramble_inputs();
         idle = 1 + int'($urandom_range(2));
         repeat (idle) begin
           tick();
           report.check(commit === 1'b0, $sformatf("case %0d: commit without start", index), cycle);
+          scramble_inputs();
         end
       end
 
-      // A reset between two selections leaves no commit behind
+      // A start in reset leaves no commit behind
       if (index == reset_case) begin
         start = 1'b1;
         rst_n = 1'b0;
@@ -294,19 +393,27 @@ module tb_ksc_core_select;
                      "selection outputs after a start in reset", cycle);
         pending = 1'b0;
       end
+
+      if (index == flight_case) begin
+        if (pending) tick();
+        reset_in_flight(index);
+        pending = 1'b0;
+      end
     end
 
-    $display("cases %0d: ties %0d, saturated %0d, at the saturation boundary %0d", cases, ties,
-             saturated, boundaries);
-    $display("eight live paths %0d, one live path %0d, first splits %0d, back to back %0d",
-             full_lists, single_paths, first_splits, back_to_back);
-    report.check(ties >= cases / MIN_SHARE, "too few ties", cycle);
-    report.check(saturated >= cases / MIN_SHARE, "too few saturated candidates", cycle);
-    report.check(boundaries >= cases / MIN_SHARE, "too few sums at the saturation boundary", cycle);
-    report.check(full_lists >= cases / MIN_SHARE, "too few cases with eight live paths", cycle);
-    report.check(single_paths >= cases / MIN_SHARE, "too few cases with one live path", cycle);
-    report.check(first_splits >= cases / MIN_SHARE, "too few first splits", cycle);
-    report.check(back_to_back >= cases / MIN_SHARE, "too few back-to-back starts", cycle);
+    // Cover report
+    for (int s = 0; s < SIZES; s++) begin
+      int need;
+      int size;
+      size = (s == 1) ? LIST_MAX : PASS_PATHS;
+      need = (size_cases[s] / MIN_SHARE > 1) ? size_cases[s] / MIN_SHARE : 1;
+      $display("L = %0d: %0d cases", size, size_cases[s]);
+      for (int k = 0; k < CORNERS; k++) begin
+        $display("  %6d  %s", corner_count[s][k], CORNER_NAMES[k]);
+        report.check(corner_count[s][k] >= need, $sformatf(
+                     "L = %0d: %s in fewer than %0d cases", size, CORNER_NAMES[k], need), cycle);
+      end
+    end
     report.finish();
   end
 
