@@ -481,14 +481,15 @@ module ksc_core
   end
 
   ksc_tree_ctrl u_tree_ctrl (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .ctl  (ctl),
-      .stop (cancel_q || gate_reject),
-      .step (step),
-      .node (node),
-      .bits (bits),
-      .done (walk_done)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .ctl   (ctl),
+      .stop  (cancel_q || gate_reject),
+      .cancel(cancel_q),
+      .step  (step),
+      .node  (node),
+      .bits  (bits),
+      .done  (walk_done)
   );
 
   // ==========================================================================

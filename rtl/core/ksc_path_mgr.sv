@@ -285,6 +285,7 @@ module ksc_path_mgr
     end
     if (c1_fire) c1_sched_next = 1'b0;
     if (commit && !c2_end_q) c1_sched_next = 1'b1;
+    if (node.cut) c1_sched_next = 1'b0;
   end
 
   always_ff @(posedge clk) begin

@@ -10,6 +10,7 @@ module ksc_tree_ctrl
     input  logic                    rst_n,
            ksc_core_ctl_if.unit     ctl,
     input  logic                    stop,
+    input  logic                    cancel,
            ksc_core_step_if.ctrl    step,
            ksc_core_node_if.ctrl    node,
            ksc_core_bits_if.monitor bits,
@@ -346,6 +347,9 @@ module ksc_tree_ctrl
               wait_q <= node_latency(cur_type_q, cur_stage_q, list16) - WAIT_W'(1);
               k_q    <= k_q + node_info_bits(cur_type_q, cur_stage_q);
             end
+          end else if (node.cut) begin
+            state_q <= WALK_DRAIN;
+            wait_q  <= '0;
           end
         end
 
@@ -372,6 +376,11 @@ module ksc_tree_ctrl
   assign step.pass  = beat_busy_q && beat_pass_q;
 
   assign node.valid = issue_node;
+
+  // At L = 16 a cancel also ends the node in progress after its current selection, because the
+  // longest node (a rate-1 node of size 8, 26 cycles) would otherwise hold the cancelled result
+  // past its 32-cycle bound. The beats of a step in progress still finish.
+  assign node.cut   = cancel && list16 && ((state_q == WALK_RUN) || (state_q == WALK_DRAIN));
   assign node.kind  = cur_type_q;
   assign node.stage = cur_stage_q;
   assign node.leaf  = cur_leaf_q[POS_W-1:0];

@@ -24,6 +24,7 @@ module ksc_path_mgr_flat
     input  logic        [     N_LOG_W-1:0]                           node_stage,
     input  logic        [       POS_W-1:0]                           node_leaf,
     input  logic        [         K_W-1:0]                           node_k0,
+    input  logic                                                     node_cut,
     output logic                                                     node_idle,
     output logic                                                     node_done,
     output metric_abs_t                                              node_best,
@@ -84,6 +85,7 @@ module ksc_path_mgr_flat
   assign node.stage       = node_stage;
   assign node.leaf        = node_leaf;
   assign node.k0          = node_k0;
+  assign node.cut         = node_cut;
   assign node_idle        = node.idle;
   assign node_done        = node.done;
   assign node_best        = node.best;
