@@ -156,5 +156,85 @@ covergroup ksc_tb_cg_event with function sample (int kind);
     bins payload_error      = {18};
     bins uci_cancel_after_0 = {19};
     bins reset_mid_payload  = {20};
+    bins l16_deadline_mid   = {21};
+    bins l16_abort_mid      = {22};
+    bins l16_reset_mid      = {23};
+    bins list_pair_split    = {24};
+    bins l16_uci_segments   = {25};
+    bins l16_after_cancel   = {26};
+    bins uci_overload       = {27};
+  }
+endgroup
+
+// List size of a returned descriptor against its type, aggregation level and result code.
+// list is the LIST field, 0 for L = 8, 1 for L = 16, 2 and 3 invalid.
+covergroup ksc_tb_cg_list with function sample (int list, int dtype, int al_log, int code, int cancel);
+  option.per_instance = 1;
+
+  cp_list: coverpoint list {
+    bins l8      = {0};
+    bins l16     = {1};
+    bins invalid = {2, 3};
+  }
+
+  // 4 x list + type
+  x_list_type: coverpoint 4 * list + dtype iff (dtype < 3) {
+    bins l8_dci       = {0};
+    bins l8_pbch      = {1};
+    bins l8_uci       = {2};
+    bins l16_dci      = {4};
+    bins l16_pbch     = {5};
+    bins l16_uci      = {6};
+    bins list2_dci    = {8};
+    bins list2_pbch   = {9};
+    bins list2_uci    = {10};
+    bins list3_dci    = {12};
+    bins list3_pbch   = {13};
+    bins list3_uci    = {14};
+  }
+
+  // 8 x list + log2 of the aggregation level, DCI only
+  x_list_al: coverpoint 8 * list + al_log iff (dtype == 0 && al_log <= 4) {
+    bins l8_al[]  = {[0:4]};
+    bins l16_al[] = {[8:12]};
+  }
+
+  // 32 x list + code, for the two valid list sizes
+  x_list_code: coverpoint 32 * list + code iff (list < 2) {
+    bins l8_dci_found       = {1};
+    bins l8_no_dci          = {2};
+    bins l8_crc_early_stop  = {3};
+    bins l8_gate_reject     = {4};
+    bins l8_mib_found       = {5};
+    bins l8_deadline        = {8};
+    bins l8_aborted         = {10};
+    bins l8_uci_found       = {16};
+    bins l16_dci_found      = {33};
+    bins l16_no_dci         = {34};
+    bins l16_crc_early_stop = {35};
+    bins l16_gate_reject    = {36};
+    bins l16_mib_found      = {37};
+    bins l16_mib_crc_fail   = {38};
+    bins l16_deadline       = {40};
+    bins l16_underrun       = {41};
+    bins l16_aborted        = {42};
+    bins l16_truncated      = {43};
+    bins l16_stale_slot     = {46};
+    bins l16_uci_found      = {48};
+    bins l16_uci_crc_fail   = {49};
+  }
+
+  // An invalid LIST fails check 3, so only BAD_DESCRIPTOR, or ABORTED by check 2, can follow
+  x_invalid_code: coverpoint code iff (list >= 2) {
+    bins bad_descriptor = {13};
+    bins aborted        = {10};
+    illegal_bins decoded = {[1:6], [16:18]};
+  }
+
+  // A cancel that meets an L = 16 candidate, as 8 x list + cancel
+  x_list_cancel: coverpoint 8 * list + cancel iff (list < 2) {
+    bins l16_none     = {8};
+    bins l16_deadline = {9};
+    bins l16_abort    = {10};
   }
 endgroup

@@ -38,6 +38,7 @@ class ksc_tb_env;
   int                   resets;
   bit [39:0]            pay_base = 40'h45_6700_0000;
   bit                   uci;
+  int                   list_default;
 
   function new(virtual ksc_tb_sys_if sys, virtual ksc_tb_apb_if apb_vif, virtual ksc_tb_axi_if axi_vif,
                virtual ksc_tb_axis_if axis_vif, int num_cores, bit pbch_en, bit gate_en);
@@ -57,6 +58,7 @@ class ksc_tb_env;
     sb.mem         = mem;
     demap.listener = beats;
     default_deadline = arg_int("DEADLINE", 400000);
+    list_default     = arg_int("LIST", 0);
     ksc_tb_log::sys = sys;
   endfunction
 
@@ -300,6 +302,7 @@ class ksc_tb_env;
     d.al_log     = al_log;
     d.cce        = cce;
     d.mask       = mask;
+    d.list       = list_default;
     cand.desc    = d;
     cand.carrier = c;
     cand.frame   = frame;

@@ -74,7 +74,7 @@ class ksc_tb_scl extends ksc_model_scl;
 
     foreach (schedule[i]) begin
       sched_op_t op = schedule[i];
-      cycles += op_cycles(op);
+      cycles += op_cycles(op, list_size);
       case (op.op)
         OP_F:       step_f(op.stage);
         OP_G:       step_g(op.stage);

@@ -22,5 +22,6 @@ package ksc_tb_pkg;
   `include "ksc_tb_rules.svh"
   `include "ksc_tb_bounds.svh"
   `include "ksc_tb_uci_tests.svh"
+  `include "ksc_tb_list_tests.svh"
 
 endpackage

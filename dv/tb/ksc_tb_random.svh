@@ -15,6 +15,13 @@ class ksc_tb_random extends ksc_tb_tests;
   int             stalls_made;
   int             truncations;
 
+  // List sizes come from a generator of their own, so that the draws of every other choice
+  // stay those of a run at L = 8
+  ksc_model_rng   list_rng;
+  int             list16_pct;
+  int             list_bad_pct;
+  int             list_made[4];
+
   function new(ksc_tb_env env);
     super.new(env);
   endfunction
@@ -251,6 +258,14 @@ class ksc_tb_random extends ksc_tb_tests;
     cands.shuffle();
     run_at = rand_range(0, cands.size());
     foreach (run[i]) cands.insert(run_at + i, run[i]);
+    if (list_rng != null) begin
+      foreach (cands[i]) begin
+        int draw = list_rng.range(0, 99);
+        if (draw < list_bad_pct) cands[i].desc.list = list_rng.range(2, 3);
+        else if (draw < list_bad_pct + list16_pct) cands[i].desc.list = 1;
+        list_made[cands[i].desc.list]++;
+      end
+    end
 
     env.wait_free_ctx();
     env.commit(ctx);
@@ -315,6 +330,9 @@ class ksc_tb_random extends ksc_tb_tests;
     int         found = 0;
     int         cap;
     env.sb.cancel_check = 1;
+    list16_pct   = arg_int("LIST16_PCT", 0);
+    list_bad_pct = arg_int("LIST_BAD_PCT", 0);
+    if (list16_pct + list_bad_pct > 0) list_rng = new(longint'(env.seed) * 104729 + 3);
     env.timeout = longint'(arg_int("TIMEOUT", 60000 * slots + 200000));
     env.start_models();
     env.reset();
@@ -358,6 +376,11 @@ class ksc_tb_random extends ksc_tb_tests;
                                env.host.reuse_waits));
     ksc_tb_log::info($sformatf("random: model decodes with the demasked CRC recomputed %0d, read beats inside another ID's burst %0d",
                                env.sb.dci_crc_checked, env.mem.interleaved_beats));
+    if (list_rng != null) begin
+      ksc_tb_log::info($sformatf("random: LIST 0/1/2/3 on %0d/%0d/%0d/%0d descriptors", list_made[0], list_made[1],
+                                 list_made[2], list_made[3]));
+      ksc_tb_log::check(list_made[1] > 0, "the random test made no L = 16 descriptor");
+    end
     ksc_tb_log::check(env.mem.pending_errors() == 0, "an injected read error was never used");
     ksc_tb_log::check(aborts_made > 0, "the random test made no abort");
   endtask

@@ -143,6 +143,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
   int                   block_error_frames[$];
   int                   decoded_frames[$];
   longint unsigned      last_record_cycle;
+  int                   list_records[4];
   longint unsigned      b_cycles[$];
 
   // UCI results
@@ -174,6 +175,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
 
   ksc_tb_cg_record      cg_record;
   ksc_tb_cg_event       cg_event;
+  ksc_tb_cg_list        cg_list;
 
   function new(virtual ksc_tb_sys_if sys, int num_cores, bit pbch_en, bit gate_en);
     this.sys       = sys;
@@ -184,6 +186,17 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     scl.fixed_point = 1;
     cg_record      = new;
     cg_event       = new;
+    cg_list        = stable_list_cover();
+  endfunction
+
+  // Made with the thread's random state put back, because a new object takes a seed from it
+  // and every later draw of a test would move
+  static function ksc_tb_cg_list stable_list_cover();
+    process         self = process::self();
+    string          state = self.get_randstate();
+    ksc_tb_cg_list  group = new;
+    self.set_randstate(state);
+    return group;
   endfunction
 
   // A block reset starts a new epoch: rings, records and contexts start over
@@ -621,8 +634,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     end
     ksc_tb_log::check(res_log != 0, "record written while the result ring is disabled");
     ksc_tb_log::check(rec.seq == (p & 16'hFFFF), $sformatf("record SEQ %0d, expected %0d", rec.seq, p & 16'hFFFF));
-    ksc_tb_log::check(data[62:60] == 0 && data[127] == 0,
-                      $sformatf("record %0d has unnamed bits set (62:60 %b, 127 %b)", p, data[62:60], data[127]));
+    ksc_tb_log::check(data[62] == 0 && data[127] == 0,
+                      $sformatf("record %0d has unnamed bits set (62 %b, 127 %b)", p, data[62], data[127]));
     ksc_tb_log::check(rec.phase == !((p >> res_log) & 1), $sformatf("record %0d PHASE %0d", p, rec.phase));
     ksc_tb_log::check(addr == res_base + 40'(32 * (p % size)),
                       $sformatf("record %0d written at %h, expected %h", p, addr, res_base + 40'(32 * (p % size))));
@@ -816,6 +829,14 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
       ksc_tb_log::error($sformatf("record before the descriptor was read: %s", cand.describe()));
       return;
     end
+
+    // LIST of a decoded record is the list size that decoded it, which is the descriptor's
+    // own because the list size is part of the merge key
+    list_records[rec.list & 3]++;
+    if (cand.fetch_resp == 0) begin
+      ksc_tb_log::check(rec.list == (cand.desc.list & 3),
+                        $sformatf("record LIST %0d, descriptor LIST %0d: %s", rec.list, cand.desc.list, rec.describe()));
+    end
     judge_record(rec, cand);
   endfunction
 
@@ -840,13 +861,14 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
 
     // bus error
     if (cand.fetch_resp != 0) begin
-      if (rec.code != CODE_BUS_ERROR || rec.cand_id != 0 || rec.slot != 0 || (rec.a >> 8) != 0) begin
-        ksc_tb_log::error($sformatf("descriptor read error: expected BUS_ERROR with CAND_ID 0 and SLOT 0, seen %s",
+      if (rec.code != CODE_BUS_ERROR || rec.cand_id != 0 || rec.slot != 0 || (rec.a >> 8) != 0 || rec.list != 0) begin
+        ksc_tb_log::error($sformatf("descriptor read error: expected BUS_ERROR with CAND_ID 0, SLOT 0 and LIST 0, seen %s",
                                     rec.describe()));
       end
       sample(cand, rec.code, 0, 0);
       return;
     end
+
     if (rec.cand_id != d.cand_id || rec.slot != (d.slot & 255) ||
         rec.a != ((d.dtype == 1 && rec.code == CODE_MIB_FOUND) ? 32 : (d.a & ((d.dtype == 2) ? 2047 : 255)))) begin
       ksc_tb_log::error($sformatf("record fields differ from %s: %s", cand.describe(), rec.describe()));
@@ -877,7 +899,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     end
 
     // descriptor checks 3 and 4
-    if (d.dtype > 2 || d.carrier != cand.carrier || (d.dtype == 1 && d.lmax == 3) || (d.dtype == 2 && !uci_of(cand).valid()) ||
+    if (d.dtype > 2 || d.carrier != cand.carrier || d.list > 1 || (d.dtype == 1 && d.lmax == 3) ||
+        (d.dtype == 2 && !uci_of(cand).valid()) ||
         (d.dtype == 0 && (d.a < 12 || d.a > 140 || d.al_log > 4 || d.mask == 0 ||
                           d.a + 24 > (LLRS_PER_CCE << d.al_log)))) begin
       expect_codes(cand, rec, 16'(1 << CODE_BAD_DESCRIPTOR), 0);
@@ -1015,7 +1038,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     foreach (cands[k]) begin
       ksc_tb_desc other = cands[k].desc;
       if (cands[k].carrier == cand.carrier && other.slot == cand.desc.slot && other.cce == cand.desc.cce &&
-          other.al_log == cand.desc.al_log && other.a == cand.desc.a && other.dtype == cand.desc.dtype)
+          other.al_log == cand.desc.al_log && other.a == cand.desc.a && other.dtype == cand.desc.dtype &&
+          other.list == cand.desc.list)
         size++;
     end
     return size;
@@ -1042,6 +1066,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     foreach (llr[m]) llr[m] = ctx.llr[cand.carrier][LLRS_PER_CCE*cand.desc.cce+m];
     code.recover_fixed(llr, chan);
     for (int a = 0; a < 5; a++) begin
+      scl.list_size  = cand.desc.list_size();
       scl.et_en      = ctx.et_en;
       scl.group_mask = cand.desc.mask;
       gate_settings(ctx, a);
@@ -1061,13 +1086,14 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     int             first = LLRS_PER_CCE * cand.desc.cce;
     int             choice;
     bit             bits[];
-    string          name = $sformatf("%0d.%0d.%0d.%0d.%0d.%0d.%h.%h", epoch, ctx.id, cand.carrier, cand.desc.cce,
-                                     cand.desc.al_log, cand.desc.a, group_mask, cand.desc.mask);
+    string          name = $sformatf("%0d.%0d.%0d.%0d.%0d.%0d.%h.%h.%0d", epoch, ctx.id, cand.carrier, cand.desc.cce,
+                                     cand.desc.al_log, cand.desc.a, group_mask, cand.desc.mask, cand.desc.list);
     if (cache.exists(name)) return cache[name];
     code = new(cand.desc.a, e);
     llr  = new[e];
     foreach (llr[m]) llr[m] = ctx.llr[cand.carrier][first+m];
     code.recover_fixed(llr, chan);
+    scl.list_size  = cand.desc.list_size();
     scl.et_en      = ctx.et_en;
     scl.group_mask = group_mask;
     gate_settings(ctx, cand.desc.al_log);
@@ -1143,7 +1169,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
       ksc_tb_desc other = cands[k].desc;
       if (cands[k].fetched && cands[k].fetch_resp == 0 && cands[k].carrier == cand.carrier &&
           other.slot == cand.desc.slot && other.cce == cand.desc.cce && other.al_log == cand.desc.al_log &&
-          other.a == cand.desc.a && other.dtype == 0) begin
+          other.a == cand.desc.a && other.dtype == 0 && other.list == cand.desc.list) begin
         int place = same.size();
         while (place > 0 && same[place-1].fetch_cycle > cands[k].fetch_cycle) place--;
         same.insert(place, cands[k]);
@@ -1283,7 +1309,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     uci_outcome_t result;
     llr = new[cand.desc.e_uci];
     foreach (llr[m]) llr[m] = ctx.llr[cand.carrier][16*cand.desc.row+m];
-    result = uci.decode(scl, llr, 1);
+    result = uci.decode(scl, llr, 1, cand.desc.list_size());
     scl.fixed_point = 1;
     return result;
   endfunction
@@ -1406,7 +1432,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     int            llr[];
     real           chan[];
     int            first = LLRS_PER_CCE * cand.desc.cce;
-    string         name = $sformatf("pbch.%0d.%0d.%0d.%0d", epoch, ctx.id, cand.carrier, cand.desc.cce);
+    string         name = $sformatf("pbch.%0d.%0d.%0d.%0d.%0d", epoch, ctx.id, cand.carrier, cand.desc.cce, cand.desc.list);
     if (cache.exists(name) && mib_cache.exists(name)) begin
       decoded = mib_cache[name];
       return cache[name];
@@ -1415,6 +1441,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     llr  = new[ksc_pkg::PBCH_E];
     foreach (llr[m]) llr[m] = ctx.llr[cand.carrier][first+m];
     code.recover_fixed(llr, chan);
+    scl.list_size  = cand.desc.list_size();
     scl.et_en      = ctx.et_en;
     scl.group_mask = 16'h0001;
     gate_settings(ctx, 3);
@@ -1505,6 +1532,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
       else mode = 2;
     end
     cg_record.sample(code, cand.desc.al_log, n_log, mode, group_size(cand), cancel);
+    if (cand.fetch_resp == 0) cg_list.sample(cand.desc.list, cand.desc.dtype, cand.desc.al_log, code, cancel);
   endfunction
 
   // N selection of 3GPP TS 38.212 section 5.3.1 with n_max = 9
@@ -1557,7 +1585,8 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
     for (int code = 0; code < 32; code++) begin
       if (code_count[code] != 0) text = {text, $sformatf(" %s=%0d", code_name(code), code_count[code])};
     end
-    return $sformatf("records %0d:%s; DCI expected %0d, true %0d, false %0d, block errors %0d", records, text,
-                     dci_expected, dci_true, dci_false, block_error_frames.size());
+    return $sformatf("records %0d:%s; LIST 0/1/2/3 %0d/%0d/%0d/%0d; DCI expected %0d, true %0d, false %0d, block errors %0d",
+                     records, text, list_records[0], list_records[1], list_records[2], list_records[3], dci_expected,
+                     dci_true, dci_false, block_error_frames.size());
   endfunction
 endclass

@@ -75,6 +75,38 @@ class ksc_tb_tests;
     return 0;
   endfunction
 
+  // True when the model misses a frame's transmitted DCI, in floating point from the 6-bit LLRs
+  // or in the block's fixed point
+  function bit model_error(ksc_model_scl scl, ksc_model_frame frame, bit fixed_point, int list_size);
+    ksc_model_code code = new(frame.a, frame.e);
+    real           chan[];
+    bit            bits[];
+    bit            ok = 0;
+    scl.fixed_point   = fixed_point;
+    scl.list_size     = list_size;
+    scl.et_en         = 0;
+    scl.gate_on       = 0;
+    scl.group_mask    = 16'h1;
+    scl.rnti_table[0] = frame.rnti;
+    if (fixed_point) begin
+      int llr[];
+      llr = frame.llr;
+      code.recover_fixed(llr, chan);
+    end else begin
+      real llr[];
+      llr = new[frame.e];
+      foreach (llr[m]) llr[m] = real'(frame.llr[m]);
+      code.recover_float(llr, chan);
+    end
+    scl.decode(code, chan);
+    if (scl.result[0].found) begin
+      scl.payload(scl.result[0].path, bits);
+      ok = 1;
+      foreach (bits[b]) if (bits[b] != frame.payload[b]) ok = 0;
+    end
+    return !ok;
+  endfunction
+
   // The frames of a high-SNR test must all be found
   function void expect_all_found(ksc_tb_cand cands[$]);
     foreach (cands[i]) begin
@@ -1592,11 +1624,13 @@ class ksc_tb_tests;
     env.post_list(cands);
     env.finish();
     cycles = env.mem.last_b_cycle - env.mem.first_ar_cycle;
-    ksc_tb_log::info($sformatf("use case 1: %0d candidates, %0d cores, %0d cycles from the first descriptor fetch to the last record (bound %0d)",
-                               cands.size(), env.num_cores, cycles, bound));
+    ksc_tb_log::info($sformatf("use case 1: %0d candidates at L = %0d, %0d cores, %0d cycles from the first descriptor fetch to the last record (bound %0d)",
+                               cands.size(), (env.list_default == 1) ? 16 : 8, env.num_cores, cycles, bound));
     ksc_tb_log::info($sformatf("use case 1: %0d codewords, %0d found", env.sb.dci_expected, env.sb.dci_true));
     if (arg_int("UC1_UCI", 0) != 0) begin
       ksc_tb_log::info("use case 1 ran with UCIs added to its load, so the bound is not checked");
+    end else if (env.list_default == 1 && env.num_cores == 1) begin
+      ksc_tb_log::info("use case 1 at L = 16 on one core is measured, not bounded");
     end else if (cands.size() == 384) begin
       ksc_tb_log::check(cycles <= bound, $sformatf("use case 1 took %0d cycles, above the specification's %0d",
                                                    cycles, bound));
@@ -1617,6 +1651,9 @@ class ksc_tb_tests;
     int             py_errors = 0;
     int             py_decoded = 0;
     int             rtl_on_py = 0;
+    int             list_size = (env.list_default == 1) ? 16 : 8;
+    int             float8_errors = 0;
+    int             fixed8_errors = 0;
     ksc_model_scl   float_scl = new;
     begin_test(4000000);
     env.frames(set_name, count, frames);
@@ -1624,27 +1661,15 @@ class ksc_tb_tests;
     env.finish();
     rtl_errors = env.sb.block_error_frames.size();
 
-    // floating-point list decoder of the model
-    float_scl.fixed_point = 0;
-    float_scl.et_en       = 0;
-    foreach (frames[i]) begin
-      ksc_model_code code = new(frames[i].a, frames[i].e);
-      real           llr[];
-      real           chan[];
-      bit            bits[];
-      bit            ok = 0;
-      llr = new[frames[i].e];
-      foreach (llr[m]) llr[m] = real'(frames[i].llr[m]);
-      code.recover_float(llr, chan);
-      float_scl.group_mask = 16'h1;
-      float_scl.rnti_table[0] = frames[i].rnti;
-      float_scl.decode(code, chan);
-      if (float_scl.result[0].found) begin
-        float_scl.payload(float_scl.result[0].path, bits);
-        ok = 1;
-        foreach (bits[b]) if (bits[b] != frames[i].payload[b]) ok = 0;
+    // floating-point list decoder of the model at the run's list size
+    foreach (frames[i]) if (model_error(float_scl, frames[i], 0, list_size)) float_errors++;
+
+    // the same frames at L = 8 beside an L = 16 run
+    if (list_size == 16) begin
+      foreach (frames[i]) begin
+        if (model_error(float_scl, frames[i], 0, 8)) float8_errors++;
+        if (model_error(float_scl, frames[i], 1, 8)) fixed8_errors++;
       end
-      if (!ok) float_errors++;
     end
 
     // py3gpp nrPolarDecode, per frame
@@ -1677,19 +1702,24 @@ class ksc_tb_tests;
         $fclose(fd);
       end
     end
-    ksc_tb_log::info($sformatf("use case 3 (%s, %0d frames): block errors RTL %0d, model floating-point L = 8 %0d",
-                               set_name, count, rtl_errors, float_errors));
+    ksc_tb_log::info($sformatf("use case 3 (%s, %0d frames): block errors RTL %0d, model floating-point L = %0d %0d",
+                               set_name, count, rtl_errors, list_size, float_errors));
+    if (list_size == 16) begin
+      ksc_tb_log::info($sformatf("use case 3 (%s, %0d frames): block errors L = 8 / L = 16: model fixed point %0d / RTL %0d, model floating point %0d / %0d",
+                                 set_name, count, fixed8_errors, rtl_errors, float8_errors, float_errors));
+    end
     ksc_tb_log::info($sformatf("use case 3 (%s, %0d frames that py3gpp decodes): block errors RTL %0d, py3gpp nrPolarDecode %0d",
                                set_name, py_decoded, rtl_on_py, py_errors));
     ksc_tb_log::check(env.sb.dci_expected == count, $sformatf("%0d frames decoded, expected %0d", env.sb.dci_expected, count));
     ksc_tb_log::check(py_decoded > 0, "py3gpp decoded no frame");
 
-    // use case 3: the floating-point L = 8 decoder is the reference, because nrPolarDecode
-    // ignores its list size. The gate's errors have a budget of their own, checked below.
+    // use case 3: the floating-point decoder of the same list size is the reference, because
+    // nrPolarDecode ignores its list size. The gate's errors have a budget of their own,
+    // checked below.
     if (!arg_int("UC3_GATE", 0)) begin
       ksc_tb_log::check(real'(rtl_errors) <= 1.25 * real'(float_errors) + 3.0,
-                        $sformatf("RTL block errors %0d above 1.25 x %0d + 3 of the floating-point L = 8 decoder",
-                                  rtl_errors, float_errors));
+                        $sformatf("RTL block errors %0d above 1.25 x %0d + 3 of the floating-point L = %0d decoder",
+                                  rtl_errors, float_errors, list_size));
     end
 
     // use case 3: a gate reject adds a block error where the ungated decode finds the DCI
@@ -1708,6 +1738,7 @@ class ksc_tb_tests;
           llr = new[all[i].frame.e];
           foreach (llr[m]) llr[m] = all[i].frame.llr[m];
           code.recover_fixed(llr, chan);
+          ungated.list_size     = all[i].desc.list_size();
           ungated.et_en         = 1;
           ungated.gate_on       = 0;
           ungated.group_mask    = 16'h1;
@@ -1761,6 +1792,7 @@ class ksc_tb_tests;
         llr = new[cands[i].frame.e];
         foreach (llr[m]) llr[m] = cands[i].frame.llr[m];
         code.recover_fixed(llr, chan);
+        scl.list_size  = cands[i].desc.list_size();
         scl.et_en      = et_en;
         scl.gate_on    = env.gate_en && gate_en;
         scl.gate_al    = ctx.gate_al;

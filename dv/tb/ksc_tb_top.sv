@@ -115,8 +115,8 @@ module ksc_tb_top #(
   // ==========================================================================
 
   initial begin
-    ksc_tb_env   env;
-    ksc_tb_uci_tests tests;
+    ksc_tb_env        env;
+    ksc_tb_list_tests tests;
     string       name;
     int          seed;
     name = arg_str("TEST", "al_sweep");

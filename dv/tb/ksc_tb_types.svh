@@ -118,8 +118,8 @@ localparam int ERRB_DESC_INVALID   = 7;
 localparam int ERRB_SIZE_IGNORED   = 8;
 localparam int ERR_BITS            = 9;
 
-// ID: block 0x4B534C, release 1.1
-localparam bit [31:0] ID_VALUE = 32'h4B53_4C11;
+// ID: block 0x4B534C, release 1.2
+localparam bit [31:0] ID_VALUE = 32'h4B53_4C12;
 
 localparam int LLRS_PER_CCE  = 108;
 localparam int ROWS_PER_BASE = 27;
@@ -167,6 +167,7 @@ class ksc_tb_desc;
   bit [15:0] mask;
   int        cell_id;
   int        lmax;
+  int        list;
 
   // UCI (TYPE 2): A is UCI_A, row offset and E_UCI
   int        row;
@@ -178,6 +179,7 @@ class ksc_tb_desc;
     bits[39:32]   = 8'(slot);
     bits[42:40]   = 3'(carrier);
     bits[45:44]   = 2'(dtype);
+    bits[47:46]   = 2'(list);
     if (dtype == 2) begin
       bits[58:48] = 11'(a);
       bits[75:64] = 12'(row);
@@ -197,17 +199,44 @@ class ksc_tb_desc;
     return 1 << al_log;
   endfunction
 
+  function ksc_tb_desc copy_desc();
+    ksc_tb_desc d = new;
+    d.cand_id = cand_id;
+    d.slot    = slot;
+    d.carrier = carrier;
+    d.dtype   = dtype;
+    d.a       = a;
+    d.al_log  = al_log;
+    d.cce     = cce;
+    d.mask    = mask;
+    d.cell_id = cell_id;
+    d.lmax    = lmax;
+    d.list    = list;
+    d.row     = row;
+    d.e_uci   = e_uci;
+    return d;
+  endfunction
+
+  // List size that a valid LIST selects
+  function int list_size();
+    return (list == 1) ? 16 : 8;
+  endfunction
+
+  function string list_text();
+    return (list == 0) ? "" : $sformatf(" LIST %0d", list);
+  endfunction
+
   function string describe();
     if (dtype == 2) begin
-      return $sformatf("cand %0d slot %0d carrier %0d UCI A %0d row %0d E_UCI %0d", cand_id, slot, carrier, a, row,
-                       e_uci);
+      return $sformatf("cand %0d slot %0d carrier %0d UCI A %0d row %0d E_UCI %0d%s", cand_id, slot, carrier, a, row,
+                       e_uci, list_text());
     end
     if (dtype == 1) begin
-      return $sformatf("cand %0d slot %0d carrier %0d PBCH offset %0d cell %0d LMAX %0d A %0d AL %0d mask %h", cand_id,
-                       slot, carrier, cce, cell_id, lmax, a, 1 << al_log, mask);
+      return $sformatf("cand %0d slot %0d carrier %0d PBCH offset %0d cell %0d LMAX %0d A %0d AL %0d mask %h%s", cand_id,
+                       slot, carrier, cce, cell_id, lmax, a, 1 << al_log, mask, list_text());
     end
-    return $sformatf("cand %0d slot %0d carrier %0d type %0d A %0d AL %0d CCE %0d mask %h", cand_id, slot,
-                     carrier, dtype, a, 1 << al_log, cce, mask);
+    return $sformatf("cand %0d slot %0d carrier %0d type %0d A %0d AL %0d CCE %0d mask %h%s", cand_id, slot,
+                     carrier, dtype, a, 1 << al_log, cce, mask, list_text());
   endfunction
 endclass
 
@@ -221,6 +250,7 @@ class ksc_tb_record;
   int         code;
   int         carrier;
   int         rnti_idx;
+  int         list;
   bit         phase;
   int         ring_idx;
   int         slot;
@@ -236,6 +266,7 @@ class ksc_tb_record;
     code     = int'(raw[52:48]);
     carrier  = int'(raw[55:53]);
     rnti_idx = int'(raw[59:56]);
+    list     = int'(raw[61:60]);
     phase    = raw[63];
     ring_idx = int'(raw[79:64]);
     slot     = int'(raw[87:80]);
@@ -246,8 +277,8 @@ class ksc_tb_record;
   endfunction
 
   function string describe();
-    return $sformatf("seq %0d %s cand %0d carrier %0d ring %0d slot %0d A %0d rnti %0d metric %0d", seq,
-                     code_name(code), cand_id, carrier, ring_idx, slot, a, rnti_idx, metric);
+    return $sformatf("seq %0d %s cand %0d carrier %0d ring %0d slot %0d A %0d rnti %0d metric %0d list %0d", seq,
+                     code_name(code), cand_id, carrier, ring_idx, slot, a, rnti_idx, metric, list);
   endfunction
 endclass
 

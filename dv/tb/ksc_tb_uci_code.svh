@@ -94,14 +94,16 @@ class ksc_tb_uci;
   // Model decode of the soft bits as the block holds them
   // ==========================================================================
 
-  // Fixed point with the block's arithmetic, or floating point from the same 6-bit LLRs.
-  // The payload is joined with the filler removed, whether or not the CRCs pass.
-  function uci_outcome_t decode(ksc_model_scl scl, const ref int llr_in[], input bit fixed_point = 1);
+  // Fixed point with the block's arithmetic, or floating point from the same 6-bit LLRs, at
+  // list size 8 or 16. The payload is joined with the filler removed, whether or not the CRCs pass.
+  function uci_outcome_t decode(ksc_model_scl scl, const ref int llr_in[], input bit fixed_point = 1,
+                               input int list_size = 8);
     uci_outcome_t result;
     result.pass    = 1;
     result.metric  = 0;
     result.payload = new[a];
     scl.fixed_point = fixed_point;
+    scl.list_size   = list_size;
     scl.et_en       = 0;
     scl.gate_on     = 0;
     scl.group_mask  = 16'h0001;

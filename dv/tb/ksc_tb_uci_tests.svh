@@ -11,6 +11,7 @@ typedef struct {
 class ksc_tb_uci_tests extends ksc_tb_bounds;
 
   ksc_model_rng rng;
+  ksc_model_scl cost_scl;
 
   function new(ksc_tb_env env);
     super.new(env);
@@ -54,11 +55,62 @@ class ksc_tb_uci_tests extends ksc_tb_bounds;
     return item;
   endfunction
 
+  // ==========================================================================
+  // Cycle model of a UCI
+  // ==========================================================================
+
+  // Decode cycles of one segment by the per-node latencies of the Decoder Algorithm, section 8,
+  // at a list size, without the fixed overhead
+  function int walk_cycles(ksc_model_code code, int list_size);
+    int sum = 0;
+    if (cost_scl == null) cost_scl = new;
+    cost_scl.list_size = list_size;
+    cost_scl.code      = code;
+    cost_scl.build_schedule();
+    foreach (cost_scl.schedule[i]) sum += cost_scl.op_cycles(cost_scl.schedule[i], list_size);
+    return sum;
+  endfunction
+
+  // Rate recovery of a segment: the coded-bit deinterleaver writes and reads E_r LLRs at up to
+  // 8 per cycle, with groups cut at column and row ends (2 T more), before the N-LLR pass
+  static function int recovery_cycles(int e_r, int n);
+    int t = 0;
+    while (t * (t + 1) / 2 < e_r) t++;
+    return 2 * ((e_r + 7) / 8) + 2 * t + n / 8;
+  endfunction
+
+  // Most cycles that a UCI can hold a core and the shared rate recovery: every segment's walk
+  // with the largest fixed overhead of 40, plus its rate recovery as if it never overlapped
+  function int uci_cost_max(ksc_tb_uci uci, int list_size);
+    int sum = 0;
+    if (!uci.valid()) return 0;
+    for (int r = 0; r < uci.segments; r++) begin
+      ksc_model_code code = uci.code(r);
+      sum += walk_cycles(code, list_size) + 40 + recovery_cycles(uci.e_r, code.n);
+    end
+    return sum;
+  endfunction
+
+  // Fewest cycles that a UCI holds a core: the walks alone
+  function int uci_cost_min(ksc_tb_uci uci, int list_size);
+    int sum = 0;
+    if (!uci.valid()) return 0;
+    for (int r = 0; r < uci.segments; r++) sum += walk_cycles(uci.code(r), list_size);
+    return sum;
+  endfunction
+
+  // ==========================================================================
+  // Slots of UCIs
+  // ==========================================================================
+
   // Packs UCIs into the 8 carrier regions of one slot, each UCI from the next free row of its
   // carrier. A carrier holds up to 64 CCEs unless one UCI needs more, and the bank holds 512.
   // Regions start on multiples of 4 CCEs. Returns the number of cases taken from first on.
+  // A budget above 0 also stops the slot before the cycle model's bound on its last record,
+  // the stream of its rows plus its load over the cores plus two of its largest UCIs, would
+  // pass the budget.
   function int pack_ucis(ksc_tb_ctx ctx, const ref uci_case_t cases[$], input int first,
-                         ref ksc_tb_cand cands[$]);
+                         ref ksc_tb_cand cands[$], input int budget = 0);
     int rows[8];
     int sizes[8];
     int carrier = 0;
@@ -66,11 +118,23 @@ class ksc_tb_uci_tests extends ksc_tb_bounds;
     int used_cces = 0;
     int c_of[$];
     int row_of[$];
+    longint load = 0;
+    int     largest = 0;
+    int     all_rows = 0;
     for (int i = first; i < cases.size(); i++) begin
       int need_rows = (cases[i].e_uci + 15) / 16;
       int limit;
       int cces;
       bit placed = 0;
+      if (budget > 0) begin
+        ksc_tb_uci probe = new(cases[i].a, cases[i].e_uci);
+        int        cost = uci_cost_max(probe, (env.list_default == 1) ? 16 : 8);
+        int        top = (cost > largest) ? cost : largest;
+        if (taken > 0 && (load + cost) / env.num_cores + 2 * top + (all_rows + need_rows) * 5 / 4 > budget) break;
+        load += cost;
+        largest = top;
+        all_rows += need_rows;
+      end
       while (carrier < 8 && !placed) begin
         limit = (need_rows > 432) ? need_rows : 432;
         cces  = ((16 * (rows[carrier] + need_rows) + LLRS_PER_CCE - 1) / LLRS_PER_CCE + 3) / 4 * 4;
@@ -108,15 +172,20 @@ class ksc_tb_uci_tests extends ksc_tb_bounds;
     return taken;
   endfunction
 
-  // Every case in as many slots as it needs, each slot committed once a context is free
-  task uci_slots(const ref uci_case_t cases[$], ref ksc_tb_cand all[$], input int deadline = 100000);
+  // Every case in as many slots as it needs, each slot committed once a context is free. With
+  // fit set, a slot holds only the load that the cycle model lets it finish within 3/4 of its
+  // deadline, and the next slot is committed only once every record of the last one is
+  // written, so that two slots never share the cores.
+  task uci_slots(const ref uci_case_t cases[$], ref ksc_tb_cand all[$], input int deadline = 100000,
+                 input bit fit = 0);
     int first = 0;
     while (first < cases.size()) begin
       ksc_tb_ctx  ctx = env.new_ctx();
       ksc_tb_cand cands[$];
       int         taken;
       for (int c = 0; c < 8; c++) ctx.deadline[c] = arg_int("SLOT_DEADLINE", deadline);
-      taken = pack_ucis(ctx, cases, first, cands);
+      if (fit) env.wait_drained("UCI slot");
+      taken = pack_ucis(ctx, cases, first, cands, fit ? 3 * ctx.deadline[0] / 4 : 0);
       if (taken == 0) begin
         ksc_tb_log::error($sformatf("UCI A %0d E_UCI %0d fits no slot", cases[first].a, cases[first].e_uci));
         return;
@@ -160,6 +229,9 @@ class ksc_tb_uci_tests extends ksc_tb_bounds;
     uci_case_t    cases[$];
     ksc_tb_cand   all[$];
     int           float_errors = 0;
+    int           float8_errors = 0;
+    int           fixed8_errors = 0;
+    int           list_size = (env.list_default == 1) ? 16 : 8;
     ksc_model_scl float_scl = new;
     begin_test(4000000);
     for (int i = 0; i < count; i++) begin
@@ -168,19 +240,30 @@ class ksc_tb_uci_tests extends ksc_tb_bounds;
       uci_class_frame(name, i, a, e_uci);
       cases.push_back(uci_case(a, e_uci, eb_n0));
     end
-    uci_slots(cases, all, 60000);
+    uci_slots(cases, all, 60000, 1);
     env.finish();
 
     foreach (all[i]) begin
-      uci_outcome_t outcome = all[i].uci.decode(float_scl, all[i].uci.llr, 0);
+      uci_outcome_t outcome = all[i].uci.decode(float_scl, all[i].uci.llr, 0, list_size);
       if (all[i].uci.block_error(outcome)) float_errors++;
+      if (list_size == 16) begin
+        outcome = all[i].uci.decode(float_scl, all[i].uci.llr, 0, 8);
+        if (all[i].uci.block_error(outcome)) float8_errors++;
+        outcome = all[i].uci.decode(float_scl, all[i].uci.llr, 1, 8);
+        if (all[i].uci.block_error(outcome)) fixed8_errors++;
+      end
     end
-    ksc_tb_log::info($sformatf("UCI accuracy (class %s, Eb/N0 %.2f dB, %0d frames): block errors RTL %0d, model fixed point %0d, model floating-point L = 8 %0d",
-                               name, eb_n0, count, env.sb.uci_block_errors, env.sb.uci_model_errors, float_errors));
+    ksc_tb_log::info($sformatf("UCI accuracy (class %s, Eb/N0 %.2f dB, %0d frames, L = %0d): block errors RTL %0d, model fixed point %0d, model floating point %0d",
+                               name, eb_n0, count, list_size, env.sb.uci_block_errors, env.sb.uci_model_errors,
+                               float_errors));
+    if (list_size == 16) begin
+      ksc_tb_log::info($sformatf("UCI accuracy (class %s, Eb/N0 %.2f dB, %0d frames): block errors L = 8 / L = 16: model fixed point %0d / RTL %0d, model floating point %0d / %0d",
+                                 name, eb_n0, count, fixed8_errors, env.sb.uci_block_errors, float8_errors, float_errors));
+    end
     ksc_tb_log::check(env.sb.uci_sent == count, $sformatf("%0d UCIs decoded, expected %0d", env.sb.uci_sent, count));
     ksc_tb_log::check(real'(env.sb.uci_block_errors) <= 1.25 * real'(float_errors) + 3.0,
-                      $sformatf("RTL block errors %0d above 1.25 x %0d + 3 of the floating-point L = 8 decoder",
-                                env.sb.uci_block_errors, float_errors));
+                      $sformatf("RTL block errors %0d above 1.25 x %0d + 3 of the floating-point L = %0d decoder",
+                                env.sb.uci_block_errors, float_errors, list_size));
   endtask
 
   // ==========================================================================
@@ -703,13 +786,14 @@ class ksc_tb_uci_tests extends ksc_tb_bounds;
   // ==========================================================================
 
   // A UCI of A = 1,706 and E_UCI = 16,384 on an idle block must retire within 8,000 cycles of
-  // its dispatch. Dispatch and retirement are not seen at the ports, so the test measures from
-  // the earliest dispatch (soft bits covered and descriptor returned) to the AW handshake of the
-  // payload burst, which follows the hand-off.
+  // its dispatch at L = 8 and within 10,000 at L = 16. Dispatch and retirement are not seen at
+  // the ports, so the test measures from the earliest dispatch (soft bits covered and
+  // descriptor returned) to the AW handshake of the payload burst, which follows the hand-off.
   task t_uci_latency();
     uci_case_t       cases[$];
     ksc_tb_cand      all[$];
     longint unsigned cycles;
+    int              bound = (env.list_default == 1) ? 10000 : 8000;
     begin_test(400000);
     cases.push_back(uci_case(1706, 16384));
     uci_slots(cases, all);
@@ -717,9 +801,10 @@ class ksc_tb_uci_tests extends ksc_tb_bounds;
     expect_uci_found(all);
     if (all[0].pay_seen && all[0].ready_cycle != NEVER) begin
       cycles = all[0].pay_aw_cycle - all[0].ready_cycle;
-      ksc_tb_log::info($sformatf("UCI A = 1706, E_UCI = 16384: %0d cycles from ready to the payload AW", cycles));
-      ksc_tb_log::check(cycles <= 8000, $sformatf("UCI retired %0d cycles after its dispatch, above the specification's 8,000",
-                                                  cycles));
+      ksc_tb_log::info($sformatf("UCI A = 1706, E_UCI = 16384, L = %0d: %0d cycles from ready to the payload AW (bound %0d)",
+                                 (env.list_default == 1) ? 16 : 8, cycles, bound));
+      ksc_tb_log::check(cycles <= bound, $sformatf("UCI retired %0d cycles after its dispatch, above the specification's %0d",
+                                                   cycles, bound));
     end else begin
       ksc_tb_log::error("the UCI latency could not be measured");
     end
