@@ -195,39 +195,42 @@ module ksc_path_mgr
   // The rebased metrics are pairwise differences picked by pairwise compares, so no subtraction
   // follows the choice of the smallest sum. Both sources are formed and selected late, because
   // zero_add_q has a large fanout. The SPC sums are read through the headroom room_q to keep the
-  // fanout of metric_q off the compares.
+  // fanout of metric_q off the compares, and each path's headroom after its penalty is formed once
+  // (room + 128 - penalty, never negative), so that every compare and difference of a pair takes
+  // two operands and a penalty drives a single adder.
   always_comb begin
     logic        [LIST_MAX-1:0][LIST_MAX-1:0]               add_ge;
     logic signed [LIST_MAX-1:0][LIST_MAX-1:0][METRIC_W+1:0] zero_diff;
     logic signed [LIST_MAX-1:0][LIST_MAX-1:0][METRIC_W+1:0] spc_diff;
     logic signed [LIST_MAX-1:0][LIST_MAX-1:0][METRIC_W+1:0] diff;
     logic        [LIST_MAX-1:0][   ABS_W-1:0]               spc_pen;
+    logic        [LIST_MAX-1:0][  METRIC_W:0]               spc_left;
     for (int l = 0; l < LIST_MAX; l++) begin
-      spc_pen[l] = path.parity_abs[l];
+      logic [ABS_W:0] pen_gap;
+      spc_pen[l]  = path.parity_abs[l];
+      pen_gap     = (ABS_W + 1)'(LLR_MAX + 1) - {1'b0, spc_pen[l]};
+      spc_left[l] = prefix_add(room_q[l], metric_t'(pen_gap));
     end
     // Pairwise differences
     for (int l = 0; l < LIST_MAX; l++) begin
       for (int m = 0; m < LIST_MAX; m++) begin
         zero_diff[l][m] = (METRIC_W + 2)'(zero_total_q[l]) - (METRIC_W + 2)'(zero_total_q[m]);
-        spc_diff[l][m] = (METRIC_W + 2)'(room_q[m]) + (METRIC_W + 2)'(spc_pen[l]) -
-            (METRIC_W + 2)'(room_q[l]) - (METRIC_W + 2)'(spc_pen[m]);
+        spc_diff[l][m]  = (METRIC_W + 2)'(spc_left[m]) - (METRIC_W + 2)'(spc_left[l]);
       end
     end
     for (int l = 0; l < LIST_MAX; l++) begin
       add_room[l]  = zero_add_q ? metric_t'(METRIC_MAX) - zero_total_q[l][METRIC_W-1:0] :
-          room_q[l] - metric_t'(spc_pen[l]);
+          spc_left[l][METRIC_W-1:0] - metric_t'(LLR_MAX + 1);
       add_full[l]  = zero_add_q ? (zero_total_q[l] >= (METRIC_W + 1)'(METRIC_MAX)) :
-          (metric_t'(spc_pen[l]) >= room_q[l]);
+          (spc_left[l] <= (METRIC_W + 1)'(LLR_MAX + 1));
       diff[l] = zero_add_q ? zero_diff[l] : spc_diff[l];
     end
     // Pairwise compares
     add_ge = '0;
     for (int l = 0; l < LIST_MAX; l++) begin
       for (int m = 0; m < l; m++) begin
-        logic spc_ge;
-        spc_ge = prefix_ge(prefix_add(room_q[m], metric_t'(spc_pen[l])),
-                           prefix_add(room_q[l], metric_t'(spc_pen[m])));
-        add_ge[l][m] = zero_add_q ? prefix_ge(zero_total_q[l], zero_total_q[m]) : spc_ge;
+        add_ge[l][m] = zero_add_q ? prefix_ge(zero_total_q[l], zero_total_q[m]) :
+            prefix_ge(spc_left[m], spc_left[l]);
       end
     end
     add_min = '0;
