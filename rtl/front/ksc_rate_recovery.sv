@@ -189,9 +189,12 @@ module ksc_rate_recovery
     end
   end
 
-  // K, E, first LLR and triangle size
+  // K, E, first LLR and triangle size. The E terms of the code length are formed here, a cycle
+  // ahead of the K terms, because the whole choice of N missed the clock in one cycle.
   logic [        K_W-1:0] j1_k;
   logic [    E_CNT_W-1:0] j1_e;
+  logic [    N_LOG_W-1:0] j1_e_log;
+  logic                   j1_e_near;
   logic [LLR_START_W-1:0] j1_llr_start;
   logic                   j1_uci;
   logic [    BIL_T_W-1:0] j1_bil_t;
@@ -213,6 +216,8 @@ module ksc_rate_recovery
     if (!rst_n) begin
       j1_k         <= '0;
       j1_e         <= '0;
+      j1_e_log     <= '0;
+      j1_e_near    <= 1'b0;
       j1_llr_start <= '0;
       j1_uci       <= 1'b0;
       j1_bil_t     <= '0;
@@ -224,16 +229,26 @@ module ksc_rate_recovery
         j1_k <= K_W'(j0_uci_a) + ((j0_uci_a <= UCI_A_W'(UCI_A_PC_MAX)) ? K_W'(CRC6_W) :
                                                                          K_W'(CRC11_W));
         j1_e <= j0_uci_e;
+        j1_e_log <= code_e_log(j0_uci_e);
+        j1_e_near <= code_e_near(j0_uci_e, code_e_log(j0_uci_e));
         j1_llr_start <= LLR_START_W'(j0_region_base) * LLR_START_W'(REGION_UNIT_CCES * CCE_LLRS) +
             LLR_START_W'(j0_uci_offset);
       end else begin
         j1_k <= j0_pbch ? K_W'(PBCH_K) : K_W'(j0_a) + K_W'(CRC_W);
         if (j0_pbch) begin
           j1_e <= E_CNT_W'(PBCH_E);
+          j1_e_log <= code_e_log(UCI_ER_W'(PBCH_E));
+          j1_e_near <= code_e_near(UCI_ER_W'(PBCH_E), code_e_log(UCI_ER_W'(PBCH_E)));
         end else if (j0_al_log > AL_LOG_W'(DCI_E_LOG_MAX)) begin
           j1_e <= E_CNT_W'(CCE_LLRS) << DCI_E_LOG_MAX;
+          j1_e_log <= code_e_log(UCI_ER_W'(CCE_LLRS) << DCI_E_LOG_MAX);
+          j1_e_near <= code_e_near(UCI_ER_W'(CCE_LLRS) << DCI_E_LOG_MAX,
+                                   code_e_log(UCI_ER_W'(CCE_LLRS) << DCI_E_LOG_MAX));
         end else begin
           j1_e <= E_CNT_W'(CCE_LLRS) << j0_al_log;
+          j1_e_log <= code_e_log(UCI_ER_W'(CCE_LLRS) << j0_al_log);
+          j1_e_near <= code_e_near(UCI_ER_W'(CCE_LLRS) << j0_al_log,
+                                   code_e_log(UCI_ER_W'(CCE_LLRS) << j0_al_log));
         end
         j1_llr_start <= LLR_START_W'(cce_abs) * LLR_START_W'(CCE_LLRS);
       end
@@ -277,7 +292,7 @@ module ksc_rate_recovery
       j2_core       <= '0;
       j2_buf        <= 1'b0;
     end else if (j1_valid) begin
-      j2_n_log <= code_n_log(j1_k, j1_e, j1_uci);
+      j2_n_log <= code_n_log_split(j1_k, j1_e, j1_e_log, j1_e_near, j1_uci);
       j2_puncture <= code_puncture(j1_k, j1_e);
       j2_first_row <= ROW_ADDR_W'(j1_llr_start >> LANE_W);
       j2_start_lane <= j1_llr_start[LANE_W-1:0];

@@ -594,6 +594,37 @@ package ksc_pkg;
     return n;
   endfunction
 
+  // The same N in two steps: the E terms a cycle ahead, then the K terms. e_log is ceil(log2(E))
+  // and e_near is 8E <= 9 x 2^(e_log - 1).
+  function automatic logic [N_LOG_W-1:0] code_e_log(input logic [UCI_ER_W-1:0] e);
+    return code_ceil_log2(CODE_SELECT_W'(e));
+  endfunction
+
+  function automatic logic code_e_near(input logic [UCI_ER_W-1:0] e,
+                                       input logic [N_LOG_W-1:0] e_log);
+    return CODE_SELECT_W'(8) * CODE_SELECT_W'(e) <=
+        CODE_SELECT_W'(9) * (CODE_SELECT_W'(1) << (e_log - 1'b1));
+  endfunction
+
+  function automatic logic [N_LOG_W-1:0] code_n_log_split(
+      input logic [K_W-1:0] k, input logic [UCI_ER_W-1:0] e, input logic [N_LOG_W-1:0] e_log,
+      input logic e_near, input logic long_code);
+    logic [N_LOG_W-1:0] n1;
+    logic [N_LOG_W-1:0] n2;
+    logic [N_LOG_W-1:0] n;
+    logic [N_LOG_W-1:0] n_max;
+    n1 = e_log;
+    if (e_near && (CODE_SELECT_W'(16) * CODE_SELECT_W'(k) < CODE_SELECT_W'(9) * CODE_SELECT_W'(e))) begin
+      n1 = n1 - 1'b1;
+    end
+    n2    = code_ceil_log2(CODE_SELECT_W'(8) * CODE_SELECT_W'(k));
+    n_max = long_code ? N_LOG_W'(N_LOG_MAX) : N_LOG_W'(N_LOG_DCI_MAX);
+    n     = (n1 < n2) ? n1 : n2;
+    if (n > n_max) n = n_max;
+    if (n < N_LOG_W'(N_LOG_MIN)) n = N_LOG_W'(N_LOG_MIN);
+    return n;
+  endfunction
+
   // Puncturing (1) or shortening (0), meaningful only when E < N
   function automatic logic code_puncture(input logic [K_W-1:0] k, input logic [UCI_ER_W-1:0] e);
     return CODE_SELECT_W'(16) * CODE_SELECT_W'(k) <= CODE_SELECT_W'(7) * CODE_SELECT_W'(e);
