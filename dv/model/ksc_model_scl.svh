@@ -223,7 +223,7 @@ class ksc_model_scl;
         NODE_PC:    return 2;
         NODE_REP:   return 5;
         NODE_RATE1: return 1 + 3 * splits + ((size >= 4) ? 1 : 0);
-        default:    return 2 + 3 * spc_splits(size, list_size);
+        default:    return 3 + 3 * spc_splits(size, list_size);
       endcase
     end
     case (op.node)

@@ -456,7 +456,7 @@ module tb_model;
           NODE_RATE0, NODE_PC: sum += 2;
           NODE_REP:            sum += 5;
           NODE_RATE1:          sum += 1 + 3 * rate1 + (size >= 4);
-          NODE_SPC:            sum += 2 + 3 * spc;
+          NODE_SPC:            sum += 3 + 3 * spc;
           default:             sum += 1000000;
         endcase
       end

@@ -181,83 +181,115 @@ module ksc_path_mgr
   // Penalty add with rebasing (rate-0 and the SPC parity fix)
   // ==========================================================================
 
+  // Rate-0 nodes and, at L = 16, the SPC parity fix add a registered sum per slot (sum_add). At
+  // L = 8 the parity fix adds the statistics directly in the node's issue cycle (spc_now) through
+  // a network of 8 slots, because a network of 16 slots after the penalty adder misses the clock.
+  // Either way the rebased metrics are pairwise differences picked by pairwise compares, so no
+  // subtraction follows the choice of the smallest sum.
   logic                   add_now;
-  metric_t [LIST_MAX-1:0] add_room;
-  logic    [LIST_MAX-1:0] add_full;
-  logic    [LIST_MAX-1:0] add_least;
+  logic                   sum_add;
+  logic                   spc_now;
+  logic                   spc_start;
+  logic                   spc_add_q;
   metric_t [LIST_MAX-1:0] add_metric;
   metric_t                add_min;
-  logic                   spc_start;
+  metric_t [LIST_MAX-1:0] sum_metric;
+  metric_t                sum_min;
+  metric_t [LIST_MAX-1:0] spc_metric;
+  metric_t                spc_min;
 
   assign spc_start = node.valid && (node.kind == NODE_SPC);
-  assign add_now   = zero_add_q || spc_start;
+  assign spc_now   = spc_start && !ctl.list16;
+  assign sum_add   = zero_add_q || spc_add_q;
+  assign add_now   = sum_add || spc_now;
 
-  // The rebased metrics are pairwise differences picked by pairwise compares, so no subtraction
-  // follows the choice of the smallest sum. Both sources are formed and selected late, because
-  // zero_add_q has a large fanout. The SPC sums are read through the headroom room_q to keep the
-  // fanout of metric_q off the compares, and each path's headroom after its penalty is formed once
-  // (room + 128 - penalty, never negative), so that every compare and difference of a pair takes
-  // two operands and a penalty drives a single adder.
+  // Sum network, 16 slots
   always_comb begin
-    logic        [LIST_MAX-1:0][LIST_MAX-1:0]               add_ge;
-    logic signed [LIST_MAX-1:0][LIST_MAX-1:0][METRIC_W+1:0] zero_diff;
-    logic signed [LIST_MAX-1:0][LIST_MAX-1:0][METRIC_W+1:0] spc_diff;
-    logic signed [LIST_MAX-1:0][LIST_MAX-1:0][METRIC_W+1:0] diff;
-    logic        [LIST_MAX-1:0][   ABS_W-1:0]               spc_pen;
-    logic        [LIST_MAX-1:0][  METRIC_W:0]               spc_left;
-    for (int l = 0; l < LIST_MAX; l++) begin
-      logic [ABS_W:0] pen_gap;
-      spc_pen[l]  = path.parity_abs[l];
-      pen_gap     = (ABS_W + 1)'(LLR_MAX + 1) - {1'b0, spc_pen[l]};
-      spc_left[l] = prefix_add(room_q[l], metric_t'(pen_gap));
-    end
-    // Pairwise differences
+    logic        [LIST_MAX-1:0][LIST_MAX-1:0]               sum_ge;
+    logic signed [LIST_MAX-1:0][LIST_MAX-1:0][METRIC_W+1:0] sum_diff;
+    metric_t     [LIST_MAX-1:0]                             sum_room;
+    logic        [LIST_MAX-1:0]                             sum_full;
+    logic        [LIST_MAX-1:0]                             sum_least;
     for (int l = 0; l < LIST_MAX; l++) begin
       for (int m = 0; m < LIST_MAX; m++) begin
-        zero_diff[l][m] = (METRIC_W + 2)'(zero_total_q[l]) - (METRIC_W + 2)'(zero_total_q[m]);
-        spc_diff[l][m]  = (METRIC_W + 2)'(spc_left[m]) - (METRIC_W + 2)'(spc_left[l]);
+        sum_diff[l][m] = (METRIC_W + 2)'(zero_total_q[l]) - (METRIC_W + 2)'(zero_total_q[m]);
       end
+      sum_room[l] = metric_t'(METRIC_MAX) - zero_total_q[l][METRIC_W-1:0];
+      sum_full[l] = zero_total_q[l] >= (METRIC_W + 1)'(METRIC_MAX);
     end
+    sum_ge = '0;
     for (int l = 0; l < LIST_MAX; l++) begin
-      add_room[l]  = zero_add_q ? metric_t'(METRIC_MAX) - zero_total_q[l][METRIC_W-1:0] :
-          spc_left[l][METRIC_W-1:0] - metric_t'(LLR_MAX + 1);
-      add_full[l]  = zero_add_q ? (zero_total_q[l] >= (METRIC_W + 1)'(METRIC_MAX)) :
-          (spc_left[l] <= (METRIC_W + 1)'(LLR_MAX + 1));
-      diff[l] = zero_add_q ? zero_diff[l] : spc_diff[l];
+      for (int m = 0; m < l; m++) sum_ge[l][m] = prefix_ge(zero_total_q[l], zero_total_q[m]);
     end
-    // Pairwise compares
-    add_ge = '0;
+    sum_min = '0;
     for (int l = 0; l < LIST_MAX; l++) begin
-      for (int m = 0; m < l; m++) begin
-        add_ge[l][m] = zero_add_q ? prefix_ge(zero_total_q[l], zero_total_q[m]) :
-            prefix_ge(spc_left[m], spc_left[l]);
-      end
-    end
-    add_min = '0;
-    for (int l = 0; l < LIST_MAX; l++) begin
-      add_least[l] = live_q[l];
+      sum_least[l] = live_q[l];
       for (int m = 0; m < LIST_MAX; m++) begin
-        if ((m < l) && live_q[m] && (add_ge[l][m] || add_full[l])) begin
-          add_least[l] = 1'b0;
-        end
-        if ((m > l) && live_q[m] && !add_ge[m][l] && !add_full[m]) begin
-          add_least[l] = 1'b0;
-        end
+        if ((m < l) && live_q[m] && (sum_ge[l][m] || sum_full[l])) sum_least[l] = 1'b0;
+        if ((m > l) && live_q[m] && !sum_ge[m][l] && !sum_full[m]) sum_least[l] = 1'b0;
       end
-      if (add_least[l]) begin
-        add_min = add_min | (add_full[l] ? metric_t'(METRIC_MAX) : ~add_room[l]);
-      end
+      if (sum_least[l]) sum_min = sum_min | (sum_full[l] ? metric_t'(METRIC_MAX) : ~sum_room[l]);
     end
     for (int l = 0; l < LIST_MAX; l++) begin
-      add_metric[l] = '0;
+      sum_metric[l] = '0;
       for (int m = 0; m < LIST_MAX; m++) begin
-        if (add_least[m] && !add_full[m] && (m != l)) begin
-          add_metric[l] = add_metric[l] | (add_full[l] ? add_room[m] : diff[l][m][METRIC_W-1:0]);
+        if (sum_least[m] && !sum_full[m] && (m != l)) begin
+          sum_metric[l] = sum_metric[l] | (sum_full[l] ? sum_room[m] : sum_diff[l][m][METRIC_W-1:0]);
         end
       end
-      if (!live_q[l]) add_metric[l] = '0;
+      if (!live_q[l]) sum_metric[l] = '0;
     end
   end
+
+  // SPC network, 8 slots. The sums are read through the headroom room_q to keep the fanout of
+  // metric_q off the compares, and each path's headroom after its penalty is formed once (room +
+  // 128 - penalty, never negative), so that every compare and difference of a pair takes two
+  // operands and a penalty drives a single adder.
+  always_comb begin
+    logic        [PASS_PATHS-1:0][PASS_PATHS-1:0]               spc_ge;
+    logic signed [PASS_PATHS-1:0][PASS_PATHS-1:0][METRIC_W+1:0] spc_diff;
+    metric_t     [PASS_PATHS-1:0]                               spc_room;
+    logic        [PASS_PATHS-1:0]                               spc_full;
+    logic        [PASS_PATHS-1:0]                               spc_least;
+    logic        [PASS_PATHS-1:0][  METRIC_W:0]                 spc_left;
+    for (int l = 0; l < PASS_PATHS; l++) begin
+      logic [ABS_W:0] pen_gap;
+      pen_gap     = (ABS_W + 1)'(LLR_MAX + 1) - {1'b0, path.parity_abs[l]};
+      spc_left[l] = prefix_add(room_q[l], metric_t'(pen_gap));
+    end
+    for (int l = 0; l < PASS_PATHS; l++) begin
+      for (int m = 0; m < PASS_PATHS; m++) begin
+        spc_diff[l][m] = (METRIC_W + 2)'(spc_left[m]) - (METRIC_W + 2)'(spc_left[l]);
+      end
+      spc_room[l] = spc_left[l][METRIC_W-1:0] - metric_t'(LLR_MAX + 1);
+      spc_full[l] = spc_left[l] <= (METRIC_W + 1)'(LLR_MAX + 1);
+    end
+    spc_ge = '0;
+    for (int l = 0; l < PASS_PATHS; l++) begin
+      for (int m = 0; m < l; m++) spc_ge[l][m] = prefix_ge(spc_left[m], spc_left[l]);
+    end
+    spc_min = '0;
+    for (int l = 0; l < PASS_PATHS; l++) begin
+      spc_least[l] = live_q[l];
+      for (int m = 0; m < PASS_PATHS; m++) begin
+        if ((m < l) && live_q[m] && (spc_ge[l][m] || spc_full[l])) spc_least[l] = 1'b0;
+        if ((m > l) && live_q[m] && !spc_ge[m][l] && !spc_full[m]) spc_least[l] = 1'b0;
+      end
+      if (spc_least[l]) spc_min = spc_min | (spc_full[l] ? metric_t'(METRIC_MAX) : ~spc_room[l]);
+    end
+    spc_metric = '0;
+    for (int l = 0; l < PASS_PATHS; l++) begin
+      for (int m = 0; m < PASS_PATHS; m++) begin
+        if (spc_least[m] && !spc_full[m] && (m != l)) begin
+          spc_metric[l] = spc_metric[l] | (spc_full[l] ? spc_room[m] : spc_diff[l][m][METRIC_W-1:0]);
+        end
+      end
+      if (!live_q[l]) spc_metric[l] = '0;
+    end
+  end
+
+  assign add_metric = sum_add ? sum_metric : spc_metric;
+  assign add_min    = sum_add ? sum_min : spc_min;
 
   // Metric headroom. It has no reset, so that synthesis does not merge it with metric_q.
   always_ff @(posedge clk) begin
@@ -283,9 +315,10 @@ module ksc_path_mgr
   always_comb begin
     c1_sched_next = c1_sched_q;
     if (node.valid) begin
-      c1_sched_next = (node.kind == NODE_REP) || (node.kind == NODE_SPC) ||
+      c1_sched_next = (node.kind == NODE_REP) || ((node.kind == NODE_SPC) && !ctl.list16) ||
           ((node.kind == NODE_RATE1) && (node.stage >= N_LOG_W'(2)));
     end
+    if (spc_add_q) c1_sched_next = 1'b1;
     if (c1_fire) c1_sched_next = 1'b0;
     if (commit && !c2_end_q) c1_sched_next = 1'b1;
     if (node.cut) c1_sched_next = 1'b0;
@@ -308,6 +341,7 @@ module ksc_path_mgr
       rank_q        <= 1'b0;
       zero_sum_q    <= 1'b0;
       zero_add_q    <= 1'b0;
+      spc_add_q     <= 1'b0;
       offset_wait_q <= 1'b0;
     end else if (ctl.init) begin
       live_q        <= LIST_MAX'(1);
@@ -317,10 +351,12 @@ module ksc_path_mgr
       sched_copy_q  <= '0;
       zero_sum_q    <= 1'b0;
       zero_add_q    <= 1'b0;
+      spc_add_q     <= 1'b0;
       offset_wait_q <= 1'b0;
     end else begin
       zero_sum_q    <= 1'b0;
       zero_add_q    <= zero_sum_q;
+      spc_add_q     <= spc_start && ctl.list16;
       offset_wait_q <= add_now;
       rank_q        <= c1_fire && ctl.list16;
       c1_sched_q    <= c1_sched_next;
@@ -401,7 +437,11 @@ module ksc_path_mgr
       if (node.valid) begin
         zero_pen_q[l] <= ((node.kind == NODE_PC) && pc_bit[l]) ? pos_pen[l] : neg_pen[l];
       end
-      if (zero_sum_q) zero_total_q[l] <= {1'b0, metric_q[l]} + {1'b0, zero_pen_q[l]};
+      if (zero_sum_q) begin
+        zero_total_q[l] <= {1'b0, metric_q[l]} + {1'b0, zero_pen_q[l]};
+      end else if (spc_start && ctl.list16) begin
+        zero_total_q[l] <= {1'b0, metric_q[l]} + (METRIC_W + 1)'(path.parity_abs[l]);
+      end
     end
   end
 
@@ -673,7 +713,7 @@ module ksc_path_mgr
 
   // A pending offset update does not hold off idle, because the survivor choice reads the offset
   // a cycle later at the earliest
-  assign node.idle = !node.valid && !c1_sched_q && !rank_q && !commit && !zero_sum_q && !zero_add_q && !a_valid_q &&
+  assign node.idle = !node.valid && !c1_sched_q && !rank_q && !commit && !zero_sum_q && !zero_add_q && !spc_add_q && !a_valid_q &&
       !b_valid_q;
 
 endmodule

@@ -166,8 +166,8 @@ module ksc_tree_ctrl
   localparam int RATE1_2_16_CYCLES = 6;
   localparam int RATE1_4_16_CYCLES = 13;
   localparam int RATE1_8_16_CYCLES = 25;
-  localparam int SPC_4_16_CYCLES = 10;
-  localparam int SPC_8_16_CYCLES = 22;
+  localparam int SPC_4_16_CYCLES = 11;
+  localparam int SPC_8_16_CYCLES = 23;
 
   walk_state_e                   state_q;
   walk_act_e                     act_q;
