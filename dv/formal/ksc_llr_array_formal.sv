@@ -134,6 +134,9 @@ module ksc_llr_array_formal
     path.beta        = beta_in;
     path.copy_valid  = copy_valid_in;
     path.copy_parent = copy_parent_in;
+    for (int l = 0; l < LIST_MAX; l++) begin
+      path.copy_from[l] = LIST_MAX'(1) << copy_parent_in[l];
+    end
     path.live        = live_in;
   end
 

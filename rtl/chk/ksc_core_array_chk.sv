@@ -24,6 +24,7 @@ module ksc_core_array_chk
     input logic [   LIST_MAX-1:0]                            bank_write,
     input logic                                              copy_valid,
     input logic [   LIST_MAX-1:0][    PATH_W-1:0]            copy_parent,
+    input logic [   LIST_MAX-1:0][  LIST_MAX-1:0]            copy_from,
     input logic [   LIST_MAX-1:0]                            live,
     input logic [   LIST_MAX-1:0][    STAGES-1:0][PATH_W-1:0] ptr,
     input logic                                              chan_write,
@@ -116,6 +117,19 @@ module ksc_core_array_chk
 
   a_own_lineage :
   assert property (own_reads);
+
+  // The pointer copy reads the parent in its one-bit form
+  logic copy_forms_agree;
+
+  always_comb begin
+    copy_forms_agree = 1'b1;
+    for (int l = 0; l < LIST_MAX; l++) begin
+      if (live[l] && (copy_from[l] != (LIST_MAX'(1) << copy_parent[l]))) copy_forms_agree = 1'b0;
+    end
+  end
+
+  a_copy_forms :
+  assert property (copy_valid |-> copy_forms_agree);
 
   a_read_not_written :
   assert property (reads_unwritten)

@@ -116,6 +116,7 @@ bind ksc_llr_array ksc_core_array_chk u_array_chk (
     .bank_write (bank_write),
     .copy_valid (path.copy_valid),
     .copy_parent(path.copy_parent),
+    .copy_from  (path.copy_from),
     .live       (path.live),
     .ptr        (ptr_q),
     .chan_write (chan_hit),

@@ -38,21 +38,22 @@ interface ksc_core_path_if;
   logic [ LIST_MAX-1:0]                                parity;
   logic [ LIST_MAX-1:0][    LLR_W-2:0]                 parity_abs;
 
-  // Path copies, at the end of the cycle
+  // Path copies, at the end of the cycle. copy_from is copy_parent as one bit per slot.
   logic                                                copy_valid;
   logic [ LIST_MAX-1:0][   PATH_W-1:0]                 copy_parent;
+  logic [ LIST_MAX-1:0][ LIST_MAX-1:0]                 copy_from;
   logic [ LIST_MAX-1:0]                                live;
 
   modport array(
       output step_valid, step_stage, step_beat, step_pass, pe_valid, pe_gstep, pe_stage, pe_pass,
                 alpha_valid, alpha_first, alpha_pass, neg_sum, pos_sum, hard, order, order_abs, least_abs, parity,
                 parity_abs,
-      input beta, copy_valid, copy_parent, live
+      input beta, copy_valid, copy_parent, copy_from, live
   );
   modport path(
       input step_valid, step_stage, step_beat, step_pass, pe_valid, pe_gstep, pe_stage, pe_pass,
                alpha_valid, alpha_first, alpha_pass, neg_sum, pos_sum, hard, order, order_abs, least_abs, parity,
                parity_abs,
-      output beta, copy_valid, copy_parent, live
+      output beta, copy_valid, copy_parent, copy_from, live
   );
 endinterface

@@ -72,7 +72,12 @@ module ksc_llr_array
       ptr_q <= '0;
     end else if (path.copy_valid) begin
       for (int l = 0; l < LIST_MAX; l++) begin
-        if (path.live[l]) ptr_q[l] <= ptr_q[path.copy_parent[l]];
+        if (path.live[l]) begin
+          logic [STAGES-1:0][PATH_W-1:0] row;
+          row = '0;
+          for (int m = 0; m < LIST_MAX; m++) row = row | (path.copy_from[l][m] ? ptr_q[m] : '0);
+          ptr_q[l] <= row;
+        end
       end
     end else if (step.valid && step.first) begin
       for (int l = 0; l < LIST_MAX; l++) ptr_q[l][step.stage] <= PATH_W'(l);

@@ -709,6 +709,14 @@ module ksc_path_mgr
 
   assign path.copy_valid = commit;
   assign path.copy_parent = new_parent;
+
+  // The pointer copy reads the parent as one bit per slot, which saves the parent's encoder and
+  // decoder on the path from the slot assignment to the pointer rows
+  always_comb begin
+    for (int t = 0; t < LIST_MAX; t++) begin
+      for (int l = 0; l < LIST_MAX; l++) path.copy_from[t][l] = new_take[t][2*l] || new_take[t][2*l+1];
+    end
+  end
   assign path.live = commit ? new_live : live_q;
 
   // A pending offset update does not hold off idle, because the survivor choice reads the offset

@@ -28,3 +28,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ksc_job_if.sv" -match "*'uci_seg'*"
 // The CRC stage takes a node's bit count from the info interface a cycle ahead, so the path
 // manager's count on the bits interface is read only by the CRC checker, which compares the two.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/core/ksc_core_bits_if.sv" -match "*'count'*"
+
+// The pointer rows copy through the parent's one-bit form, so the encoded parent on the path
+// interface is read only by the array checker, which compares the two.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/core/ksc_core_path_if.sv" -match "*'copy_parent'*"
