@@ -19,8 +19,9 @@ export VERILOG_FILES     = $(addprefix $(REPO)/,$(filter-out $(MACRO_MODELS),$(R
 export SDC_FILE          = $(SYN_DIR)/ksc_top.sdc
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 
-# The code-table ROM of ksc_code_build holds 6,144 bits of constants
-export SYNTH_MEMORY_MAX_BITS = 8192
+# The largest constant table of ksc_code_build, the reliability sequence at N = 1,024,
+# holds 10,240 bits
+export SYNTH_MEMORY_MAX_BITS = 10240
 
 RTL_FILES               := $(shell grep -v '^\#' $(REPO)/rtl/ksc_rtl.f)
 
@@ -53,6 +54,12 @@ export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
+
+# The scheduler has 8,616 pins, more than the default pin spacing fits on its die edge at this
+# utilisation, so its pins take every track
+ifeq ($(DESIGN_NAME),ksc_sched)
+export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
+endif
 
 # Hold is repaired with room for the change from estimated to extracted wires, which
 # left 4 ps of hold violation at the fast corner without it
