@@ -5,14 +5,14 @@ Kouvola-SCL Decoder Algorithm
 1 Overview
 ==========
 
-Each decoder core runs a CRC-aided successive-cancellation list decoder with list size L = 8 on
-one polar codeword of length N = 2^n, with 32 <= N <= 512 for DCI and PBCH and 32 <= N <= 1,024
+Each decoder core runs a CRC-aided successive-cancellation list decoder with list size L = 8 or
+L = 16, chosen per decode by the descriptor's LIST field, on one polar codeword of length N = 2^n, with 32 <= N <= 512 for DCI and PBCH and 32 <= N <= 1,024
 for a UCI segment. The decoder walks the code tree depth first and stops at special nodes
 (Fast-SSC style), so a decode is a sequence of f and g steps and node operations. This document
 fixes the arithmetic, the node rules, the list management and the CRC check exactly, because the
 reference model must reproduce every decision and every metric of the hardware. Code construction
-and rate recovery are given in section 9 and section 10, and section 11 gives what differs for
-UCI.
+and rate recovery are given in section 9 and section 10, section 11 gives what differs for UCI,
+and section 12 gives how a core runs L = 16 on the datapath of L = 8.
 
 2 Notation
 ==========
@@ -98,7 +98,7 @@ A node of size 2 whose first leaf is frozen and second is information is a repet
 5.1 Paths and slots
 -------------------
 
-The list has 8 slots. At the start only slot 0 is live, with metric 0, offset 0 and the CRC state
+The list has L slots, 0 to L - 1. At the start only slot 0 is live, with metric 0, offset 0 and the CRC state
 of section 7. A split offers two candidates for every live slot l, with candidate index 2l + b.
 Candidates of slots that are not live do not exist.
 
@@ -111,8 +111,8 @@ that split.
 
 Each candidate metric is the saturating sum of its parent's metric and its penalty. A candidate c
 outranks a candidate d when its metric is smaller, or when the metrics are equal and c < d. The
-rank of c is the number of existing candidates that outrank it, and the candidates of rank 0 to 7
-survive.
+rank of c is the number of existing candidates that outrank it, and the candidates of rank 0 to
+L - 1 survive.
 
 5.3 Slot assignment
 -------------------
@@ -288,30 +288,41 @@ input buffer is dropped without a decode at the latest in the cycle after the fi
 its code tables and channel buffer are complete and its cancel flag is set, also while another
 group decodes or its result waits. The buffer then takes the next group, and the dropped group
 gives no result. A cancel that comes in the cycle in which the core starts the group stops it as a
-running decode.
+running decode. At L = 16 a cancel also ends the node in progress after its current selection,
+because the longest node (a rate-1 node of size 8, 26 cycles) would otherwise hold the result past
+the 32 cycles. The beats of an f or g step in progress still finish.
 
 The core's cycle count per decode is given by the latencies below, summed over the walk, plus a
-fixed overhead of at most 40 cycles for start, final CRC, survivor choice and hand-off.
+fixed overhead of at most 40 cycles for start, final CRC, survivor choice and hand-off. A b-beat
+step has b = max(1, S / 64). At L = 16 every node waits one cycle more before its issue for the
+statistics of the second pass, and that cycle is counted in the node's latency (section 12.2).
 
 .. list-table:: Per-node latencies
    :header-rows: 1
 
    * - Operation
-     - Cycles
+     - L = 8
+     - L = 16
    * - f or g step producing a child of size S
-     - 2 for S <= 64, else 2 + S / 64 - 1
+     - 1 + b
+     - 2b
    * - Rate-0 node
      - 1
+     - 2
    * - Repetition node
      - 3
+     - 5
    * - Rate-1 node of size S
      - 2 min(L - 1, S), plus 1 when S >= 4
+     - 1 + 3 min(L - 1, S), plus 1 when S >= 4
    * - SPC node of size S
      - 1 + 2 (min(L, S) - 1)
+     - 3 + 3 (min(L, S) - 1)
    * - Parity-check leaf (UCI)
      - 1
+     - 2
 
-The fixed overhead is n + 10 cycles, 19 at N = 512. Between start and the first f step the core
+The fixed overhead is n + 10 cycles at both list sizes, 19 at N = 512. Between start and the first f step the core
 takes the buffers and builds the node-type map in n + 3 cycles, and after the last node it needs
 7 cycles for the bit stages, the survivor choice and the result load. A result that waits for the
 previous one to be released adds its waiting time to res_cycles.
@@ -660,3 +671,131 @@ of overhead, and none is more than 10% above the cost model plus 40, which the t
    * - 1,023
      - 2,460 + 40
      - 2,482
+
+12 List Size 16
+===============
+
+12.1 Rules
+----------
+
+A decode at L = 16 follows sections 2 to 11 with L = 16. A split offers 32 candidates from up to
+16 live slots, the candidates of rank 0 to 15 survive, and slots are assigned and metrics
+rebased as in sections 5.3 and 5.4. A rate-1 node of size 8 makes min(L - 1, 8) = 8 splits and an
+SPC node of size 8 makes min(L, 8) - 1 = 7. The fixed-point rules of section 3, the tie order and
+the CRC, RNTI and survivor rules of section 7 do not depend on L. Both list sizes are available
+in every build, and a core can alternate between them from one decode to the next.
+
+12.2 Two passes
+---------------
+
+A core holds the state of 16 slots: pointer rows, stage banks of stages 1 to 9, partial sums,
+decided bits, CRC accumulators, RNTI masks, failure flags, parity-check registers and metrics. The
+8 x 64 processing elements, the eight output ports of the read crossbar and the register between
+crossbar and processing elements serve 8 slots at a time. At L = 16 every beat of an f or g step
+is issued twice, first for slots 0 to 7 (pass A) and then for slots 8 to 15 (pass B), with all
+beats of pass A ahead of those of pass B. A step of b beats therefore occupies 2b issue cycles,
+and the next dependent step issues in the cycle after the last beat of pass B. At L = 8 only
+slots 0 to 7 are used, and the schedule is that of section 8.
+
+The node statistics (the rate-0 and repetition sums, the hard decisions, the reliability order,
+the least reliable magnitude and the parity) are formed per pass by the same eight statistics
+units. Pass A's order statistics are held in a register until pass B's are ready, and the beat
+sums are accumulated per slot. A node is issued in the first cycle in which the statistics of
+both passes are ready, one cycle later than at L = 8.
+
+12.3 Lazy copy across passes
+----------------------------
+
+After a copy, a slot of either half can point at a bank of the other half, so each crossbar port
+selects among 16 banks. The argument of the lazy copy still holds. A pass reads only banks of the
+parent stage and writes only banks of the child stage, and only its own slots' banks. Every live
+slot writes the same stage in the same step. No pass therefore reads a bank that the other pass
+writes in the same step, and a bank that a slot still points to is never overwritten before its
+last read. The array checker asserts these three facts for both passes, and the pointer proof
+covers 16 slots and both passes (Formal Proofs).
+
+12.4 Selection and copy timing
+------------------------------
+
+At L = 16 a split takes three cycles: the 496 pairwise decisions, then the ranks, then the slot
+assignment and the metric commit. The next split of the same node starts in the cycle after the
+commit. The L = 8 selection keeps its two cycles.
+
+The parity fix of an SPC node (section 6.4) is added in the node's issue cycle at L = 8. At
+L = 16 each path's sum of metric and parity penalty is registered in the issue cycle and the
+rebasing follows in the next cycle, as for a rate-0 node, so the first split starts a cycle
+later.
+
+State that the next split of the same node reads commits in the same cycle as the metrics. This
+is the node's word of decided bits, the SPC flip state, the next split's penalty and an origin
+index per slot, which names the slot whose node statistics the path descends from. The
+statistics themselves stay in place until the node ends, so a copy moves four bits per slot
+instead of the reliability order. The wide copies (partial sums, decided payload and UCI bits,
+parity-check registers, and the CRC accumulators, masks and failure flags) land one and two cycles
+after the commit from registered selects, before any split, node or step reads them. A decode that
+stops lets its pending copies complete before the core returns to idle, so the next decode's
+set-up never meets a copy in flight. The path checker asserts both rules.
+
+12.5 Budget
+-----------
+
+The cost model of the architecture at L = 16 charges 2b cycles per f or g step of b beats, three
+cycles per split and two extra cycles per special node that needs a sum tree or a ranking. The
+section 8 latencies differ from it by one cycle for every rate-1 node of size 1 or 2 and every
+parity-check leaf, which also wait for the second pass, and for every SPC node, whose parity fix
+takes a cycle of its own. The table below gives both sums at N = 512 and E = 864 for the codes of
+the core testbench's cycle phase, with the cycles that the testbench measures (make test,
+core_tb_l16_cycles). Each measured figure is the section 8 sum plus the 19 cycles of overhead,
+and the testbench fails any L = 16 decode more than 10% above the architecture's figure plus 40
+cycles.
+
+.. list-table:: Cycles per decode at N = 512, L = 16
+   :header-rows: 1
+
+   * - K
+     - Architecture
+     - Cost model
+     - Section 8 sum
+     - Measured
+     - L = 8 measured
+   * - 36
+     - 290
+     - 272
+     - 277
+     - 296
+     - 219
+   * - 64
+     - 410
+     - 386
+     - 395
+     - 414
+     - 298
+   * - 100
+     - 580
+     - 562
+     - 573
+     - 592
+     - 422
+   * - 164
+     - 860
+     - 836
+     - 852
+     - 871
+     - 609
+
+The UCI budget codes of section 11.9 take 674, 1,525, 2,314, 2,990, 3,542 and 3,922 cycles at
+L = 16 for K = 100, 300, 500, 700, 875 and 1,023 (make test, core_tb_l16_uci_cycles), each the
+section 8 sum plus 20 cycles, against cost-model sums of 642, 1,482, 2,266, 2,940, 3,501 and
+3,901.
+
+12.6 CRC stage
+--------------
+
+The CRC stage keeps 16 accumulators, RNTI masks and failure flags, and early termination needs
+every live slot of the 16 to have failed. The terms of a node's CRC update that depend only on its
+information entries (which bits are CRC bits, plain or masked, their accumulator positions, the
+RNTI bits that they demand and the payload columns) are registered a cycle after the node's
+issue. A node's update comes at least two cycles after its issue, so this adds no cycle, and only
+the compare with the parent's accumulator and the parent select remain in the update cycle. Each
+CRC bit of a node is compared with the accumulator and the payload bits of the same node that
+precede it, which is the rule of section 7.3.

@@ -11,8 +11,9 @@ mid-operation) and by recomputing its budgets. A second reading of the plan and 
 added the cases R2-1 to R2-4, and a review of the reliability gate's rule before its RTL added
 G-1 to G-6. A later review of the interface specification against the requirements added IR-1 to
 IR-9, and the fixes of IR-1 to IR-3 changed the scheduler, the register block and rate recovery.
-Reviews of the RTL against the interface specification added RR-1 to RR-13, and the review of
-the UCI addition to the architecture added DR-14 to DR-18. Each finding below
+Reviews of the RTL against the interface specification added RR-1 to RR-13, the review of
+the UCI addition to the architecture added DR-14 to DR-18, and the review of the list size of 16
+added DR-19 to DR-22. Each finding below
 gives the failing case, its severity, the fix or
 the reason for none, and the test or run that covers it. Test names are those of dv/tests.txt,
 where a name without its seed suffix stands for every seed of that test.
@@ -155,6 +156,49 @@ The findings and their coverage are listed below.
      - Minor
      - Eight banks of 1,088 entries
      - front_rate_recovery (E_r = 8,192), the rate recovery checker
+   * - DR-19
+     - L = 16, SPC node of size 8. Split 1 copies slot 2 into slot 5 and commits the metrics, but
+       the copy of the node's state lands from a registered select a cycle later, in which split 2
+       forms slot 5's candidates from its old occupant's flip state, so the survivors differ from
+       the model. L = 8 fails the same way.
+     - Serious
+     - The node's word, SPC flip state, next penalty and an origin index into node statistics
+       that stay in place until the node ends commit with the metrics. Only partial sums, decided
+       payload and UCI bits, parity-check registers and the CRC state land one and two cycles
+       later, before anything reads them, and a stopping decode lets them complete before the
+       core returns to idle (Decoder Algorithm, section 12.4). The path checker asserts both and
+       checks every split's flip penalty and word against a shadow of the node state
+     - core_tb_corners_l16 (SPC and rate-1 nodes of size 8 whose splits copy a slot that the next
+       split reads, counted from the model and required), core_tb_l16_s1, core_tb_mix_s2,
+       core_tb_l16_unit_frames, core_tb_mix_unit_frames, and the path checker in every core and
+       top-level test
+   * - DR-20
+     - Registering the decided bits ahead of the distributed CRC compare delays the last masked
+       CRC bit of every DCI decode by a cycle, so core_tb_s1 becomes 220, 299, 423 and 610 cycles
+       and use case 1 grows, against the rule that no L = 8 figure grows.
+     - Serious
+     - The CRC stage registers the terms that depend only on the node's information entries (check
+       positions, masked or plain, RNTI bits and payload columns) a cycle ahead, which the node's
+       timing allows, and keeps the compare and the parent select in the update cycle. No decode
+       takes a cycle more, and the CRC checker asserts the entries' stability and compares every
+       fail flag and mask with its own syndrome
+     - core_tb_s1 and core_tb_uci_cycles (the released figures, which the testbench requires),
+       top_uc1 (73,925 cycles), make synth (the CRC stage's endpoints)
+   * - DR-21
+     - A two-segment UCI of A = 1,706 and E_UCI = 16,384 at L = 16 needs about 9,100 cycles,
+       above the 8,000-cycle bound of release 1.1, and no bound was stated for it.
+     - Minor
+     - A bound of 10,000 cycles from the dispatch on an idle block at L = 16, with a test that
+       fails above it
+     - top_uci_latency_l16 (9,331 cycles), top_uci_latency (6,960 cycles at L = 8)
+   * - DR-22
+     - The use-case 1 baselines and the core's cell count disagreed between sections of the
+       plan, and the use-case 1 cycle count moves with the testbench's random draws.
+     - Minor
+     - L = 8 decode cycles may not grow, checked per decode, and use case 1 is run on the release
+       1.1 RTL and on the new RTL with one testbench commit. One cell baseline
+     - core_tb_s1, core_tb_uci_cycles, top_uc1 and top_one_core_uc1 on both RTL versions with the
+       same testbench (README, measured results)
    * - R2-1
      - Slots n and n+1 are committed. Carriers 0 to 3 finish slot n and their rings move on to
        slot n+1, whose soft bits have not arrived. With a cap of 16 they take all 64 entries, and
