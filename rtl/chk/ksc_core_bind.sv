@@ -19,6 +19,7 @@ bind ksc_core ksc_core_chk u_core_chk (
     .running       (state_q == CORE_RUN),
     .cancel_running(cancel_now),
     .gate_reject   (gate_reject),
+    .verdict       (verdict_q),
     .res_valid     (dec.res_valid),
     .res_ready     (dec.res_ready),
     .res_group     (dec.res_group),

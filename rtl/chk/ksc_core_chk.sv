@@ -22,6 +22,7 @@ module ksc_core_chk
     input logic                           running,
     input logic                           cancel_running,
     input logic                           gate_reject,
+    input logic                           verdict,
     input logic                           res_valid,
     input logic                           res_ready,
     input logic         [    GROUP_W-1:0] res_group,
@@ -251,5 +252,27 @@ module ksc_core_chk
 
   c_pay_overlap :
   cover property (pay_valid && start);
+
+  // ==========================================================================
+  // Verdict
+  // ==========================================================================
+
+  // A verdict belongs to the running or the last decode, so none is held between a reset and the
+  // first start
+  logic started_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      started_q <= 1'b0;
+    end else if (start) begin
+      started_q <= 1'b1;
+    end
+  end
+
+  a_verdict_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) verdict |-> started_q);
+
+  a_verdict_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) start |=> !verdict);
 
 endmodule
