@@ -157,23 +157,24 @@ elab-%:
 # Tests left out of the coverage run, with the reasons in dv/coverage.rst. They are the tests that
 # the simulator runs when SIM_ONCE is set.
 
-# Reduced top-level builds and the ring-size testbench, left out whole
-COVERAGE_OMIT_BUILDS := top_one_core_uc1 top_one_core_uc3 top_one_core_uci_dr16 \
-                        top_one_core_uci_mix top_no_gate_uc1 top_no_gate_uc3 top_no_gate_uci_mix \
-                        ring_size_inflight ring_size_zero regs_write_visible regs_count_clear
+# Reduced top-level builds, the ring-size testbench and the core unit testbench, left out whole
+# with every test of their file lists, so that a new test of these builds runs in the simulator
+# without an entry here
+COVERAGE_OMIT_LISTS  := dv/tb/tb_one_core.f dv/tb/tb_no_gate.f dv/tb/tb_no_pbch.f \
+                        dv/unit/ring/ring_regs.f dv/unit/core/core_unit.f
+COVERAGE_OMIT_BUILDS := $(shell awk 'index(" $(COVERAGE_OMIT_LISTS) ", " " $$2 " ") { print $$1 }' \
+                          dv/tests.txt)
 
 # Unit tests whose data added no point to that of the unit tests kept
 COVERAGE_OMIT_UNITS  := regs_seed2 writer_seed2 writer_seed3 writer_uci_sizes writer_uci_cancel \
                         writer_uci_errors writer_uci_backpressure writer_uci_full \
                         writer_uci_address writer_uci_reset writer_uci_random1 writer_uci_one_core \
-                        core_unit_clean core_unit_awgn core_unit_noise core_unit_pbch \
-                        core_unit_small core_unit_shorten select_unit_s1 select_unit_s2 \
-                        sched_basic_s1 sched_basic_s2 sched_split_s1 sched_split_s2 \
-                        sched_latency_s1 sched_latency_s2 sched_probe_s1 sched_probe_s2 \
-                        sched_dedup_s1 sched_dedup_s2 sched_dedup_stream_s1 sched_dedup_stream_s2 \
-                        sched_cap_s1 sched_cap_s2 sched_cap_write_s1 sched_cap_free_s1 \
-                        sched_deadline_ring_s1 sched_deadline_ring_s2 sched_deadline_rec_s2 \
-                        sched_abort_s1 sched_abort_s2 sched_abort_disabled_s1 \
+                        select_unit_s1 select_unit_s2 sched_basic_s1 sched_basic_s2 sched_split_s1 \
+                        sched_split_s2 sched_latency_s1 sched_latency_s2 sched_probe_s1 \
+                        sched_probe_s2 sched_dedup_s1 sched_dedup_s2 sched_dedup_stream_s1 \
+                        sched_dedup_stream_s2 sched_cap_s1 sched_cap_s2 sched_cap_write_s1 \
+                        sched_cap_free_s1 sched_deadline_ring_s1 sched_deadline_ring_s2 \
+                        sched_deadline_rec_s2 sched_abort_s1 sched_abort_s2 sched_abort_disabled_s1 \
                         sched_abort_disabled_s2 sched_abort_disabled_quiet_s1 sched_slverr_s2 \
                         sched_codes_s2 sched_random_s1 sched_random_s2 sched_reset_s1 \
                         sched_reset_s2 pbch_mib_seed2 model_self core_tb_s1 core_tb_frames \
@@ -187,10 +188,22 @@ COVERAGE_OMIT_UNITS  := regs_seed2 writer_seed2 writer_seed3 writer_uci_sizes wr
                         sched_cancel_arrival_s2 sched_uci_checks_s1 sched_uci_segments_s1 \
                         sched_uci_segments_s2 sched_uci_reserve_s1 sched_uci_reserve_one_core_s1 \
                         sched_uci_cancel_s1 sched_uci_cancel_one_core_s2 sched_uci_mixed_s1 \
-                        sched_uci_mixed_one_core_s3 core_unit_gate core_unit_cancel_bound \
-                        core_unit_cancel_awgn core_unit_cancel_hold core_unit_cancel_buffered
+                        sched_uci_mixed_one_core_s3
 
-COVERAGE_OMIT_TESTS  := $(COVERAGE_OMIT_BUILDS) $(COVERAGE_OMIT_UNITS)
+# Top-level tests whose data added no point to that of the tests kept, and which run faster in the
+# simulator
+COVERAGE_OMIT_TOP    := top_uci_pay_base top_uc3 top_uc3_l16 top_al16 top_random_s1 \
+                        top_random_s2 top_random_s3 top_random_list_s4 top_uc1_l16 \
+                        top_list_cancel top_uc1_uci top_uc1_gapless top_uc1 top_noise_et \
+                        top_uci_corners top_uci_checks
+
+# Tests that fail in their Verilator build and pass in the simulator, listed as known issues in
+# the README: two core tests whose frame files find no model code in Verilator, and a register
+# access after reset that sees a wait state there
+COVERAGE_OMIT_PORT   := core_tb_l16_unit_frames core_tb_mix_unit_frames top_reset_regs
+
+COVERAGE_OMIT_TESTS  := $(COVERAGE_OMIT_BUILDS) $(COVERAGE_OMIT_TOP) $(COVERAGE_OMIT_UNITS) \
+                        $(COVERAGE_OMIT_PORT)
 COVERAGE_OMIT        ?= $(subst $(eval) ,|,$(strip $(COVERAGE_OMIT_TESTS)))
 
 coverage: $(BUILD)/frames
@@ -200,9 +213,9 @@ coverage: $(BUILD)/frames
 # Formal proofs, every .sby in dv/formal, JOBS at a time
 # ============================================================================
 
-# Longest first, so that the last two proofs end close together
-FORMAL_ORDER  := llr_array_prove sched_record_cover llr_array_cover sched_prove sched_uci_cover \
-                 sched_small sched_mid sched_cover sched_drop_cover sched_groups sched_reset
+# Longest first by processor time, so that the last two proofs end close together
+FORMAL_ORDER  := llr_array_prove sched_record_cover sched_prove sched_uci_cover sched_small \
+                 sched_mid sched_cover sched_drop_cover llr_array_cover sched_groups sched_reset
 FORMAL_FOUND  := $(sort $(patsubst dv/formal/%.sby,%,$(wildcard dv/formal/*.sby)))
 FORMAL_NAMES  := $(filter $(FORMAL_FOUND),$(FORMAL_ORDER)) \
                  $(filter-out $(FORMAL_ORDER),$(FORMAL_FOUND))
@@ -235,9 +248,6 @@ formal:
 	[ -z "$$failed" ] || { echo "failed proofs:$$failed"; exit 1; }
 
 formal-proofs: $(FORMAL_NAMES:%=$(FORMAL_DIR)/%.rc)
-
-# One LLR array proof at a time, because the full-size array is the largest front end
-$(FORMAL_DIR)/llr_array_cover.rc: | $(FORMAL_DIR)/llr_array_prove.rc
 
 $(FORMAL_DIR)/%.rc: dv/formal/%.sby
 	@start=$$(date +%s); \

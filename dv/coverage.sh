@@ -108,22 +108,23 @@ start_all=$(date +%s)
 # ============================================================================
 
 # The builds and runs are written as a makefile, so that make keeps JOBS of them going and
-# starts each test as soon as its own build is done. Tests are listed longest first by
-# dv/test_seconds.txt, so that make starts the builds of the long tests first. A top-level build
-# compiles its C++ in pieces on a quarter of the processors, because as a single file it keeps
-# one gcc busy for most of the run.
+# starts each test as soon as its own build is done. The builds come first, the one whose tests
+# take longest by dv/test_seconds.txt ahead, because the long tests wait on them. The tests follow,
+# longest first, and a test missing from that file counts as the longest. A top-level or core
+# build compiles its C++ in pieces on a quarter of the processors, because as a single file it
+# keeps one gcc busy for most of the run.
 top_threads=$((jobs >= 8 ? jobs / 4 : (jobs >= 2 ? 2 : 1)))
 
-# Model code of a top-level build is compiled at -O1, which ran top_uc1 as fast as the default
-# -Os in half the compile time. The unit testbenches run for seconds, so their model code is
-# compiled without optimisation. Verilator's run-time library is the same in every build, so
+# Model code of a top-level or core build is compiled at -O1, which ran top_uc1 as fast as the
+# default -Os in half the compile time. The unit testbenches run for seconds, so their model code
+# is compiled without optimisation. Verilator's run-time library is the same in every build, so
 # ccache, where installed, compiles it once.
 top_opt=-O1 unit_opt=-O0
 if command -v ccache >/dev/null; then
   export OBJCACHE=ccache CCACHE_DIR=$out/ccache CCACHE_NOHASHDIR=1
 fi
-tests=() omitted=() rules=() first=()
-declare -A objs
+tests=() omitted=() rules=()
+declare -A objs build_of
 while read -r name filelist top dut seed rest; do
   [[ -z "$name" || "$name" == \#* ]] && continue
   [[ -n "$filter" && ! "$name" =~ $filter ]] && continue
@@ -139,25 +140,31 @@ while read -r name filelist top dut seed rest; do
   obj=$(basename "$filelist" .f)_$top${suffix//[^A-Za-z0-9]/_}
   if [[ -z ${objs[$obj]:-} ]]; then
     objs[$obj]=1
-    recipe="	@$script --build $obj"
     threads=1 opt=$unit_opt
-    if [[ $filelist == dv/tb/* ]]; then
-      threads=$top_threads opt=$top_opt
-      first+=("$out/obj/$obj.done")
-    fi
-    rules+=("$out/obj/$obj.done:" "$recipe $threads $opt $filelist $top ${params[*]:-}")
+    [[ $filelist == dv/tb/* || $filelist == dv/core_tb/* ]] && threads=$top_threads opt=$top_opt
+    rules+=("$out/obj/$obj.done:" "	@$script --build $obj $threads $opt $filelist $top ${params[*]:-}")
   fi
   rules+=("$out/status/$name: $out/obj/$obj.done"
     "	@$script --run $name $obj $seed ${plusargs[*]:-}")
   tests+=("$name")
+  build_of[$name]=$obj
 done <"$list"
 ((${#omitted[@]} == 0)) || echo "left out of the coverage run: ${omitted[*]}"
 ((${#tests[@]} > 0)) || { echo "no test selected"; exit 1; }
-mapfile -t tests < <(printf '%s\n' "${tests[@]}" |
-  awk 'NR == FNR { if (!/^#/) seconds[$1] = $2; next }
-       { print ($1 in seconds ? seconds[$1] : 1e9), $1 }' dv/test_seconds.txt - |
-  sort -s -k1,1gr | cut -d' ' -f2)
-printf '%s\n' "all: ${first[*]:-} ${tests[*]/#/$out/status/}" "${rules[@]}" >"$out/runs.mk"
+
+# Seconds of each selected test, longest first
+mapfile -t timed < <(printf '%s\n' "${tests[@]}" |
+  awk 'NR == FNR { if (!/^#/ && NF) { seconds[$1] = $2; if ($2 > most) most = $2 }; next }
+       { print ($1 in seconds ? seconds[$1] : most + 1), $1 }' dv/test_seconds.txt - |
+  sort -s -k1,1gr)
+tests=("${timed[@]#* }")
+
+# Builds by the summed seconds of their tests, longest first
+mapfile -t builds < <(for line in "${timed[@]}"; do echo "${line% *} ${build_of[${line#* }]}"; done |
+  awk '{ total[$2] += $1 } END { for (obj in total) print total[obj], obj }' | sort -s -k1,1gr |
+  cut -d' ' -f2)
+done_files=("${builds[@]/#/$out/obj/}")
+printf '%s\n' "all: ${done_files[*]/%/.done} ${tests[*]/#/$out/status/}" "${rules[@]}" >"$out/runs.mk"
 echo "${#objs[@]} builds and ${#tests[@]} tests, $jobs at a time"
 COVERAGE_OUT=$out env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory -k -j"$jobs" -f "$out/runs.mk" all
 

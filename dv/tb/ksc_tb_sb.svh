@@ -192,7 +192,7 @@ class ksc_tb_sb extends ksc_tb_mem_listener;
   // Made with the thread's random state put back, because a new object takes a seed from it
   // and every later draw of a test would move
   static function ksc_tb_cg_list stable_list_cover();
-    process         self = process::self();
+    std::process    self = std::process::self();
     string          state = self.get_randstate();
     ksc_tb_cg_list  group = new;
     self.set_randstate(state);

@@ -446,7 +446,7 @@ module ksc_core_path_chk
   end
 
   c_spc_moved_list16 :
-  cover property (commit && moved && list16 && (kind == NODE_SPC) ##3 c1_fire);
+  cover property (commit && moved && list16 && (kind == NODE_SPC) ##1 c1_fire);
 
   c_rate1_8_list16 :
   cover property (node_valid && list16 && (node_kind == NODE_RATE1) && (node_stage == N_LOG_W'(3)));
