@@ -48,7 +48,26 @@ its decode (section 7.1). Every core holds 16 path slots and uses slots 0 to 7 a
 the core runs each f and g step twice through the same eight-path PE array, once for each half of
 the list, and takes three cycles per path split instead of two, so an L = 16 decode takes longer
 than an L = 8 decode of the same code. The cycles per decode of both list sizes are given in the
-Decoder Algorithm (section 8). An L = 8 decode takes exactly as many cycles as in release 1.1.
+Decoder Algorithm (sections 8 and 12.5). An L = 8 decode takes exactly as many cycles as in
+release 1.1.
+
+The block-level figures of L = 16 are listed below, each measured by the test named in the
+README's measured results.
+
+.. list-table:: L = 16 figures
+   :header-rows: 1
+
+   * - Quantity
+     - Bound
+   * - 384 DCI candidates of N = 512 on 8 carriers, every one at LIST 1, two cores, early
+       termination off
+     - Last record at most 150,000 cycles after the first descriptor fetch
+   * - The same load on the one-core build
+     - No bound. A core needs about 520 cycles per such decode at L = 16
+   * - A UCI of A = 1,706 and E_UCI = 16,384 at LIST 1 on an otherwise idle block
+     - Its payload slot's write and its record at most 10,000 cycles after its dispatch
+   * - Block errors at each SNR point of the accuracy runs at LIST 1
+     - At most 1.25 times those of a floating-point L = 16 list decoder on the same frames, plus 3
 
 2 Ports
 =======
