@@ -572,30 +572,8 @@ package ksc_pkg;
     return result;
   endfunction
 
-  // n_max is 10 for a UCI segment (long_code) and 9 for DCI and PBCH
-  function automatic logic [N_LOG_W-1:0] code_n_log(
-      input logic [K_W-1:0] k, input logic [UCI_ER_W-1:0] e, input logic long_code);
-    logic [      N_LOG_W-1:0] n1;
-    logic [      N_LOG_W-1:0] n2;
-    logic [      N_LOG_W-1:0] n;
-    logic [      N_LOG_W-1:0] n_max;
-    logic [CODE_SELECT_W-1:0] half_pow;
-    n1       = code_ceil_log2(CODE_SELECT_W'(e));
-    half_pow = CODE_SELECT_W'(1) << (n1 - 1'b1);
-    if ((CODE_SELECT_W'(8) * CODE_SELECT_W'(e) <= CODE_SELECT_W'(9) * half_pow) &&
-        (CODE_SELECT_W'(16) * CODE_SELECT_W'(k) < CODE_SELECT_W'(9) * CODE_SELECT_W'(e))) begin
-      n1 = n1 - 1'b1;
-    end
-    n2    = code_ceil_log2(CODE_SELECT_W'(8) * CODE_SELECT_W'(k));
-    n_max = long_code ? N_LOG_W'(N_LOG_MAX) : N_LOG_W'(N_LOG_DCI_MAX);
-    n     = (n1 < n2) ? n1 : n2;
-    if (n > n_max) n = n_max;
-    if (n < N_LOG_W'(N_LOG_MIN)) n = N_LOG_W'(N_LOG_MIN);
-    return n;
-  endfunction
-
-  // The same N in two steps: the E terms a cycle ahead, then the K terms. e_log is ceil(log2(E))
-  // and e_near is 8E <= 9 x 2^(e_log - 1).
+  // N in two steps, the E terms and then the K terms, so that a pipeline can form the E terms a
+  // cycle ahead. e_log is ceil(log2(E)) and e_near is 8E <= 9 x 2^(e_log - 1).
   function automatic logic [N_LOG_W-1:0] code_e_log(input logic [UCI_ER_W-1:0] e);
     return code_ceil_log2(CODE_SELECT_W'(e));
   endfunction
@@ -623,6 +601,12 @@ package ksc_pkg;
     if (n > n_max) n = n_max;
     if (n < N_LOG_W'(N_LOG_MIN)) n = N_LOG_W'(N_LOG_MIN);
     return n;
+  endfunction
+
+  // n_max is 10 for a UCI segment (long_code) and 9 for DCI and PBCH
+  function automatic logic [N_LOG_W-1:0] code_n_log(
+      input logic [K_W-1:0] k, input logic [UCI_ER_W-1:0] e, input logic long_code);
+    return code_n_log_split(k, e, code_e_log(e), code_e_near(e, code_e_log(e)), long_code);
   endfunction
 
   // Puncturing (1) or shortening (0), meaningful only when E < N
