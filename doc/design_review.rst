@@ -143,8 +143,8 @@ The findings and their coverage are listed below.
        positions, which leaves 20 free positions for the 21 of Q_I, so the code cannot be built.
      - Serious
      - The descriptor check is K + n_PC <= E_r in the scheduler, the model and the stimulus
-       generator, and the code construction checker asserts that Q_I holds K + n_PC positions for every code it
-       builds
+       generator, and the code construction checker asserts that Q_I holds K + n_PC positions
+       for every code it builds
      - sched_uci_checks (E_UCI = A + 8 and A + 9 for A = 12 to 19), top_uci_corners,
        top_uci_checks, codebuild, model_self, and the core's decodes of every construction in
        core_tb_uci_n, core_tb_uci_pc, core_tb_uci_sizes, core_tb_uci_modes, core_tb_uci_awgn,
