@@ -325,7 +325,9 @@ statistics of the second pass, and that cycle is counted in the node's latency (
 The fixed overhead is n + 10 cycles at both list sizes, 19 at N = 512. Between start and the first f step the core
 takes the buffers and builds the node-type map in n + 3 cycles, and after the last node it needs
 7 cycles for the bit stages, the survivor choice and the result load. A result that waits for the
-previous one to be released adds its waiting time to res_cycles.
+previous one to be released adds its waiting time to res_cycles. When the next group's code tables
+and channel buffer are complete and the previous result has been released, a core's next result
+follows the previous one by exactly the next decode's cycle count.
 
 9 Code Construction
 ===================

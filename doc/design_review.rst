@@ -416,8 +416,8 @@ The findings and their coverage are listed below.
      - front_softbuf, writer_event_timing, top_close_stream
    * - RR-8
      - A group is cancelled after it is dispatched and before its core starts it. CNT_DECODE
-       counts it, and CNT_EARLY counts PBCH decodes and failures at the last node, which the
-       counter table did not say.
+       counts it, and CNT_EARLY counts PBCH decodes ended by early termination and failures at
+       the last node, which the counter table did not say.
      - Minor
      - The counter table states what each counts (Interface Specification, section 5.7)
      - top_pbch (CNT_EARLY of PBCH decodes). CNT_DECODE of a dropped group is not checked

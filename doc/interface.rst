@@ -214,7 +214,8 @@ by the integrator to their defaults (normal, non-secure, non-bufferable).
 
 The block has one clock and one synchronous active-low reset. While ``rst_n`` is low and in the
 cycle it rises, no port accepts a transfer: APB4 PREADY, AXI4 ARVALID, AWVALID, WVALID, RREADY,
-BREADY and AXI4-Stream TREADY are low. Registers can be accessed from the first cycle after reset.
+BREADY and AXI4-Stream TREADY are low. Registers can be accessed from the first cycle after reset,
+and the setup phase of the first transfer can be in the cycle in which ``rst_n`` rises.
 The AXI4 interconnect and the demapper must be reset together with the block, as the AMBA
 protocols require, because a response or beat that was in flight across the reset is not
 recognised afterwards.
@@ -224,11 +225,13 @@ candidate table, the slot contexts, the fill levels and the result ring's produc
 number and phase return to zero, and the stream waits for a first beat.
 
 CTRL.ENABLE is 0 after reset. While it is 0 the block starts no decode and no descriptor fetch,
-except the fetch of a ring with a pending abort up to its abort snapshot (section 8.4). Fetches and
-decodes already started complete, and their records are written. STATUS.IDLE is 1 when no AXI4
-transaction is outstanding, no abort is requested or pending, no decode or rate recovery runs and no
-record waits to be written. A STATUS read that shows an abort pending therefore shows IDLE 0. To reset the block without resetting its bus partners, software clears ENABLE, waits
-for IDLE and then resets the block.
+except the fetch of a ring with a pending abort up to its abort snapshot (section 8.4). After an
+ENABLE write of 0 in access phase W, a fetch whose ARVALID rises in W + 1 can still be issued, and
+no later one except for a pending abort. Fetches and decodes already started complete, and their
+records are written. STATUS.IDLE is 1 when no AXI4 transaction is outstanding, no abort is requested
+or pending, no decode or rate recovery runs and no record waits to be written. A STATUS read that
+shows an abort pending therefore shows IDLE 0. To reset the block without resetting its bus
+partners, software clears ENABLE, waits for IDLE and then resets the block.
 
 4 Soft-Bit Stream
 =================
@@ -412,13 +415,68 @@ measurement below shows.
 The accuracy of a configuration (aggregation level and payload size A) is stated at its 1% point,
 the Es/N0 per BPSK symbol at which a floating-point CRC-aided SCL decoder with L = 8 and min-sum
 updates fails 1% of frames. That point is found by bracketing the Es/N0 in steps of 1 dB and
-fitting log BLER over five points 0.25 dB apart, with 3,000 frames each. The block errors at the
-1% points, measured on the model of the fixed-point decoder with the de-repetition scale of the
-Decoder Algorithm (section 10.1) and on the floating-point decoder with the same soft bits at 4
-units per amplitude, are listed below (600 frames per configuration of the payload sizes 12, 24,
-40, 57, 70, 99 and 140 where K <= E, measured by ``make operating-points`` as the stimulus
-description, section 7, gives). The limit is the accuracy bound that the decoder must meet,
-1.25 times the floating-point errors plus 3, rounded down.
+fitting log BLER over five points 0.25 dB apart, with 3,000 frames each. The figures of this
+section were measured at the points below, which are the points of the frame sets (Stimulus
+description, section 4). AL1 cannot carry A = 99 or 140.
+
+.. list-table:: Es/N0 of the 1% points in dB
+   :header-rows: 1
+
+   * - AL
+     - A = 12
+     - 24
+     - 40
+     - 57
+     - 70
+     - 99
+     - 140
+   * - 1
+     - -3.3
+     - -1.6
+     - 0.2
+     - 1.7
+     - 3.3
+     - none
+     - none
+   * - 2
+     - -6.6
+     - -5.3
+     - -3.8
+     - -2.6
+     - -1.8
+     - -0.3
+     - 1.8
+   * - 4
+     - -9.7
+     - -8.5
+     - -7.4
+     - -6.3
+     - -5.5
+     - -4.2
+     - -2.7
+   * - 8
+     - -12.7
+     - -11.4
+     - -10.3
+     - -9.2
+     - -8.6
+     - -7.4
+     - -5.9
+   * - 16
+     - -15.3
+     - -14.2
+     - -13.1
+     - -12.1
+     - -11.5
+     - -10.4
+     - -8.9
+
+The block errors at the 1% points, measured on the model of the fixed-point decoder with the
+de-repetition scale of the Decoder Algorithm (section 10.1) and on the floating-point decoder with
+the same soft bits at 4 units per amplitude, are listed below (600 frames per configuration of the
+payload sizes 12, 24, 40, 57, 70, 99 and 140 where K <= E, measured by ``make operating-points`` as
+the stimulus description, section 7, gives). The limit is the accuracy bound that the decoder must
+meet, 1.25 times the floating-point errors plus 3, rounded down.
 
 .. list-table:: Block errors at the 1% points, 4 LLR units per amplitude
    :header-rows: 1
@@ -514,7 +572,9 @@ The global registers are listed below. The release fields of ID read 1 and 2 in 
      - STATUS
      - RO
      - 1
-     - [0] IDLE, [1] RES_FULL, [3:2] context open, [15:8] abort pending per carrier
+     - [0] IDLE, [1] RES_FULL, [3:2] context open, [15:8] abort pending per carrier.
+       RES_FULL is 1 while the result ring has no free entry, (n - RES_CONS) mod 2^16 >=
+       2^RES_SIZE, where n is the index of the next record (section 9.2)
    * - 0x010
      - IRQ_STATUS
      - W1C
@@ -836,8 +896,8 @@ beats up to cycle n - 3, the record writes up to n - 2 and the dropped beats up 
      - Records with DCI_FOUND handed to the writer
    * - 0x310
      - CNT_EARLY
-     - Decodes ended by early termination (Decoder Algorithm, section 7.4), PBCH decodes
-       and decodes whose paths all fail at the last node included
+     - Decodes ended by early termination (Decoder Algorithm, section 7.4), PBCH decodes and
+       decodes whose paths all fail at the last node among them
    * - 0x314
      - CNT_GATE
      - Decodes ended by the gate
@@ -986,10 +1046,11 @@ burst until the end of the cycle in which its record is handed to the result wri
 not it entered the table.
 
 RING_CONS advances by one when each descriptor's read data has returned, never when the read is
-issued. Read data of different rings may return in any order and interleaved beat by beat, because
-each ring keeps its own indices. The beats of one ring's bursts return in order, as AXI4 requires
-for one ID. A read beat that returns SLVERR or DECERR retires its descriptor as BUS_ERROR, sets
-ERR_STATUS.DESC_BUS and the ring continues with the next entry.
+issued. A descriptor whose R handshake is in cycle R counts in RING_CONS from cycle R + 1. Read data
+of different rings may return in any order and interleaved beat by beat, because each ring keeps its
+own indices. The beats of one ring's bursts return in order, as AXI4 requires for one ID. A read
+beat that returns SLVERR or DECERR retires its descriptor as BUS_ERROR, sets ERR_STATUS.DESC_BUS and
+the ring continues with the next entry.
 
 7.3 Descriptor checks
 ---------------------
@@ -1050,11 +1111,24 @@ member's result never depends on the list size of another descriptor.
 
 A group is ready when its region's fill level covers its last LLR. Ready groups are dispatched
 oldest first, by the arrival of their first member, to a core whose input buffer is free. Rate
-recovery is shared by the cores and code construction runs beside it. A region that becomes
-truncated before covering a waiting group retires that group's members as TRUNCATED. The members
-of a group stop waiting in the same cycle, so a candidate that joins a group in the cycle its
-region becomes truncated also retires as TRUNCATED, and no member ever waits without its group's
-first member.
+recovery is shared by the cores and code construction runs beside it.
+
+Rate recovery reads the soft bits of one job at a time, one row of 16 LLRs every second cycle, and
+writes the job's channel rows of 8 LLRs to its core, one per cycle, once the job's last soft bit is
+in. It reads one job while it writes the channel rows of a job for the other core. A DCI or PBCH
+job that rate recovery takes in cycle a, with no other job in rate recovery, writes its last
+channel row in cycle a + ceil((E + l) / 8) + N / 8 + 10. E and N are those of the Decoder
+Algorithm, section 9, and l = (108 x CCE) mod 16 is the lane of the job's first LLR. Each cycle in
+which a read request waits for the stream (section 4.4) adds one cycle. A job is taken in the
+second cycle after its dispatch at the earliest. Rate recovery holds two jobs, so the next job can
+be taken from cycle a + 2 ceil((E + l) / 16) + 3, once the job ahead of the one taken in cycle a
+has left. An AL16 job (E = 1,728, N = 512) therefore takes 290 to 292 cycles, also behind another
+AL16 job, and jobs that alternate between two cores can be taken every 219 to 221 cycles.
+
+A region that becomes truncated before covering a waiting group retires that group's members as
+TRUNCATED. The members of a group stop waiting in the same cycle, so a candidate that joins a
+group in the cycle its region becomes truncated also retires as TRUNCATED, and no member ever waits
+without its group's first member.
 
 8.3 Deadlines
 -------------
@@ -1101,12 +1175,12 @@ fetched and no group is dispatched while ENABLE is 0. A RING_SIZE write to ring 
 the cycle after the ABORT write until the abort completes, so a pending abort never applies its old
 snapshot to a reset ring.
 
-The pending flag clears in cycle max(Q + 2, A + 6) at the latest, and ABORT_DONE[c] reads 1 from the
-next cycle. A is the access phase of the ABORT write, and Q is the first cycle from A + 2 on in
-which RING_CONS has reached the snapshot, no read of ring c is outstanding (from the cycle ARVALID
-rises to its last beat) and every descriptor of ring c that has returned has been handed to the
-result writer. The abort can complete earlier, because entries of carrier c that it did not cancel
-do not hold it.
+The pending flag clears in cycle max(Q + 2, A + 6) at the latest and never before A + 6, and
+ABORT_DONE[c] reads 1 from the next cycle. A is the access phase of the ABORT write, and Q is the
+first cycle from A + 2 on in which RING_CONS has reached the snapshot, no read of ring c is
+outstanding (from the cycle ARVALID rises to its last beat) and every descriptor of ring c that has
+returned has been handed to the result writer. The abort can complete earlier, because entries of
+carrier c that it did not cancel do not hold it.
 
 The cycle X in which the flag clears (STATUS shows it clear from X) is the event cycle E of
 ABORT_DONE[c] and IRQ_STATUS.ABORT_DONE (section 5.1), so both read 1 from X + 1, ``irq`` is high
@@ -1117,10 +1191,10 @@ completed (B handshake), and RING_PROD of ring c is not written before X.
 
 While ENABLE is 0 from the ABORT write on, the descriptors of ring c below the snapshot retire by
 the descriptor checks, and Q comes at the latest in the cycle after the later of two cycles. The
-first is the 68th cycle in which the result writer is ready from cycle R + 5 on, where R is the
-first cycle from A + 2 on in which RING_CONS has reached the snapshot and no read of ring c is
-outstanding. The second is the 300th such cycle from A + 1 on, which is the cancel bound of section
-8.5 and covers the groups of carrier c that were dispatched before ENABLE fell.
+first is the 68th cycle in which the result writer is ready (section 8.5) from cycle R + 5 on,
+where R is the first cycle from A + 2 on in which RING_CONS has reached the snapshot and no read
+of ring c is outstanding. The second is the 300th such cycle from A + 1 on, which is the cancel
+bound of section 8.5 and covers the groups of carrier c that were dispatched before ENABLE fell.
 
 8.5 Retirement
 --------------
@@ -1130,7 +1204,9 @@ A cancel event that acts before the hand-off cycle decides the record's code, an
 reason (deadline or abort) is the one reported, as section 8.6 gives to the cycle. Codes decided by
 the descriptor checks of section 7.3 are final and are not replaced by a cancel. An entry that can
 retire (its code is decided or its group's result is available) is handed off within 68 cycles in
-which the writer is ready. A table entry is freed only by its hand-off. The members of one group
+which the writer is ready. The result writer is ready in a cycle in which RES_SIZE is not 0 and no
+RES_SIZE write was taken in the cycle before, RES_FULL is 0, and fewer than four records handed to
+it wait for their B handshake. A table entry is freed only by its hand-off. The members of one group
 are handed off in arrival order. Records of different groups appear in completion order, and the
 order between the two cores' results is free.
 
@@ -1205,8 +1281,9 @@ table below, with the cycle of the request's handshake at the ports.
        at the edge that ends cycle t + 4
    * - Descriptor read data
      - R, RVALID and RREADY high
-     - Descriptor checks see the pending flags and the open contexts of cycle R + 1, and the
-       expired flags, the fill levels and the truncated regions of cycle R + 2
+     - Descriptor checks see the pending flags of cycle R + 1 and the contexts x with
+       C + 1 <= R <= k - 2 (below), and the expired flags, the fill levels and the truncated
+       regions of cycle R + 2
 
 The rules below follow from these cycles and apply to every candidate, whatever stage holds it.
 
@@ -1301,7 +1378,8 @@ record) are written as 0.
 Only DCI_FOUND and MIB_FOUND records carry payload and metric, and UCI records as section 15.4
 gives. Records whose code comes from the
 descriptor checks or a cancel carry CAND_ID, CARRIER, RING_IDX and the fields of the descriptor as
-read (a BUS_ERROR record carries CAND_ID 0, SLOT 0 and LIST 0, because the data is not valid).
+read (a BUS_ERROR record carries CAND_ID 0, SLOT 0, A 0, A_HI 0 and LIST 0, because the data is
+not valid).
 
 9.2 Ring protocol
 -----------------
@@ -1309,15 +1387,17 @@ read (a BUS_ERROR record carries CAND_ID 0, SLOT 0 and LIST 0, because the data 
 The result ring has 2^RES_SIZE entries of 32 bytes. The record with producer index p is written at
 base + 32 x (p mod 2^RES_SIZE) with SEQ = p and PHASE = 1 - ((p >> RES_SIZE) mod 2). The block
 writes only while (p - RES_CONS) mod 2^16 < 2^RES_SIZE, so a full ring stalls the writer, which
-stalls retirement and, through the table, dispatch. Up to 4 record writes are outstanding.
-RES_PROD advances in order when each write response returns, whether OKAY or not. A write whose B
-handshake (BVALID and BREADY high) is in cycle b is counted in RES_PROD from cycle b + 1. A failed
-write sets ERR_STATUS.REC_WRITE and ERR_ADDR and the record is lost. A UCI payload burst counts
-as one of the 4 outstanding writes and is written before its record (section 15.5).
+stalls retirement and, through the table, dispatch. Up to 4 record writes are outstanding. The
+AWVALID of a DCI or PBCH record rises in the cycle after the later of its hand-off and the AW
+handshake of the record before it. RES_PROD advances in order when each write response returns,
+whether OKAY or not. A write whose B handshake (BVALID and BREADY high) is in cycle b is counted in
+RES_PROD from cycle b + 1. A failed write sets ERR_STATUS.REC_WRITE and ERR_ADDR and the record is
+lost. A UCI payload burst counts as one of the 4 outstanding writes and is written before its record
+(section 15.5).
 
 A RES_SIZE write that is taken in access-phase cycle W starts a new ring. No record is handed to
 the writer in cycle W + 1, and the records handed to it from cycle W + 2 on are numbered from 0 in
-the new ring. RES_PROD reads 0 from cycle W + 2. A record handed to the writer in cycle W or earlier
+the new ring. RES_PROD reads 0 from cycle W + 1. A record handed to the writer in cycle W or earlier
 whose write completes in cycle W + 1 or later is written at its old address. Its completion does not
 advance RES_PROD and does not count towards a RESULT interrupt (section 11.1). It is still counted
 in CNT_RECORD when its response is OKAY, and it sets ERR_STATUS.REC_WRITE and ERR_ADDR when not.
@@ -1427,7 +1507,8 @@ IRQ_STATUS follows the rule of section 5.1. Section 11.1 gives the cycles of RES
 
 A record write completes in the cycle of its B handshake, whatever its response. The writer counts
 the completions since the last RESULT event. A RESULT event in cycle f sets IRQ_STATUS.RESULT, which
-reads 1 from cycle f + 2, and ``irq`` is high from cycle f + 2 when IRQ_ENABLE.RESULT is 1. With
+reads 1 from cycle f + 2, and ``irq`` is high from cycle f + 2 when IRQ_ENABLE.RESULT is 1. For the
+rule of section 5.1 the event cycle of IRQ_STATUS.RESULT is E = f + 1. With
 COAL_COUNT 1, a write that completes in cycle b therefore shows in IRQ_STATUS and on ``irq`` from
 cycle b + 2, one cycle after RES_PROD counts it (section 9.2).
 
