@@ -51,10 +51,16 @@ module ksc_regs_chk
 
   // no transfer accepted in reset or in the cycle the reset rises
   a_pready_reset :
+  assert property (@(posedge clk) !rst_n |-> !pready);
+
+  a_pslverr_reset :
+  assert property (@(posedge clk) !rst_n |-> !pslverr);
+
+  a_pready_rising :
   assert property (@(posedge clk) !rst_n |=> !pready);
 
   a_pready_run :
-  assert property (@(posedge clk) rst_n |=> pready);
+  assert property (@(posedge clk) rst_n |=> !rst_n || pready);
 
   a_pslverr_access :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable);

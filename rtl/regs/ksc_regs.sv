@@ -254,12 +254,14 @@ module ksc_regs
   logic                           capture;
   logic                           write_done;
   logic        [  APB_DATA_W-1:0] wdata;
+  logic                           ready;
 
   always_comb begin
     setup_hit  = reg_decode(apb.paddr);
     access_hit = hit_q;
-    capture    = apb.psel && !(apb.penable && pready_q);
-    write_done = apb.psel && apb.penable && pready_q && apb.pwrite;
+    ready      = pready_q && rst_n;
+    capture    = apb.psel && !(apb.penable && ready);
+    write_done = apb.psel && apb.penable && ready && apb.pwrite;
     wdata      = apb.pwdata;
   end
 
@@ -893,9 +895,9 @@ module ksc_regs
   // ==========================================================================
 
   always_comb begin
-    apb.pready       = pready_q;
+    apb.pready       = ready;
     apb.prdata       = slverr_q ? '0 : rdata_q;
-    apb.pslverr      = apb.psel && apb.penable && pready_q && slverr_q;
+    apb.pslverr      = apb.psel && apb.penable && ready && slverr_q;
 
     ctx.open         = ctx_open_q;
     ctx.valid        = ctx_valid_q;

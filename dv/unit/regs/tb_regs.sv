@@ -544,6 +544,26 @@ module tb_regs #(
     @(negedge clk);
     bus_free_at = $time;
     rd_check(12'h200, 32'h0, "write during reset has no effect");
+
+    // a reset that starts in the access phase of a read of an unmapped address
+    @(negedge clk);
+    apb.psel    = 1'b1;
+    apb.penable = 1'b0;
+    apb.pwrite  = 1'b0;
+    apb.paddr   = 12'h038;
+    @(negedge clk);
+    apb.penable = 1'b1;
+    rst_n       = 1'b0;
+    @(posedge clk);
+    check(!apb.pready, "PREADY low in the first cycle of a reset");
+    check(!apb.pslverr, "PSLVERR low in the first cycle of a reset");
+    @(negedge clk);
+    apb.psel    = 1'b0;
+    apb.penable = 1'b0;
+    rst_n       = 1'b1;
+    @(negedge clk);
+    bus_free_at = $time;
+    rd_check(12'h014, 32'h0, "IRQ_ENABLE reset value after a reset in an access");
   endtask
 
   // W1C flags and the interrupt output
