@@ -605,6 +605,16 @@ module ksc_sched_formal
     end
   end
 
+  // No read transfer in any reset cycle. The first cycle of a proof starts from any state, so it
+  // stands for a reset that arrives in any state.
+  always_comb begin
+    if (!rst_n) begin
+      a_arvalid_reset : assert (!axi.arvalid);
+
+      a_rready_reset : assert (!axi.rready);
+    end
+  end
+
   // consumer index never passes the producer nor the returned data
   for (genvar c = 0; c < RINGS_ON; c++) begin : g_ring_prop
     always_comb begin

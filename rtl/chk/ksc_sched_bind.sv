@@ -13,6 +13,7 @@ bind ksc_sched ksc_sched_chk #(
     .arid(axi.arid),
     .araddr(axi.araddr),
     .arlen(axi.arlen),
+    .rready(axi.rready),
     .r_fire(axi.rvalid && axi.rready),
     .rlast(axi.rlast),
     .rid(axi.rid),

@@ -20,6 +20,7 @@ module ksc_sched_chk
     input logic [  AXI_ID_W-1:0] arid,
     input logic [AXI_ADDR_W-1:0] araddr,
     input logic [ AXI_LEN_W-1:0] arlen,
+    input logic                  rready,
     input logic                  r_fire,
     input logic                  rlast,
     input logic [  AXI_ID_W-1:0] rid,
@@ -254,6 +255,29 @@ module ksc_sched_chk
     assert property (@(posedge clk) !rst_n || (size_log[c] == '0) ||
                      ((prod[c] - cons[c]) <= (RING_IDX_W'(1) << size_log[c])));
   end
+
+  // ==========================================================================
+  // AXI read ports in and out of reset
+  // ==========================================================================
+
+  // no read started or accepted in reset or in the cycle the reset rises
+  logic rst_past_q;
+
+  always_ff @(posedge clk) begin
+    rst_past_q <= rst_n;
+  end
+
+  a_arvalid_reset :
+  assert property (@(posedge clk) rst_n || !arvalid);
+
+  a_rready_reset :
+  assert property (@(posedge clk) rst_n || !rready);
+
+  a_arvalid_rising :
+  assert property (@(posedge clk) rst_past_q || !arvalid);
+
+  a_rready_rising :
+  assert property (@(posedge clk) rst_past_q || !rready);
 
   // ==========================================================================
   // AXI read address

@@ -277,7 +277,7 @@ module ksc_sched_fetch
     end
   end
 
-  assign axi.arvalid = ar_valid_q;
+  assign axi.arvalid = ar_valid_q && rst_n;
   assign axi.arid    = AXI_ID_W'(ar_ring_q);
   assign axi.araddr  = ar_addr_q;
   assign axi.arlen   = AXI_LEN_W'(ar_beats_q - 1'b1);
@@ -298,10 +298,10 @@ module ksc_sched_fetch
   logic                  b0_err_q;
   logic [AXI_DATA_W-1:0] b0_data_q;
 
-  assign r_fire     = axi.rvalid && rready_q;
+  assign r_fire     = axi.rvalid && axi.rready;
   assign r_end      = r_fire && axi.rlast;
   assign r_ring     = CARRIER_W'(axi.rid);
-  assign axi.rready = rready_q;
+  assign axi.rready = rready_q && rst_n;
 
   // Entries reserved, RREADY always high
   always_ff @(posedge clk) begin

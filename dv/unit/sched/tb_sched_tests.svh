@@ -16,11 +16,8 @@ always @(posedge clk) begin
     foreach (ev_cnt[i]) ev_cnt[i] = 0;
     foreach (ev_err[i]) ev_err[i] = 0;
     reset_edges++;
-    if (reset_edges > 1) begin
-      if (axi.arvalid || axi.rready || rec.valid || job.valid) begin
-        fail("a port is active during reset");
-      end
-    end
+    if (axi.arvalid || axi.rready) fail("ARVALID or RREADY high in reset");
+    if (reset_edges > 1 && (rec.valid || job.valid)) fail("a hand-off offered during reset");
     released_q <= 1'b1;
   end else begin
     reset_edges = 0;
@@ -729,6 +726,7 @@ endtask
 
 // Reset in mid-traffic, then a clean run
 task automatic t_reset();
+  int arready_pct;
   setup_rings(6, 0);
   commit(0, 80);
   fill_all(0);
@@ -740,6 +738,20 @@ task automatic t_reset();
   fill_all(0);
   post_random(100, 0, 81);
   wait_retired(posted, "after reset");
+
+  // reset while a read waits for ARREADY
+  arready_pct = p_arready;
+  p_arready   = 0;
+  post_random(4, 0, 81);
+  wait (axi.arvalid);
+  wait_cycles(3);
+  reset_dut();
+  p_arready = arready_pct;
+  setup_rings(6, 0);
+  commit(0, 82);
+  fill_all(0);
+  post_random(100, 0, 82);
+  wait_retired(posted, "after a reset in a waiting read");
 endtask
 
 // ==========================================================================
