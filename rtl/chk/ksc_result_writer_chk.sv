@@ -147,7 +147,17 @@ module ksc_result_writer_chk
   // Reset
   // ==========================================================================
 
-  a_quiet_in_reset :
+  // no transfer started or accepted in reset or in the cycle the reset rises
+  a_awvalid_reset :
+  assert property (@(posedge clk) !rst_n |-> !awvalid);
+
+  a_wvalid_reset :
+  assert property (@(posedge clk) !rst_n |-> !wvalid);
+
+  a_bready_reset :
+  assert property (@(posedge clk) !rst_n |-> !bready);
+
+  a_quiet_rising :
   assert property (@(posedge clk) !rst_n |=> !awvalid && !wvalid && !bready);
 
   // ==========================================================================

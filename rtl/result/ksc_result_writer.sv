@@ -286,8 +286,8 @@ module ksc_result_writer
     slot_form = ((prep_state_q == PREP_JOIN) || (prep_state_q == PREP_SLOT)) &&
         !slot_aw_valid && !slot_aw_held_q;
     slot_w_valid = (prep_state_q == PREP_SLOT) && !slot_w_sent_q && (w_ptr_q == prep_ptr_q);
-    slot_aw_done = slot_aw_valid && axi.awready;
-    slot_w_done = slot_w_valid && axi.wready;
+    slot_aw_done = slot_aw_valid && rst_n && axi.awready;
+    slot_w_done = slot_w_valid && rst_n && axi.wready;
     slot_b_done   = axi.bvalid && axi.bready && (prep_state_q == PREP_SLOT) &&
         !entry_ready_q[b_entry];
   end
@@ -363,23 +363,23 @@ module ksc_result_writer
     rec_aw_valid = (aw_ptr_q != alloc_ptr_q) && entry_ready_q[aw_entry];
     rec_w_valid  = (w_ptr_q != alloc_ptr_q) && entry_ready_q[w_entry];
 
-    axi.awvalid  = rec_aw_valid || slot_aw_valid;
+    axi.awvalid  = (rec_aw_valid || slot_aw_valid) && rst_n;
     axi.awid     = '0;
     axi.awaddr   = slot_aw_valid ? slot_addr_q : entry_addr_q[aw_entry];
     axi.awlen    = slot_aw_valid ? AXI_LEN_W'(slot_last_q) : AXI_LEN_W'(REC_BEATS - 1);
     axi.awsize   = AXI_SIZE_16B;
     axi.awburst  = AXI_BURST_INCR;
 
-    axi.wvalid   = rec_w_valid || slot_w_valid;
+    axi.wvalid   = (rec_w_valid || slot_w_valid) && rst_n;
     if (slot_w_valid) axi.wdata = slot_data;
     else axi.wdata = w_beat_q ? w_record[AXI_DATA_W+:AXI_DATA_W] : w_record[0+:AXI_DATA_W];
     axi.wstrb  = '1;
     axi.wlast  = slot_w_valid ? (slot_beat_q == slot_last_q) : w_beat_q;
 
-    axi.bready = running_q;
+    axi.bready = running_q && rst_n;
 
-    aw_done    = rec_aw_valid && axi.awready;
-    w_done     = rec_w_valid && axi.wready;
+    aw_done    = rec_aw_valid && rst_n && axi.awready;
+    w_done     = rec_w_valid && rst_n && axi.wready;
     b_done     = axi.bvalid && axi.bready && entry_ready_q[b_entry];
   end
 

@@ -928,6 +928,17 @@ module tb_writer #(
     check(rec.valid && rec.ready, "hand-off in the first cycle after reset");
     drain();
     check(sent.size() == 1 && sent[0].p == 0, "first record after reset at index 0");
+
+    // reset while a record write waits for AWREADY and WREADY
+    traffic(0, 0, 0, 0, 100);
+    send(1);
+    wait (axi.awvalid && axi.wvalid);
+    repeat (2) @(negedge clk);
+    apply_reset(2);
+    traffic(100, 100, 0, 0, 100);
+    send(1);
+    drain();
+    check(sent.size() == 1 && sent[0].p == 0, "record after a reset in a waiting write at index 0");
   endtask
 
   // Lets the slave give one write response in each of the cycles at .. at + count - 1. The
@@ -1312,6 +1323,19 @@ module tb_writer #(
           "stream beat in the first cycle after reset");
     drain_uci();
     check(sent.size() == 1 && sent[0].p == 0 && sent[0].slot_done, "UCI after reset written");
+
+    // reset while a slot burst of 6 beats waits for AWREADY and WREADY
+    traffic(0, 0, 0, 0, 100);
+    send_decoded(0, 700, 1'b0, RES_UCI_FOUND);
+    wait (axi.awvalid && axi.wvalid);
+    repeat (2) @(negedge clk);
+    check(axi.awvalid && axi.awlen == AXI_LEN_W'(5), "slot burst waits for AWREADY");
+    apply_reset(2);
+    traffic(100, 100, 0, 0, 100);
+    send_decoded(0, 700, 1'b0, RES_UCI_FOUND);
+    drain_uci();
+    check(sent.size() == 1 && sent[0].p == 0 && sent[0].slot_done,
+          "UCI after a reset in a waiting slot burst written");
   endtask
 
   // Random mix of DCI and UCI records over both cores
