@@ -1,5 +1,5 @@
 // ----------------------------------------------------------------------------
-// ksc_gls_reset_tb.sv : control outputs known after reset from X
+// ksc_gls_reset_tb.sv : control outputs during and after reset from X
 // ----------------------------------------------------------------------------
 
 `timescale 1ns / 1ps
@@ -101,6 +101,30 @@ module ksc_gls_reset_tb
   );
 
   // ==========================================================================
+  // Handshake outputs closed while rst_n is low and in the cycle it rises
+  // ==========================================================================
+
+  localparam int HANDSHAKES = 7;
+
+  logic [HANDSHAKES-1:0] handshake;
+  assign handshake = {apb_pready, m_axi_arvalid, m_axi_awvalid, m_axi_wvalid, m_axi_rready,
+                      m_axi_bready, s_axis_tready};
+
+  string handshake_name[HANDSHAKES] = '{
+      "PREADY", "ARVALID", "AWVALID", "WVALID", "RREADY", "BREADY", "TREADY"
+  };
+
+  ksc_unit_report report = new("gls_reset");
+
+  task automatic check_closed(string phase);
+    for (int index = 0; index < HANDSHAKES; index++) begin
+      report.check(handshake[HANDSHAKES-1-index] === 1'b0,
+                   $sformatf("%s = %b %s, expected 0", handshake_name[index],
+                             handshake[HANDSHAKES-1-index], phase), cycle);
+    end
+  endtask
+
+  // ==========================================================================
   // Reset from X, then every control output known and idle
   // ==========================================================================
 
@@ -112,16 +136,25 @@ module ksc_gls_reset_tb
   logic [3:0] idle;
   assign idle = {irq, m_axi_arvalid, m_axi_awvalid, m_axi_wvalid};
 
-  ksc_unit_report report = new("gls_reset");
-  int             unknown_data;
+  int unknown_data;
 
   initial begin
     rst_n = 1'b0;
-    repeat (RESET_CYCLES) @(posedge clk);
+
+    // Every register is still X before the first edge, so only the gating with rst_n gives 0
+    #1;
+    check_closed("with rst_n low before the first edge");
+    for (int reset_cycle = 1; reset_cycle < RESET_CYCLES; reset_cycle++) begin
+      @(negedge clk);
+      check_closed("with rst_n low");
+    end
+
+    @(posedge clk);
     #1 rst_n = 1'b1;
 
-    repeat (WATCH_CYCLES) begin
+    for (int watched = 0; watched < WATCH_CYCLES; watched++) begin
       @(negedge clk);
+      if (watched == 0) check_closed("in the cycle rst_n rises");
       report.check(!$isunknown(control), $sformatf(
                    "control outputs irq pready pslverr arvalid rready awvalid wvalid wlast bready tready = %b",
                    control), cycle);
