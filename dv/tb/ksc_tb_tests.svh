@@ -2207,6 +2207,10 @@ class ksc_tb_tests;
       "gapless":         t_gapless();
       "abort_race":      t_abort_race();
       "deadline_race":   t_deadline_race();
+      "reset_handshake": begin
+        ksc_tb_reset_tests reset_tests = new(env);
+        reset_tests.run();
+      end
       default:           $fatal(1, "ksc_tb: unknown test %s", name);
     endcase
   endtask
