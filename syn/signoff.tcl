@@ -62,3 +62,22 @@ foreach corner $::env(CORNERS) {
       -endpoint_path_count 1 -format summary -digits 1 >> $paths
   }
 }
+
+# Worst path of each kind through the ports per corner and check, with the external delays
+set ports $::env(REPORTS_DIR)/6_ports.rpt
+close [open $ports w]
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    foreach {kind from to} [list \
+      "input to register"  $data_inputs                    [all_registers -data_pins] \
+      "register to output" [all_registers -clock_pins]     [all_outputs] \
+      "input to output"    $data_inputs                    [all_outputs]] {
+      set out [open $ports a]
+      puts $out "corner $corner $check, $kind"
+      close $out
+      report_checks -path_delay $delay -corner $corner -from $from -to $to -format full \
+        -digits 1 >> $ports
+    }
+  }
+}
