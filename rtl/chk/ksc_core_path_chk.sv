@@ -56,6 +56,9 @@ module ksc_core_path_chk
     input metric_t     [    LIST_MAX-1:0]                           zero_pen,
     input logic                                                     zero_add,
     input logic        [    LIST_MAX-1:0][   METRIC_W:0]            zero_total,
+    input logic        [    LIST_MAX-1:0][   METRIC_W:0]            zero_order,
+    input logic        [    LIST_MAX-1:0]                           zero_full,
+    input logic                                                     zero_read,
     input logic                                                     uci,
     input logic                                                     bits_valid,
     input logic        [    LIST_MAX-1:0][   PATH_W-1:0]            bits_parent,
@@ -91,6 +94,11 @@ module ksc_core_path_chk
   for (genvar l = 0; l < LIST_MAX; l++) begin : g_room
     a_room_complement :
     assert property (loaded_q |-> (room[l] == metric_t'(METRIC_MAX) - metric[l]));
+
+    // the sum network's compare copy and saturation flags
+    a_zero_copy :
+    assert property (zero_read |-> (zero_order[l] == zero_total[l]) &&
+                     (zero_full[l] == (zero_total[l] >= (METRIC_W + 1)'(METRIC_MAX))));
   end
 
   // ==========================================================================

@@ -45,6 +45,7 @@ module ksc_path_mgr
   logic        [NODE_POS_W-1:0]                                split_last_q;
   logic                                                        c1_sched_q;
   logic        [NODE_POS_W-1:0]                                c2_split_q;
+  logic        [NODE_POS_W-1:0]                                c2_next_q;
   logic                                                        c2_end_q;
   logic                                                        rank_q;
 
@@ -89,6 +90,8 @@ module ksc_path_mgr
   metric_t [LIST_MAX-1:0]             zero_pen_q;
   logic                               zero_sum_q;
   logic    [LIST_MAX-1:0][METRIC_W:0] zero_total_q;
+  logic    [LIST_MAX-1:0][METRIC_W:0] zero_order_q;
+  logic    [LIST_MAX-1:0]             zero_full_q;
   logic                               zero_add_q;
 
   // First split of a small rate-1 node. pen0_q is zero there, because only a repetition node
@@ -100,25 +103,29 @@ module ksc_path_mgr
   end
 
   // Orders of each path's node statistics
-  logic     [LIST_MAX-1:0][NODE_BITS-1:0][NODE_POS_W-1:0] node_order;
-  llr_abs_t [LIST_MAX-1:0][NODE_BITS-1:0]                 node_abs;
+  logic [LIST_MAX-1:0][NODE_BITS-1:0][NODE_POS_W-1:0] node_order;
 
   always_comb begin
-    for (int l = 0; l < LIST_MAX; l++) begin
-      node_order[l] = order_q[origin_q[l]];
-      node_abs[l]   = order_abs_q[origin_q[l]];
-    end
+    for (int l = 0; l < LIST_MAX; l++) node_order[l] = order_q[origin_q[l]];
   end
 
-  // Next split's flip penalty
+  // Next split's flip penalty. It is formed per issuing slot from registers and then picked by
+  // origin_q, so that the adders sit ahead of the origin select.
+  metric_t [LIST_MAX-1:0] issue_plus;
+  metric_t [LIST_MAX-1:0] issue_minus;
+
   always_comb begin
-    for (int l = 0; l < LIST_MAX; l++) begin
+    for (int q = 0; q < LIST_MAX; q++) begin
       metric_t next_abs;
       metric_t least_abs;
-      next_abs      = metric_t'(node_abs[l][c2_split_q+NODE_POS_W'(1)]);
-      least_abs     = metric_t'(node_abs[l][0]);
-      next_plus[l]  = (kind_q == NODE_SPC) ? next_abs + least_abs : next_abs;
-      next_minus[l] = next_abs - least_abs;
+      next_abs       = metric_t'(order_abs_q[q][c2_next_q]);
+      least_abs      = metric_t'(order_abs_q[q][0]);
+      issue_plus[q]  = (kind_q == NODE_SPC) ? next_abs + least_abs : next_abs;
+      issue_minus[q] = next_abs - least_abs;
+    end
+    for (int l = 0; l < LIST_MAX; l++) begin
+      next_plus[l]  = issue_plus[origin_q[l]];
+      next_minus[l] = issue_minus[origin_q[l]];
     end
   end
 
@@ -215,11 +222,11 @@ module ksc_path_mgr
         sum_diff[l][m] = (METRIC_W + 2)'(zero_total_q[l]) - (METRIC_W + 2)'(zero_total_q[m]);
       end
       sum_room[l] = metric_t'(METRIC_MAX) - zero_total_q[l][METRIC_W-1:0];
-      sum_full[l] = zero_total_q[l] >= (METRIC_W + 1)'(METRIC_MAX);
+      sum_full[l] = zero_full_q[l];
     end
     sum_ge = '0;
     for (int l = 0; l < LIST_MAX; l++) begin
-      for (int m = 0; m < l; m++) sum_ge[l][m] = prefix_ge(zero_total_q[l], zero_total_q[m]);
+      for (int m = 0; m < l; m++) sum_ge[l][m] = prefix_ge(zero_order_q[l], zero_order_q[m]);
     end
     sum_min = '0;
     for (int l = 0; l < LIST_MAX; l++) begin
@@ -337,6 +344,7 @@ module ksc_path_mgr
       c1_sched_q    <= 1'b0;
       sched_copy_q  <= '0;
       c2_split_q    <= '0;
+      c2_next_q     <= NODE_POS_W'(1);
       c2_end_q      <= 1'b0;
       rank_q        <= 1'b0;
       zero_sum_q    <= 1'b0;
@@ -374,6 +382,7 @@ module ksc_path_mgr
       if (c1_fire) begin
         split_q    <= c1_split + NODE_POS_W'(1);
         c2_split_q <= c1_split;
+        c2_next_q  <= c1_split + NODE_POS_W'(1);
         c2_end_q   <= c1_split == c1_last;
       end
 
@@ -427,6 +436,29 @@ module ksc_path_mgr
     end
   end
 
+  // Sums of metric and penalty with their saturation flags. A sum equals METRIC_MAX exactly when
+  // the two operands share no bit and cover every bit, so the flag needs no compare after the
+  // adder and the rebasing reads it from a register.
+  logic                            zero_load;
+  logic [LIST_MAX-1:0][METRIC_W:0] zero_next;
+  logic [LIST_MAX-1:0]             zero_next_full;
+
+  assign zero_load = zero_sum_q || (spc_start && ctl.list16);
+
+  always_comb begin
+    for (int l = 0; l < LIST_MAX; l++) begin
+      metric_t parity_pen;
+      parity_pen = metric_t'(path.parity_abs[l]);
+      if (zero_sum_q) begin
+        zero_next[l]      = {1'b0, metric_q[l]} + {1'b0, zero_pen_q[l]};
+        zero_next_full[l] = zero_next[l][METRIC_W] || (&(metric_q[l] ^ zero_pen_q[l]));
+      end else begin
+        zero_next[l]      = {1'b0, metric_q[l]} + {1'b0, parity_pen};
+        zero_next_full[l] = zero_next[l][METRIC_W] || (&(metric_q[l] ^ parity_pen));
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int l = 0; l < LIST_MAX; l++) begin
       if (beat_own[l]) begin
@@ -437,11 +469,20 @@ module ksc_path_mgr
       if (node.valid) begin
         zero_pen_q[l] <= ((node.kind == NODE_PC) && pc_bit[l]) ? pos_pen[l] : neg_pen[l];
       end
-      if (zero_sum_q) begin
-        zero_total_q[l] <= {1'b0, metric_q[l]} + {1'b0, zero_pen_q[l]};
-      end else if (spc_start && ctl.list16) begin
-        zero_total_q[l] <= {1'b0, metric_q[l]} + (METRIC_W + 1)'(path.parity_abs[l]);
+      if (zero_load) begin
+        zero_total_q[l] <= zero_next[l];
+        zero_full_q[l]  <= zero_next_full[l];
       end
+    end
+  end
+
+  // Compare copy of the sums. It is reset, unlike zero_total_q, so that synthesis keeps it apart
+  // and the pairwise compares do not load the registers of the differences.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      zero_order_q <= '0;
+    end else if (zero_load) begin
+      zero_order_q <= zero_next;
     end
   end
 

@@ -1,8 +1,8 @@
 # ----------------------------------------------------------------------------
 # M69.ys : mutant M69 against the unmutated path manager
 # ----------------------------------------------------------------------------
-# The extra pass of the sum network's difference loop writes row LIST_MAX of sum_diff, sum_room and
-# sum_full, which have no such row, so it changes nothing. The path manager is read through the flat
+# The extra pass of the sum network's pairwise compare loop writes row LIST_MAX of sum_ge, which has
+# no such row, so it changes nothing. The path manager is read through the flat
 # wrapper of M42 with the selection and the partial sums as black boxes. Every signal is matched by
 # name and each match is proved from the matches one and two cycles around it.
 
