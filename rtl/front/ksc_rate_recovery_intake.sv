@@ -228,11 +228,13 @@ module ksc_rate_recovery_intake
   end
 
   // A job cancelled while it is read is stopped with its reads, and one cancelled after them
-  // is stopped in the deinterleaver.
+  // is stopped in the deinterleaver. A cancel in the cycle of the last group is left to that
+  // group, which completes the job, because a cancel token as well would complete it twice.
   logic bil_cancel;
 
   assign bil_grant  = grant && rd_uci;
-  assign bil_cancel = bil_busy && drop[bil_buf] && !(rd_active && rd_bil);
+  assign bil_cancel = bil_busy && drop[bil_buf] && !(rd_active && rd_bil) &&
+                      !(bil_valid && bil_last);
   assign bil_abort  = (abort_done && rd_bil) || bil_cancel;
 
   // ==========================================================================
