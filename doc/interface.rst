@@ -407,19 +407,21 @@ The demapper must deliver each soft bit as round(4 r / a), clamped to -31 .. +31
 received value of the BPSK symbol after matched filtering and a is the received amplitude of a
 transmitted symbol. One unit of received amplitude is therefore 4 LLR units. The decoder's
 fixed-point ranges were sized for this scale. At 8 units per amplitude a large share of the soft
-bits clip at the low Es/N0 of the repetition codes (about 35% at the 1% point of AL16 with
-A = 12), and the decoder then fails about 1.4 times as many frames as a floating-point decoder on
-the same soft bits. At 4 units the loss is small. At 6 units and at 3 units it is larger, as the
-measurement below shows.
+bits clip at the low Es/N0 of the repetition codes (about 35% at the AL16, A = 12 point of the
+table below), and the decoder then fails about 1.4 times as many frames as a floating-point
+decoder on the same soft bits. At 4 units the loss is small. At 6 units and at 3 units it is
+larger, as the measurement below shows.
 
 The accuracy of a configuration (aggregation level and payload size A) is stated at its 1% point,
 the Es/N0 per BPSK symbol at which a floating-point CRC-aided SCL decoder with L = 8 and min-sum
 updates fails 1% of frames. That point is found by bracketing the Es/N0 in steps of 1 dB and
 fitting log BLER over five points 0.25 dB apart, with 3,000 frames each. The figures of this
-section were measured at the points below, which are the points of the frame sets (Stimulus
-description, section 4). AL1 cannot carry A = 99 or 140.
+section were measured at the points of the frame sets (Stimulus description, section 4), which
+are listed below. From AL1 to AL8 they lie at the 1% points. At AL16 they lie above them, because
+the floating-point decoder fails only 0.5% of the frames there (table of block errors below).
+AL1 cannot carry A = 99 or 140.
 
-.. list-table:: Es/N0 of the 1% points in dB
+.. list-table:: Es/N0 of the frame-set points in dB
    :header-rows: 1
 
    * - AL
@@ -471,14 +473,14 @@ description, section 4). AL1 cannot carry A = 99 or 140.
      - -10.4
      - -8.9
 
-The block errors at the 1% points, measured on the model of the fixed-point decoder with the
+The block errors at these points, measured on the model of the fixed-point decoder with the
 de-repetition scale of the Decoder Algorithm (section 10.1) and on the floating-point decoder with
 the same soft bits at 4 units per amplitude, are listed below (600 frames per configuration of the
 payload sizes 12, 24, 40, 57, 70, 99 and 140 where K <= E, measured by ``make operating-points`` as
 the stimulus description, section 7, gives). The limit is the accuracy bound that the decoder must
 meet, 1.25 times the floating-point errors plus 3, rounded down.
 
-.. list-table:: Block errors at the 1% points, 4 LLR units per amplitude
+.. list-table:: Block errors at the frame-set points, 4 LLR units per amplitude
    :header-rows: 1
 
    * - AL
@@ -516,10 +518,10 @@ Without the de-repetition scale the fixed-point decoder failed 56 of the AL16 fr
 other aggregation levels do not use it.
 
 On the 2,000 frames of each accuracy set (AL4 with A up to 70, AL8 and AL16, at 0.5 dB below, at
-and 0.5 dB above the 1% points), the fixed-point decoder fails 84, 24 and 3 frames at 4 units per
-amplitude, where the floating-point decoder fails 82, 23 and 3. At the 1% points the
-fixed-point decoder fails 40 of these frames at 8 units, 26 at 6 units and 27 at 3 units, where
-the floating-point decoder fails 28, 22 and 25 (``make operating-points``).
+and 0.5 dB above the frame-set points), the fixed-point decoder fails 84, 24 and 3 frames at 4
+units per amplitude, where the floating-point decoder fails 82, 23 and 3. At the frame-set points
+the fixed-point decoder fails 40 of these frames at 8 units, 26 at 6 units and 27 at 3 units,
+where the floating-point decoder fails 28, 22 and 25 (``make operating-points``).
 
 5 Registers
 ===========
@@ -1685,12 +1687,12 @@ word 1 bits 63:32). Bits 63:57 read as 0 and ignore writes.
 
 The reset values are listed below. They were tuned with ``make gate-eval`` on frames of their own
 seeds at 4 LLR units per amplitude (section 4.5 and Stimulus, section 3), so that the gate
-rejects none of 1,000 correctly decoded DCIs of each code (AL and A) at its 1% point, with Q at
-least 1% above what each of them needs. The
-noise of the tuning is Gaussian with a deviation of 0.5 to 4.2 amplitudes, which spans the noise
-of every 1% point. The reset values end most such noise at AL4 to AL16 but only part of it at AL1
-and AL2, where few frozen positions carry channel energy. All-zero soft bits give M = 0 and B = 0
-and are never ended, and saturated soft bits of random sign are mostly not ended at AL8.
+rejects none of 1,000 correctly decoded DCIs of each code (AL and A) at its frame-set point, with
+Q at least 1% above what each of them needs. The noise of the tuning is Gaussian with a deviation
+of 0.5 to 4.2 amplitudes, which spans the noise of every frame-set point. The reset values end
+most such noise at AL4 to AL16 but only part of it at AL1 and AL2, where few frozen positions
+carry channel energy. All-zero soft bits give M = 0 and B = 0 and are never ended, and saturated
+soft bits of random sign are mostly not ended at AL8.
 
 .. list-table:: GATE_AL[a] reset values
    :header-rows: 1
