@@ -2211,6 +2211,10 @@ class ksc_tb_tests;
         ksc_tb_reset_tests reset_tests = new(env);
         reset_tests.run();
       end
+      "uci_stream_order": begin
+        ksc_tb_stream_order_tests order_tests = new(env);
+        order_tests.run();
+      end
       default:           $fatal(1, "ksc_tb: unknown test %s", name);
     endcase
   endtask
