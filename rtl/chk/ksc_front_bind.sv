@@ -73,6 +73,7 @@ bind ksc_rate_recovery ksc_rate_recovery_chk u_rate_recovery_chk (
     .drain_d1_valid(u_drain.d1_valid),
     .drain_d1_buf  (u_drain.d1_buf),
     .buf_busy      (buf_busy),
+    .buf_full      (buf_full),
     .drop          (drop),
     .req_buf       (req_buf),
     .req_hold      (req_hold),

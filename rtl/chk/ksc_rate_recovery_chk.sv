@@ -45,6 +45,7 @@ module ksc_rate_recovery_chk
     input logic                                         drain_d1_valid,
     input logic                                         drain_d1_buf,
     input logic    [      NUM_BUFS-1:0]                 buf_busy,
+    input logic    [      NUM_BUFS-1:0]                 buf_full,
     input logic    [      NUM_BUFS-1:0]                 drop,
     input logic                                         req_buf,
     input logic                                         req_hold,
@@ -246,10 +247,37 @@ module ksc_rate_recovery_chk
   a_placed_e :
   assert property (@(posedge clk) disable iff (!rst_n) intake_last |->
       placed[stage_wr_buf] + placed_now == (E_CNT_W + 1)'(params[stage_wr_buf].e));
-  a_done_once :
-  assert property (@(posedge clk) disable iff (!rst_n) intake_done != '0 |=> (intake_done & $past(
-      intake_done
-  )) == '0);
+
+  // ==========================================================================
+  // Buffer completion
+  // ==========================================================================
+
+  // Completed since allocation
+  logic [NUM_BUFS-1:0] completed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      completed <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BUFS; b++) begin
+        if (!buf_busy[b]) begin
+          completed[b] <= 1'b0;
+        end else if (intake_done[b]) begin
+          completed[b] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BUFS; b++) begin : g_done
+    a_done_once :
+    assert property (@(posedge clk) disable iff (!rst_n) intake_done[b] |-> !completed[b]);
+    a_done_owned :
+    assert property (@(posedge clk) disable iff (!rst_n) intake_done[b] |->
+        buf_busy[b] && !buf_full[b]);
+    a_full_owned :
+    assert property (@(posedge clk) disable iff (!rst_n) buf_full[b] |-> buf_busy[b]);
+  end
 
   // ==========================================================================
   // Coded-bit deinterleaver
