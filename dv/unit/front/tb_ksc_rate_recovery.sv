@@ -204,9 +204,83 @@ module tb_ksc_rate_recovery;
     return recover(e_llr, pbch ? PBCH_K : a + CRC_W, core, cce_abs % 4);
   endfunction
 
+  // N of a UCI segment, TS 38.212 section 5.3.1 with n_max = 10
+  function automatic int uci_length(input int k, input int e);
+    int n1, n2, n;
+    n1 = ceil_log2(e);
+    if (8 * e <= 9 * (1 << (n1 - 1)) && 16 * k < 9 * e) n1 = n1 - 1;
+    n2 = ceil_log2(8 * k);
+    n  = (n1 < n2) ? n1 : n2;
+    if (n > N_LOG_MAX) n = N_LOG_MAX;
+    if (n < N_LOG_MIN) n = N_LOG_MIN;
+    return 1 << n;
+  endfunction
+
+  // Channel LLRs of a UCI segment of a payload bits from its E_r received soft bits. The
+  // coded-bit interleaver of TS 38.212 section 5.4.1.3 writes e row by row into a triangle of T
+  // rows and reads it by columns, so the k-th soft bit is e of the k-th cell in column order.
+  // De-repetition rounds before it saturates, because a sum of up to 32 copies exceeds 127.
+  function automatic codeword_t expect_uci(input int llr[$], input int a);
+    codeword_t word;
+    int e, k, n, side, index, shift;
+    int e_llr[UCI_ER_MAX];
+    int y    [     N_MAX];
+    e    = llr.size();
+    k    = a + ((a <= UCI_A_PC_MAX) ? CRC6_W : CRC11_W);
+    side = 0;
+    while (side * (side + 1) / 2 < e) side++;
+    index = 0;
+    for (int column = 0; column < side; column++) begin
+      for (int row = 0; row < side - column; row++) begin
+        int position;
+        position = row * side - row * (row - 1) / 2 + column;
+        if (position < e) begin
+          e_llr[position] = clamp31(llr[index]);
+          index++;
+        end
+      end
+    end
+
+    n              = uci_length(k, e);
+    word.core      = 0;
+    word.n         = n;
+    word.cce_phase = -1;
+    if (e >= n) word.mode = MODE_REPEAT;
+    else if (16 * k <= 7 * e) word.mode = MODE_PUNCTURE;
+    else word.mode = MODE_SHORTEN;
+    for (int i = 0; i < n; i++) y[i] = 0;
+    case (word.mode)
+      MODE_REPEAT: begin
+        for (int m = 0; m < e; m++) y[m%n] += e_llr[m];
+        shift = 0;
+        while ((n << (shift + 1)) <= e) shift++;
+        for (int i = 0; i < n; i++) begin
+          y[i] = derep_round(y[i], shift);
+          if (y[i] > LLR_MAX) y[i] = LLR_MAX;
+          if (y[i] < -LLR_MAX) y[i] = -LLR_MAX;
+        end
+      end
+      MODE_PUNCTURE: begin
+        for (int i = n - e; i < n; i++) y[i] = e_llr[i-(n-e)];
+      end
+      default: begin
+        for (int i = 0; i < n; i++) y[i] = (i < e) ? e_llr[i] : LLR_MAX;
+      end
+    endcase
+    for (int i = 0; i < n; i++) word.llr[subblock_j(i, n)] = y[i];
+    return word;
+  endfunction
+
   // ==========================================================================
   // Channel monitor
   // ==========================================================================
+
+  function automatic int jobs_of_group(input int group);
+    int count;
+    count = 0;
+    foreach (expect_group[i]) if (expect_group[i] == group) count++;
+    return count;
+  endfunction
 
   // Rows of one job are contiguous per core. The zero row of a cancelled job may come between
   // the rows of the other core's job, or ahead of an earlier job of the other core, but never
@@ -215,6 +289,8 @@ module tb_ksc_rate_recovery;
   int     current_group[2];
   longint core_last_row[2];
   int     last_cycles  [$];
+  longint first_cycles [$];
+  int     cancel_rows  [$];
   longint job_cycles;
   int     uci_count    [3];
 
@@ -247,6 +323,7 @@ module tb_ksc_rate_recovery;
         word      = expect_queue[current];
         group     = expect_group[current];
         cancelled = cancel_flags[group];
+        if (out_row[core] == 0) first_cycles.push_back(cycle);
         if (out_row[core] == 0 && current != 0 && !cancelled) begin
           fail($sformatf("job of group %0d sent ahead of %0d earlier jobs", group, current));
         end
@@ -294,8 +371,10 @@ module tb_ksc_rate_recovery;
                   latency,
                   CANCEL_LIMIT
                   ));
-            // the group retires after its last row, and its entry is free again
-            cancel_flags[group] = 1'b0;
+            cancel_rows.push_back(out_row[core]);
+            // The group retires after the last row of its last job, and its entry is free
+            // again. Both segments of a UCI belong to one group.
+            if (jobs_of_group(group) == 1) cancel_flags[group] = 1'b0;
           end
           job_cycles = cycle - expect_accept[current];
           expect_group.delete(current);
@@ -407,12 +486,12 @@ module tb_ksc_rate_recovery;
 
   // Offers one UCI segment, whose expected channel LLRs wait in uci_expect
   task automatic send_uci(input int bank, input int carrier, input int offset, input int a,
-                          input int e);
+                          input int e, input bit segment = 1'b0);
     job.valid      = 1'b1;
     offer_cycle    = cycle;
     job.dtype      = DESC_UCI;
     job.uci        = 1'b1;
-    job.uci_seg    = 1'b0;
+    job.uci_seg    = segment;
     job.uci_a      = UCI_A_W'(a);
     job.uci_e      = UCI_ER_W'(e);
     job.uci_offset = UCI_OFFSET_W'(offset);
@@ -802,6 +881,147 @@ module tb_ksc_rate_recovery;
     cb_percent    = 60;
   endtask
 
+  // The reference of UCI segments must agree with the stimulus library on every kept vector
+  task automatic check_uci_reference();
+    foreach (kept_uci[v]) begin
+      codeword_t word;
+      int        differ;
+      word   = expect_uci(kept_uci[v].llr, kept_uci[v].a);
+      differ = 0;
+      for (int j = 0; j < kept_uci[v].n; j++) if (word.llr[j] != kept_uci[v].expected[j]) differ++;
+      check(word.n == kept_uci[v].n && differ == 0, $sformatf(
+            "UCI vector a = %0d, E_r = %0d: reference N %0d, stimulus library N %0d, %0d positions differ",
+            kept_uci[v].a,
+            kept_uci[v].e,
+            word.n,
+            kept_uci[v].n,
+            differ
+            ));
+    end
+    $display("rate recovery: UCI reference checked on %0d vectors of the stimulus library",
+             kept_uci.size());
+  endtask
+
+  // A = 400 in E_UCI = 2,400 coded bits is sent as two segments of 200 payload bits in
+  // E_r = 1,200, one after the other on one core and in one group
+  localparam int SEGMENT_A = 200;
+  localparam int SEGMENT_E = 1200;
+  localparam int SWEEP = 6;
+  localparam int FIRST_ROW_DELAY = 5;
+  localparam int DATA_ROW_SHIFT = 3;
+
+  // Offers one segment, whose channel LLRs come from the reference of UCI segments
+  task automatic send_segment(input bit segment, input int bank, input int carrier,
+                              input int offset);
+    int first;
+    int llr[$];
+    first = int'(ctx.cfg[bank].region_base[carrier]) * REGION_UNIT_CCES * CCE_LLRS + offset +
+        segment * SEGMENT_E;
+    for (int m = 0; m < SEGMENT_E; m++) llr.push_back(llr_at(bank, first + m));
+    uci_expect.push_back(expect_uci(llr, SEGMENT_A));
+    send_uci(bank, carrier, offset + segment * SEGMENT_E, SEGMENT_A, SEGMENT_E, segment);
+  endtask
+
+  // The two segments of one UCI, accepted back to back. Returns the cycle of segment 0's
+  // acceptance.
+  task automatic send_segments(input int bank, input int carrier, input int offset, input int core,
+                               input int group, output int accepted);
+    forced_core  = core;
+    forced_group = group;
+    send_segment(1'b0, bank, carrier, offset);
+    accepted = accept_cycles[$];
+    send_segment(1'b1, bank, carrier, offset);
+    forced_core  = -1;
+    forced_group = -1;
+  endtask
+
+  // A two-segment UCI cancelled in the cycle of the last group of one segment's coded-bit
+  // deinterleaver and in the cycles around it, each run followed by DCI jobs in both buffers.
+  // The read port never refuses and answers in two cycles, so every run keeps the timing of an
+  // uncancelled run of the same UCI. That run gives the last groups: the drain of a segment
+  // starts in the cycle after its last group, and its first row leaves four cycles later. A
+  // flag written in cycle c is seen by the unit in cycle c + 1.
+  task automatic test_last_group(input int dci_jobs);
+    int     bank;
+    int     carrier;
+    int     offset;
+    int     core;
+    int     group;
+    int     accepted;
+    longint last_group[2];
+    int     rows_sent [2] [2*SWEEP+1];
+    ready_percent = 100;
+    latency_min   = 2;
+    latency_max   = 2;
+    cb_percent    = 100;
+    cancel_flags  = '0;
+    bank          = $urandom_range(1);
+    carrier       = $urandom_range(7);
+    offset        = $urandom_range(20000);
+    core          = $urandom_range(1);
+    group         = $urandom_range(31);
+
+    // Uncancelled run
+    first_cycles.delete();
+    send_segments(bank, carrier, offset, core, group, accepted);
+    wait_idle(4000);
+    if (first_cycles.size() != 2) begin
+      fail($sformatf("%0d first rows seen for the two segments", first_cycles.size()));
+      return;
+    end
+    for (int s = 0; s < 2; s++) last_group[s] = first_cycles[s] - FIRST_ROW_DELAY - accepted;
+    $display("rate recovery: last groups of the two segments %0d and %0d cycles after acceptance",
+             last_group[0], last_group[1]);
+    repeat (20) tick();
+
+    // Cancelled runs
+    for (int target = 0; target < 2; target++) begin
+      for (int shift = -SWEEP; shift <= SWEEP; shift++) begin
+        longint aim;
+        cancel_rows.delete();
+        send_segments(bank, carrier, offset, core, group, accepted);
+        aim = accepted + last_group[target] + shift - 1;
+        if (cycle > aim) fail($sformatf("cancel aim passed by %0d cycles", cycle - aim));
+        while (cycle < aim) tick();
+        cancel_group(group, pending(group));
+        wait_idle(4000);
+        if (cancel_flags[group]) fail("cancelled UCI without a last row");
+        cancel_flags[group] = 1'b0;
+        rows_sent[target][shift+SWEEP] = (cancel_rows.size() != 0) ? cancel_rows[0] : -1;
+        for (int j = 0; j < dci_jobs; j++) begin
+          send_job($urandom_range(1), $urandom_range(7), $urandom_range(400), 0, $urandom_range(
+                   AL_LOG_MAX), $urandom_range(A_MIN, A_MAX));
+        end
+        wait_idle(4000);
+        repeat (20) tick();
+      end
+    end
+
+    // A cancel seen up to two cycles after the last group comes ahead of the first row, and a
+    // later one ends the drain after rows. Any other step means the aim is lost.
+    for (int target = 0; target < 2; target++) begin
+      string rows;
+      int    first_data;
+      rows       = "";
+      first_data = SWEEP + 1;
+      for (int shift = SWEEP; shift >= -SWEEP; shift--) begin
+        if (rows_sent[target][shift+SWEEP] > 0) first_data = shift;
+      end
+      for (int shift = -SWEEP; shift <= SWEEP; shift++) begin
+        rows = {rows, $sformatf(" %0d", rows_sent[target][shift+SWEEP])};
+      end
+      $display(
+          "rate recovery: segment %0d cancelled %0d to %0d cycles from its last group, rows sent:%s",
+          target, -SWEEP, SWEEP, rows);
+      check(first_data == DATA_ROW_SHIFT, $sformatf(
+            "segment %0d: first rows sent at a cancel %0d cycles after the last group, expected %0d",
+            target,
+            first_data,
+            DATA_ROW_SHIFT
+            ));
+    end
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -849,6 +1069,17 @@ module tb_ksc_rate_recovery;
     repeat (5) tick();
     rst_n = 1'b1;
     repeat (2) tick();
+
+    // Cancels around the last group of a UCI segment, then DCI jobs
+    if ($test$plusargs("uci_last_group")) begin
+      if (!$value$plusargs("vectors=%s", vector_path)) fail("+vectors=FILE not given");
+      else test_vectors(vector_path, -1);
+      check_uci_reference();
+      test_last_group(4);
+      $display("rate recovery: %0d jobs, %0d codewords, %0d cancelled jobs, %0d cycles",
+               jobs_accepted, codewords_done, cancel_done, cycle);
+      report.finish();
+    end
 
     // Cancelled UCI segments alone, beside DCI and PBCH jobs
     uci_cancel = $test$plusargs("uci_cancel");
