@@ -74,12 +74,12 @@ module ksc_rate_recovery_bil
 
   // Cells past E_r are the last in row order: h whole rows at the tip and the last r cells of
   // the row above them.
-  logic   [NULL_ROWS_W-1:0] null_rows;
-  logic   [ BIL_NULL_W-1:0] null_part;
-  logic   [NULL_ROWS_W-1:0] null_rows_calc;
-  logic   [ BIL_NULL_W-1:0] null_tip;
-  tri_t                     setup_rows;
-  addr_t  [      BANKS-1:0] bank_total;
+  logic   [NULL_ROWS_W-1:0]            null_rows;
+  logic   [ BIL_NULL_W-1:0]            null_part;
+  logic   [NULL_ROWS_W-1:0]            null_rows_calc;
+  logic   [ BIL_NULL_W-1:0]            null_tip;
+  logic   [      BANKS-1:0][BIL_T_W:0] bank_rows;
+  addr_t  [      BANKS-1:0]            bank_total;
 
   always_comb begin
     null_rows_calc = '0;
@@ -92,20 +92,20 @@ module ksc_rate_recovery_bil
     end
   end
 
-  // The bank totals are first read in the drain, so they are formed in the column cycle from a
-  // local copy of the row count, to keep the job's buffer select out of their multiply.
+  // The bank totals are first read in the drain, so they are formed in the column cycle from
+  // per-bank copies of the row count, to keep the job's buffer select out of their multiply.
   always_ff @(posedge clk) begin
     if (state == ST_SETUP) begin
       null_rows  <= null_rows_calc;
       null_part  <= nulls - null_tip;
-      setup_rows <= rows;
+      for (int d = 0; d < BANKS; d++) bank_rows[d] <= {1'b0, rows} + (BIL_T_W + 1)'(7 - d);
     end
   end
 
   always_ff @(posedge clk) begin
     if (state == ST_COLUMN) begin
       for (int d = 0; d < BANKS; d++) begin
-        bank_total[d] <= prefix_sum((BIL_T_W + 1)'(setup_rows) + (BIL_T_W + 1)'(7 - d));
+        bank_total[d] <= prefix_sum(bank_rows[d]);
       end
     end
   end
