@@ -58,12 +58,15 @@ package ksc_core_pkg;
   endfunction
 
   // Metric sum as a parallel-prefix adder, for the paths that rank metrics. It is written out in
-  // gates because synthesis maps the + operator there to a ripple chain of about 1 ns.
-  function automatic logic [METRIC_W:0] prefix_add(input metric_t left, input metric_t right);
+  // gates because synthesis maps the + operator there to a ripple chain of about 1 ns. A carry
+  // into bit 0 joins bit 0's generate term, so a sum plus one costs no incrementer.
+  function automatic logic [METRIC_W:0] prefix_add(input metric_t left, input metric_t right,
+                                                   input logic carry);
     metric_t generate_bits;
     metric_t propagate_bits;
-    generate_bits  = left & right;
-    propagate_bits = left ^ right;
+    generate_bits    = left & right;
+    propagate_bits   = left ^ right;
+    generate_bits[0] = (left[0] & right[0]) | (carry & (left[0] | right[0]));
     for (int span = 1; span < METRIC_W; span = span * 2) begin
       metric_t generate_next;
       metric_t propagate_next;
@@ -76,7 +79,7 @@ package ksc_core_pkg;
       generate_bits  = generate_next;
       propagate_bits = propagate_next;
     end
-    return {generate_bits[METRIC_W-1], (left ^ right) ^ {generate_bits[METRIC_W-2:0], 1'b0}};
+    return {generate_bits[METRIC_W-1], (left ^ right) ^ {generate_bits[METRIC_W-2:0], carry}};
   endfunction
 
   // Compare of two metric sums, left >= right, as the carry out of left - right in a

@@ -174,7 +174,8 @@ module ksc_core_select
   always_comb begin
     for (int c = 0; c < CANDS; c++) begin
       full[c] = sum_full(metric[c/2], penalty[c]);
-      cand[c] = full[c] ? metric_t'(METRIC_MAX) : metric_t'(prefix_add(metric[c/2], penalty[c]));
+      cand[c] = full[c] ? metric_t'(METRIC_MAX) :
+          metric_t'(prefix_add(metric[c/2], penalty[c], 1'b0));
     end
   end
 

@@ -250,8 +250,8 @@ module ksc_path_mgr
 
   // SPC network, 8 slots. The sums are read through the headroom room_q to keep the fanout of
   // metric_q off the compares, and each path's headroom after its penalty is formed once (room +
-  // 128 - penalty, never negative), so that every compare and difference of a pair takes two
-  // operands and a penalty drives a single adder.
+  // 128 - penalty as room + ~penalty + 1, never negative), so that every compare and difference
+  // of a pair takes two operands and a penalty drives a single adder with its carry in set.
   always_comb begin
     logic        [PASS_PATHS-1:0][PASS_PATHS-1:0]               spc_ge;
     logic signed [PASS_PATHS-1:0][PASS_PATHS-1:0][METRIC_W+1:0] spc_diff;
@@ -260,9 +260,9 @@ module ksc_path_mgr
     logic        [PASS_PATHS-1:0]                               spc_least;
     logic        [PASS_PATHS-1:0][  METRIC_W:0]                 spc_left;
     for (int l = 0; l < PASS_PATHS; l++) begin
-      logic [ABS_W:0] pen_gap;
-      pen_gap     = (ABS_W + 1)'(LLR_MAX + 1) - {1'b0, path.parity_abs[l]};
-      spc_left[l] = prefix_add(room_q[l], metric_t'(pen_gap));
+      llr_abs_t pen_gap;
+      pen_gap     = ~path.parity_abs[l];
+      spc_left[l] = prefix_add(room_q[l], metric_t'(pen_gap), 1'b1);
     end
     for (int l = 0; l < PASS_PATHS; l++) begin
       for (int m = 0; m < PASS_PATHS; m++) begin
