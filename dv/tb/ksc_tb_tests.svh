@@ -2215,6 +2215,10 @@ class ksc_tb_tests;
         ksc_tb_stream_order_tests order_tests = new(env);
         order_tests.run();
       end
+      "abort_sweep": begin
+        ksc_tb_abort_sweep_tests sweep_tests = new(env);
+        sweep_tests.run();
+      end
       default:           $fatal(1, "ksc_tb: unknown test %s", name);
     endcase
   endtask
