@@ -191,12 +191,12 @@ COVERAGE_OMIT_UNITS  := regs_seed2 writer_seed2 writer_seed3 writer_uci_sizes wr
                         sched_uci_mixed_one_core_s3
 
 # Top-level tests whose data added no point to that of the tests kept, and which run faster in the
-# simulator. top_abort_sweep takes about 16 minutes in Verilator against 2.5 in the simulator, and
-# what it adds to the coverage was not measured.
+# simulator. top_abort_sweep and top_rr_cancel take about 16 and 3 minutes in Verilator against
+# 2.5 minutes and 45 s in the simulator, and what they add to the coverage was not measured.
 COVERAGE_OMIT_TOP    := top_uci_pay_base top_uc3 top_uc3_l16 top_al16 top_random_s1 \
                         top_random_s2 top_random_s3 top_random_list_s4 top_uc1_l16 \
                         top_list_cancel top_uc1_uci top_uc1_gapless top_uc1 top_noise_et \
-                        top_uci_corners top_uci_checks top_abort_sweep
+                        top_uci_corners top_uci_checks top_abort_sweep top_rr_cancel
 
 # Tests that fail in their Verilator build and pass in the simulator, listed as known issues in
 # the README: two core tests whose frame files find no model code in Verilator, and a register

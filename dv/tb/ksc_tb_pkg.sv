@@ -20,6 +20,7 @@ package ksc_tb_pkg;
   `include "ksc_tb_reset_tests.svh"
   `include "ksc_tb_stream_order_tests.svh"
   `include "ksc_tb_abort_sweep_tests.svh"
+  `include "ksc_tb_rr_cancel_tests.svh"
   `include "ksc_tb_tests.svh"
   `include "ksc_tb_random.svh"
   `include "ksc_tb_rules.svh"

@@ -2219,6 +2219,10 @@ class ksc_tb_tests;
         ksc_tb_abort_sweep_tests sweep_tests = new(env);
         sweep_tests.run();
       end
+      "rr_cancel": begin
+        ksc_tb_rr_cancel_tests rr_cancel_tests = new(env);
+        rr_cancel_tests.run();
+      end
       default:           $fatal(1, "ksc_tb: unknown test %s", name);
     endcase
   endtask
