@@ -465,15 +465,20 @@ module ksc_result_writer
   logic                    irq_result_q;
 
   logic [  COAL_SUM_W-1:0] coal_threshold;
+  logic                    reach_now;
+  logic                    reach_next;
   logic                    fire_count;
   logic                    fire_timer;
   logic                    fire;
 
   // The count is compared in every cycle, not only on a completion, so a COAL_COUNT lowered
-  // to or below the records already completed fires at once.
+  // to or below the records already completed fires at once. Both compares read registers, and a
+  // write response only selects the second, to keep the adder off the BVALID input's path.
   always_comb begin
     coal_threshold = (res.coal_count == '0) ? COAL_SUM_W'(1) : COAL_SUM_W'(res.coal_count);
-    fire_count     = COAL_SUM_W'(coal_done_q) + COAL_SUM_W'(completed) >= coal_threshold;
+    reach_now      = COAL_SUM_W'(coal_done_q) >= coal_threshold;
+    reach_next     = COAL_SUM_W'(coal_done_q) + COAL_SUM_W'(1) >= coal_threshold;
+    fire_count     = reach_now || (completed && reach_next);
     fire_timer     = coal_armed_q && (res.coal_timer != '0) && (coal_elapsed_q >= res.coal_timer);
     fire           = fire_count || fire_timer;
   end
