@@ -24,15 +24,16 @@ package ksc_front_ref_pkg;
     return bits;
   endfunction
 
-  // N from K and E as TS 38.212 section 5.3.1 with n_max = 9, n_min = 5, R_min = 1/8
-  function automatic int mother_length(input int k, input int e);
+  // N from K and E as TS 38.212 section 5.3.1 with n_min = 5, R_min = 1/8 and n_max = 9 for DCI
+  // and PBCH or 10 for a UCI segment
+  function automatic int mother_length(input int k, input int e, input int n_log_max = 9);
     int n1, n2, n;
     n1 = ceil_log2(e);
     if (8 * e <= 9 * (1 << (n1 - 1)) && 16 * k < 9 * e) n1 = n1 - 1;
     n2 = ceil_log2(8 * k);
     n  = n1;
     if (n2 < n) n = n2;
-    if (n > 9) n = 9;
+    if (n > n_log_max) n = n_log_max;
     if (n < 5) n = 5;
     return 1 << n;
   endfunction
@@ -58,14 +59,16 @@ package ksc_front_ref_pkg;
     return (value < 0) ? -magnitude : magnitude;
   endfunction
 
-  // Channel LLRs of one candidate from its E received LLRs (decoder specification, section 10)
+  // Channel LLRs of one candidate from its E received LLRs (decoder specification, section 10).
+  // De-repetition rounds before it saturates, because the sum of up to 32 copies in a UCI
+  // segment exceeds 127. A DCI or PBCH sum of at most 4 copies never reaches it.
   function automatic codeword_t recover(input int e_llr[$], input int k, input int core,
-                                        input int cce_phase);
+                                        input int cce_phase, input int n_log_max = 9);
     codeword_t word;
     int e, n, shift;
     int y[N_MAX];
     e              = e_llr.size();
-    n              = mother_length(k, e);
+    n              = mother_length(k, e, n_log_max);
     word.core      = core;
     word.n         = n;
     word.cce_phase = cce_phase;
@@ -79,9 +82,9 @@ package ksc_front_ref_pkg;
         shift = 0;
         while ((n << (shift + 1)) <= e) shift++;
         for (int i = 0; i < n; i++) begin
+          y[i] = derep_round(y[i], shift);
           if (y[i] > 127) y[i] = 127;
           if (y[i] < -127) y[i] = -127;
-          y[i] = derep_round(y[i], shift);
         end
       end
       MODE_PUNCTURE: begin

@@ -204,71 +204,29 @@ module tb_ksc_rate_recovery;
     return recover(e_llr, pbch ? PBCH_K : a + CRC_W, core, cce_abs % 4);
   endfunction
 
-  // N of a UCI segment, TS 38.212 section 5.3.1 with n_max = 10
-  function automatic int uci_length(input int k, input int e);
-    int n1, n2, n;
-    n1 = ceil_log2(e);
-    if (8 * e <= 9 * (1 << (n1 - 1)) && 16 * k < 9 * e) n1 = n1 - 1;
-    n2 = ceil_log2(8 * k);
-    n  = (n1 < n2) ? n1 : n2;
-    if (n > N_LOG_MAX) n = N_LOG_MAX;
-    if (n < N_LOG_MIN) n = N_LOG_MIN;
-    return 1 << n;
-  endfunction
-
   // Channel LLRs of a UCI segment of a payload bits from its E_r received soft bits. The
   // coded-bit interleaver of TS 38.212 section 5.4.1.3 writes e row by row into a triangle of T
   // rows and reads it by columns, so the k-th soft bit is e of the k-th cell in column order.
-  // De-repetition rounds before it saturates, because a sum of up to 32 copies exceeds 127.
   function automatic codeword_t expect_uci(input int llr[$], input int a);
-    codeword_t word;
-    int e, k, n, side, index, shift;
-    int e_llr[UCI_ER_MAX];
-    int y    [     N_MAX];
+    int e, k, side, index;
+    int e_llr[$];
     e    = llr.size();
     k    = a + ((a <= UCI_A_PC_MAX) ? CRC6_W : CRC11_W);
     side = 0;
     while (side * (side + 1) / 2 < e) side++;
+    repeat (e) e_llr.push_back(0);
     index = 0;
     for (int column = 0; column < side; column++) begin
       for (int row = 0; row < side - column; row++) begin
         int position;
         position = row * side - row * (row - 1) / 2 + column;
         if (position < e) begin
-          e_llr[position] = clamp31(llr[index]);
+          e_llr[position] = llr[index];
           index++;
         end
       end
     end
-
-    n              = uci_length(k, e);
-    word.core      = 0;
-    word.n         = n;
-    word.cce_phase = -1;
-    if (e >= n) word.mode = MODE_REPEAT;
-    else if (16 * k <= 7 * e) word.mode = MODE_PUNCTURE;
-    else word.mode = MODE_SHORTEN;
-    for (int i = 0; i < n; i++) y[i] = 0;
-    case (word.mode)
-      MODE_REPEAT: begin
-        for (int m = 0; m < e; m++) y[m%n] += e_llr[m];
-        shift = 0;
-        while ((n << (shift + 1)) <= e) shift++;
-        for (int i = 0; i < n; i++) begin
-          y[i] = derep_round(y[i], shift);
-          if (y[i] > LLR_MAX) y[i] = LLR_MAX;
-          if (y[i] < -LLR_MAX) y[i] = -LLR_MAX;
-        end
-      end
-      MODE_PUNCTURE: begin
-        for (int i = n - e; i < n; i++) y[i] = e_llr[i-(n-e)];
-      end
-      default: begin
-        for (int i = 0; i < n; i++) y[i] = (i < e) ? e_llr[i] : LLR_MAX;
-      end
-    endcase
-    for (int i = 0; i < n; i++) word.llr[subblock_j(i, n)] = y[i];
-    return word;
+    return recover(e_llr, k, 0, -1, N_LOG_MAX);
   endfunction
 
   // ==========================================================================
