@@ -31,6 +31,9 @@ package ksc_sched_pkg;
   typedef logic [ENTRY_W-1:0] entry_idx_t;
   typedef logic [NUM_CTX-1:0][NUM_CARRIERS-1:0] ctx_carrier_t;
 
+  // One bit more than an entry index, so a core owing all 64 entries is not read as owing none
+  typedef logic [ENTRY_W:0] stream_tag_t;
+
   // ==========================================================================
   // Entry life cycle
   // ==========================================================================

@@ -10,6 +10,7 @@ interface ksc_sched_ret_if;
 
   logic                       advance;
   entry_vec_t                 members;
+  logic       [   CORE_W-1:0] members_core;
   logic                       sel_valid;
   entry_idx_t                 sel_idx;
   rec_base_t                  sel_base;
@@ -38,12 +39,12 @@ interface ksc_sched_ret_if;
   // verilator lint_on UNUSEDSIGNAL
 
   modport store(
-      input advance, members, absorb, absorb_idx, absorb_done, absorb_core,
+      input advance, members, members_core, absorb, absorb_idx, absorb_done, absorb_core,
       output sel_valid, sel_idx, sel_base, sel_mask, sel_code, sel_cancel, sel_decoded, sel_pbch,
       sel_hit, sel_abort, sel_cell_id, sel_lmax, sel_uci, sel_two, sel_seg0_done, sel_pay_core
   );
   modport retire(
-      output advance, members, absorb, absorb_idx, absorb_done, absorb_core,
+      output advance, members, members_core, absorb, absorb_idx, absorb_done, absorb_core,
       input sel_valid, sel_idx, sel_base, sel_mask, sel_code, sel_cancel, sel_decoded, sel_pbch,
       sel_hit, sel_abort, sel_cell_id, sel_lmax, sel_uci, sel_two, sel_seg0_done, sel_pay_core
   );

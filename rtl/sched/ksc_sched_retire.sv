@@ -150,9 +150,10 @@ module ksc_sched_retire
   end
 
   // Core and table ports
-  assign core.res_ready = res_ready_q;
-  assign core.pop       = res_ready_q;
-  assign ret.members    = act_q ? rem_now : '0;
+  assign core.res_ready   = res_ready_q;
+  assign core.pop         = res_ready_q;
+  assign ret.members      = act_q ? rem_now : '0;
+  assign ret.members_core = act_core_q;
 
   // ==========================================================================
   // Best RNTI order of the active result

@@ -275,20 +275,73 @@ module ksc_sched_table
   entry_vec_t retire_pick;
   entry_vec_t rpick_q;
   logic       rpick_valid_q;
+  logic       rpick_new_q;
   entry_vec_t rpick_now;
 
+  // The writer pairs a core's payload streams with that core's records in hand-off order, so
+  // records that owe streams leave in the order of their streams. A UCI whose segment 0 was
+  // decoded holds a stream tag, numbered per core in absorb order, and leaves only on its turn. An
+  // untagged UCI of the active result waits until its core owes no tagged record, because every
+  // tagged stream of that core came earlier. The turn is seen two cycles after a tagged pick.
+  stream_tag_t [TABLE_DEPTH-1:0] tag_q;
+  stream_tag_t [  MAX_CORES-1:0] tag_next_q;
+  stream_tag_t [  MAX_CORES-1:0] tag_turn_q;
+  entry_vec_t                    turn_q;
+  entry_vec_t                    order_ok;
+  logic                          core_owes;
+
+  always_comb begin
+    core_owes = 1'b0;
+    for (int c = 0; c < MAX_CORES; c++) begin
+      if (ret.members_core == CORE_W'(c)) core_owes = tag_next_q[c] != tag_turn_q[c];
+    end
+    for (int e = 0; e < TABLE_DEPTH; e++) begin
+      if (seg0_done_q[e]) order_ok[e] = turn_q[e];
+      else order_ok[e] = !(cand_q[e].uci && is_disp[e] && core_owes);
+    end
+  end
+
   // Retirable entries
-  assign retirable = is_done | (is_disp & ret.members);
+  assign retirable = (is_done | (is_disp & ret.members)) & order_ok;
   assign rpick_now = ret.advance ? retire_pick : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rpick_q       <= '0;
       rpick_valid_q <= 1'b0;
-    end else if (ret.advance) begin
-      rpick_q       <= retire_pick;
-      rpick_valid_q <= retirable != '0;
+      rpick_new_q   <= 1'b0;
+    end else begin
+      rpick_new_q <= ret.advance && (retirable != '0);
+      if (ret.advance) begin
+        rpick_q       <= retire_pick;
+        rpick_valid_q <= retirable != '0;
+      end
     end
+  end
+
+  // Stream tags
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_next_q <= '0;
+      tag_turn_q <= '0;
+      turn_q     <= '0;
+    end else begin
+      for (int c = 0; c < MAX_CORES; c++) begin
+        if (ret.absorb && ret.absorb_done && (ret.absorb_core == CORE_W'(c))) begin
+          tag_next_q[c] <= tag_next_q[c] + 1'b1;
+        end
+        if (rpick_new_q && ret.sel_seg0_done && (ret.sel_pay_core == CORE_W'(c))) begin
+          tag_turn_q[c] <= tag_turn_q[c] + 1'b1;
+        end
+      end
+      for (int e = 0; e < TABLE_DEPTH; e++) begin
+        turn_q[e] <= tag_q[e] == tag_turn_q[pay_core_q[e]];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ret.absorb && ret.absorb_done) tag_q[ret.absorb_idx] <= tag_next_q[ret.absorb_core];
   end
 
   // AND-OR pick, rpick_q one-hot or zero
