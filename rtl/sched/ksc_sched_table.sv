@@ -271,23 +271,23 @@ module ksc_sched_table
   // Retire pick
   // ==========================================================================
 
-  entry_vec_t retirable;
-  entry_vec_t retire_pick;
-  entry_vec_t rpick_q;
-  logic       rpick_valid_q;
-  logic       rpick_new_q;
-  entry_vec_t rpick_now;
+  entry_vec_t                    retirable;
+  entry_vec_t                    retire_pick;
+  entry_vec_t                    rpick_q;
+  logic                          rpick_valid_q;
+  entry_vec_t                    rpick_now;
 
   // The writer pairs a core's payload streams with that core's records in hand-off order, so
   // records that owe streams leave in the order of their streams. A UCI whose segment 0 was
-  // decoded holds a stream tag, numbered per core in absorb order, and leaves only on its turn. An
-  // untagged UCI of the active result waits until its core owes no tagged record, because every
-  // tagged stream of that core came earlier. The turn is seen two cycles after a tagged pick.
+  // decoded takes a stream tag at its absorb, numbered per core, and leaves only on its turn. An
+  // untagged UCI of the active result waits while its core owes a tagged record, because every
+  // tagged stream of that core came earlier.
   stream_tag_t [TABLE_DEPTH-1:0] tag_q;
   stream_tag_t [  MAX_CORES-1:0] tag_next_q;
   stream_tag_t [  MAX_CORES-1:0] tag_turn_q;
   entry_vec_t                    turn_q;
   entry_vec_t                    order_ok;
+  logic        [  MAX_CORES-1:0] tagged_pick;
   logic                          core_owes;
 
   always_comb begin
@@ -309,17 +309,23 @@ module ksc_sched_table
     if (!rst_n) begin
       rpick_q       <= '0;
       rpick_valid_q <= 1'b0;
-      rpick_new_q   <= 1'b0;
-    end else begin
-      rpick_new_q <= ret.advance && (retirable != '0);
-      if (ret.advance) begin
-        rpick_q       <= retire_pick;
-        rpick_valid_q <= retirable != '0;
-      end
+    end else if (ret.advance) begin
+      rpick_q       <= retire_pick;
+      rpick_valid_q <= retirable != '0;
     end
   end
 
   // Stream tags
+  always_comb begin
+    tagged_pick = '0;
+    for (int e = 0; e < TABLE_DEPTH; e++) begin
+      if (rpick_now[e] && seg0_done_q[e]) tagged_pick[pay_core_q[e]] = 1'b1;
+    end
+  end
+
+  // The next turn is compared ahead of a tagged pick, so the core's next tag can leave in the
+  // following cycle. A tag is written with seg0_done_q and read a cycle later, before the entry
+  // can be retirable.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tag_next_q <= '0;
@@ -330,12 +336,14 @@ module ksc_sched_table
         if (ret.absorb && ret.absorb_done && (ret.absorb_core == CORE_W'(c))) begin
           tag_next_q[c] <= tag_next_q[c] + 1'b1;
         end
-        if (rpick_new_q && ret.sel_seg0_done && (ret.sel_pay_core == CORE_W'(c))) begin
-          tag_turn_q[c] <= tag_turn_q[c] + 1'b1;
-        end
+        if (tagged_pick[c]) tag_turn_q[c] <= tag_turn_q[c] + 1'b1;
       end
       for (int e = 0; e < TABLE_DEPTH; e++) begin
-        turn_q[e] <= tag_q[e] == tag_turn_q[pay_core_q[e]];
+        if (tagged_pick[pay_core_q[e]]) begin
+          turn_q[e] <= tag_q[e] == tag_turn_q[pay_core_q[e]] + 1'b1;
+        end else begin
+          turn_q[e] <= tag_q[e] == tag_turn_q[pay_core_q[e]];
+        end
       end
     end
   end
