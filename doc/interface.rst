@@ -1206,11 +1206,15 @@ A cancel event that acts before the hand-off cycle decides the record's code, an
 reason (deadline or abort) is the one reported, as section 8.6 gives to the cycle. Codes decided by
 the descriptor checks of section 7.3 are final and are not replaced by a cancel. An entry that can
 retire (its code is decided or its group's result is available) is handed off within 68 cycles in
-which the writer is ready. The result writer is ready in a cycle in which RES_SIZE is not 0 and no
-RES_SIZE write was taken in the cycle before, RES_FULL is 0, and fewer than four records handed to
-it wait for their B handshake. A table entry is freed only by its hand-off. The members of one group
-are handed off in arrival order. Records of different groups appear in completion order, and the
-order between the two cores' results is free.
+which the writer is ready, a UCI that section 15.3 holds back included. The result writer is
+ready in a cycle in which RES_SIZE is not 0 and no RES_SIZE write was taken in the cycle before,
+RES_FULL is 0, and fewer than four records handed to it wait for their B handshake. A table entry
+is freed only by its hand-off.
+
+Records take their producer indices in hand-off order (section 9.2). Of the entries that can
+retire, the one whose descriptor arrived first is handed off first, unless section 15.3 holds it
+back. The members of one group are therefore handed off in arrival order. The order between the
+two cores' results is free.
 
 An entry that a deadline or an abort cancels is handed off within 300 cycles in which the result
 writer is ready, whatever the cores are decoding. The count starts in the cycle after the ABORT
@@ -1220,6 +1224,9 @@ Algorithm, section 8), so a cancel never waits for the decode of another group.
 
 The figure covers the longest of the cases below, where the group of the entry stands when the
 cancel acts. Each case ends with the hand-off of its members within 68 cycles once they can retire.
+A UCI held back by section 15.3 waits only for records that can already retire when the cancel
+acts, so the figure covers that wait, whether the UCI is the cancelled entry or a core's previous
+result.
 
 .. list-table:: Cancel to hand-off
    :header-rows: 1
@@ -1904,8 +1911,15 @@ A UCI entry is a group of one member. It never joins a group, and no later descr
 Its C segments are decoded one after the other on one core, segment 0 first, and no other decode
 runs on that core between them. The reliability gate and early termination do not act on a UCI
 decode, whatever SLOT_CTRL holds. A UCI retires exactly once, with one record, in the hand-off of
-section 8.5, which follows the result of its last segment. Records of different groups still appear
-in completion order.
+section 8.5, which follows the result of its last segment.
+
+The result writer pairs the payload streams of a core (Decoder Algorithm, section 11.8) with that
+core's UCI records in hand-off order, so these records are handed off in the order of their
+streams. A two-segment UCI whose segment 0 was decoded to the end, and any other UCI once its core
+has given the result of its last segment, are therefore held back until every two-segment UCI
+whose segment 0 was decoded to the end earlier on the same core has been handed off, even one
+whose descriptor arrived later. No other record is held back. A UCI record can thus be written after records of descriptors that
+arrived later, DCI and PBCH records included.
 
 15.4 Record
 -----------

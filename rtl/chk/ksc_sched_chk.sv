@@ -108,8 +108,9 @@ module ksc_sched_chk
   // Constants
   // ==========================================================================
 
-  // An entry that may be picked for hand-off waits for at most every older entry, one pick
-  // per cycle in which rec.ready is high, then crosses the three pipeline registers.
+  // An entry that may be picked for hand-off waits for at most every other entry, one pick
+  // per cycle in which rec.ready is high, then crosses the three pipeline registers. A UCI held
+  // for its core's stream order waits for older entries and for tagged UCIs of its core.
   localparam int RETIRE_BOUND = TABLE_DEPTH + 4;
   localparam int WAIT_W = 8;
   localparam int INSERT_LATENCY = 3;
