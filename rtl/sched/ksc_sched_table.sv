@@ -287,7 +287,9 @@ module ksc_sched_table
   stream_tag_t [  MAX_CORES-1:0] tag_turn_q;
   entry_vec_t                    turn_q;
   entry_vec_t                    order_ok;
+  logic        [  MAX_CORES-1:0] tagged_grant;
   logic        [  MAX_CORES-1:0] tagged_pick;
+  stream_tag_t [  MAX_CORES-1:0] turn_plus;
   logic                          core_owes;
 
   always_comb begin
@@ -317,15 +319,19 @@ module ksc_sched_table
 
   // Stream tags
   always_comb begin
-    tagged_pick = '0;
+    tagged_grant = '0;
     for (int e = 0; e < TABLE_DEPTH; e++) begin
-      if (rpick_now[e] && seg0_done_q[e]) tagged_pick[pay_core_q[e]] = 1'b1;
+      if (retire_pick[e] && seg0_done_q[e]) tagged_grant[pay_core_q[e]] = 1'b1;
+    end
+    for (int c = 0; c < MAX_CORES; c++) begin
+      tagged_pick[c] = ret.advance && tagged_grant[c];
+      turn_plus[c]   = tag_turn_q[c] + 1'b1;
     end
   end
 
   // The next turn is compared ahead of a tagged pick, so the core's next tag can leave in the
-  // following cycle. A tag is written with seg0_done_q and read a cycle later, before the entry
-  // can be retirable.
+  // following cycle. The writer's ready comes last, as a select, to keep it off the grant's path.
+  // A tag is written with seg0_done_q and read a cycle later, before the entry can be retirable.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tag_next_q <= '0;
@@ -336,14 +342,11 @@ module ksc_sched_table
         if (ret.absorb && ret.absorb_done && (ret.absorb_core == CORE_W'(c))) begin
           tag_next_q[c] <= tag_next_q[c] + 1'b1;
         end
-        if (tagged_pick[c]) tag_turn_q[c] <= tag_turn_q[c] + 1'b1;
+        if (tagged_pick[c]) tag_turn_q[c] <= turn_plus[c];
       end
       for (int e = 0; e < TABLE_DEPTH; e++) begin
-        if (tagged_pick[pay_core_q[e]]) begin
-          turn_q[e] <= tag_q[e] == tag_turn_q[pay_core_q[e]] + 1'b1;
-        end else begin
-          turn_q[e] <= tag_q[e] == tag_turn_q[pay_core_q[e]];
-        end
+        if (tagged_pick[pay_core_q[e]]) turn_q[e] <= tag_q[e] == turn_plus[pay_core_q[e]];
+        else turn_q[e] <= tag_q[e] == tag_turn_q[pay_core_q[e]];
       end
     end
   end
