@@ -20,3 +20,5 @@ rtl/chk/ksc_result_writer_chk.sv
 rtl/chk/ksc_regs_bind.sv
 rtl/chk/ksc_pbch_mib_chk.sv
 rtl/chk/ksc_pbch_bind.sv
+rtl/chk/ksc_pay_order_chk.sv
+rtl/chk/ksc_top_bind.sv
