@@ -81,6 +81,13 @@ class ksc_tb_stream_order_tests;
     env.host.abort(cand.carrier);
   endtask
 
+  // Posts one descriptor and waits until the block has fetched it
+  task post_fetched(ksc_tb_cand cand);
+    env.post(cand);
+    env.publish_all();
+    while (!cand.fetched) @(posedge env.sys.clk);
+  endtask
+
   // Record of a candidate as the host accepted it
   function ksc_tb_record record_of(ksc_tb_cand cand);
     foreach (env.host.accepted_records[i]) begin
@@ -173,13 +180,9 @@ class ksc_tb_stream_order_tests;
     env.commit(ctx);
 
     // older entry first, then the ring-filling records and the victim
-    env.post(older);
-    env.publish_all();
-    while (!older.fetched) @(posedge env.sys.clk);
+    post_fetched(older);
     env.post_list(fillers);
-    env.post(victim);
-    env.publish_all();
-    while (!victim.fetched) @(posedge env.sys.clk);
+    post_fetched(victim);
     env.stream(ctx, 1);
     abort_between(victim, base + 1, "the two-segment UCI");
 
@@ -233,13 +236,9 @@ class ksc_tb_stream_order_tests;
     env.commit(ctx);
 
     // older entry first, then the five DCIs and the victim
-    env.post(older);
-    env.publish_all();
-    while (!older.fetched) @(posedge env.sys.clk);
+    post_fetched(older);
     env.post_list(fillers);
-    env.post(victim);
-    env.publish_all();
-    while (!victim.fetched) @(posedge env.sys.clk);
+    post_fetched(victim);
     env.stream(ctx, 1);
     abort_between(victim, base + 1, "the two-segment UCI");
 
@@ -299,16 +298,10 @@ class ksc_tb_stream_order_tests;
     env.commit(ctx);
 
     // arrival order older, fillers, first, second
-    env.post(older);
-    env.publish_all();
-    while (!older.fetched) @(posedge env.sys.clk);
+    post_fetched(older);
     env.post_list(fillers);
-    env.post(first);
-    env.publish_all();
-    while (!first.fetched) @(posedge env.sys.clk);
-    env.post(second);
-    env.publish_all();
-    while (!second.fetched) @(posedge env.sys.clk);
+    post_fetched(first);
+    post_fetched(second);
     env.stream(ctx, 1);
     abort_between(second, base + 1, "the second two-segment UCI");
 
@@ -374,13 +367,9 @@ class ksc_tb_stream_order_tests;
     read_counter(1, base);
     env.commit(ctx);
 
-    env.post(older);
-    env.publish_all();
-    while (!older.fetched) @(posedge env.sys.clk);
+    post_fetched(older);
     env.post_list(fillers);
-    env.post(younger);
-    env.publish_all();
-    while (!younger.fetched) @(posedge env.sys.clk);
+    post_fetched(younger);
 
     // Segment 1 (K = 192, E_r = 550) is taken once segment 0 ends and decodes in under 1,000
     // cycles.
