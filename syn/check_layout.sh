@@ -3,31 +3,55 @@
 # check_layout.sh : routing, DRC and slack verdict of one layout
 # ----------------------------------------------------------------------------
 # Usage: syn/check_layout.sh REPORTS_DIR
-# Reads 6_signoff.rpt, 5_route_drc.rpt and the antenna reports, prints one line per figure
-# and exits 1 on a miss, a missing report or a line it cannot read.
+# Reads 6_signoff.rpt, 6_check_setup.rpt, the DRC, wiring and antenna reports, prints one line per
+# figure and exits 1 on a miss, a missing report or a line it cannot read.
 set -uo pipefail
 dir=${1:?usage: $0 REPORTS_DIR}
 signoff=$dir/6_signoff.rpt
-drc=$dir/5_route_drc.rpt
+constraints=$dir/6_check_setup.rpt
+drc_reports=("$dir/5_route_drc.rpt" "$dir/6_drc.rpt")
+wiring=$dir/5_wiring.rpt
+antenna_reports=("$dir/grt_antennas.log" "$dir/drt_antennas.log" "$dir/6_antennas.log")
 status=0
 
-antenna_reports=("$dir/grt_antennas.log" "$dir/drt_antennas.log" "$dir/6_antennas.log")
+# The core clock of the requirements, 425 MHz, as the SDC rounds it (ps)
+max_period=2353.0
 
-for file in "$signoff" "$drc" "${antenna_reports[@]}"; do
+for file in "$signoff" "$constraints" "$wiring" "${drc_reports[@]}" "${antenna_reports[@]}"; do
   [[ -f $file ]] || { echo "missing $file"; exit 1; }
 done
 
-# Violations of the detailed router, one "violation type" line each
-violations=0
-while IFS= read -r line; do
-  case $line in
-    'violation type:'*) violations=$((violations + 1)) ;;
-    *srcs:*|*bbox*|*'comment:'*|'') ;;
-    *) echo "unread line in $drc: $line"; status=1 ;;
-  esac
-done <"$drc"
-echo "drc $violations"
-[[ $violations -eq 0 ]] || status=1
+# ============================================================================
+# Design rules and antennas
+# ============================================================================
+
+# Violations of the detailed route and of the final layout, one "violation type" line each,
+# followed by its indented sources and box
+for file in "${drc_reports[@]}"; do
+  violations=0
+  while IFS= read -r line || [[ -n $line ]]; do
+    if [[ $line == 'violation type: '* ]]; then
+      violations=$((violations + 1))
+    elif [[ $violations -gt 0 && $line =~ ^[[:space:]]+(srcs:|bbox\ =|comment:) ]]; then
+      :
+    elif [[ -n $line ]]; then
+      echo "unread line in $file: $line"
+      status=1
+    fi
+  done <"$file"
+  echo "drc $(basename "$file" .rpt) $violations"
+  [[ $violations -eq 0 ]] || status=1
+done
+
+# Opens, dead ends and rings of the routed wires, one count
+faults=$(sed -n 's/^wiring faults \([0-9][0-9]*\)$/\1/p' "$wiring")
+if [[ $(grep -c . "$wiring") -ne 1 || -z $faults ]]; then
+  echo "unread $wiring"
+  status=1
+else
+  echo "wiring faults $faults"
+  [[ $faults -eq 0 ]] || status=1
+fi
 
 # Antenna reports of global route, detailed route and the final wires. They list only
 # violations, so every line of them is one, or part of one.
@@ -37,43 +61,68 @@ for file in "${antenna_reports[@]}"; do
   [[ $lines -eq 0 ]] || status=1
 done
 
-# Net counts, antenna violations and hold buffers, then the slack per corner and check
-checks=0
-seen=()
-label=
-while IFS= read -r line; do
-  if [[ $line =~ ^routed\ nets\ ([0-9]+)$ ]]; then
-    echo "routed ${BASH_REMATCH[1]}"
-    routed_seen=1
-  elif [[ $line =~ ^unrouted\ nets\ ([0-9]+)$ ]]; then
-    echo "unrouted ${BASH_REMATCH[1]}"
-    [[ ${BASH_REMATCH[1]} -eq 0 ]] || status=1
-    unrouted_seen=1
-  elif [[ $line =~ ^antenna\ violations\ ([0-9]+)$ ]]; then
-    echo "antenna violations ${BASH_REMATCH[1]}"
-    [[ ${BASH_REMATCH[1]} -eq 0 ]] || status=1
-    antenna_seen=1
-  elif [[ $line =~ ^hold\ buffers\ ([0-9]+)$ ]]; then
-    echo "hold buffers ${BASH_REMATCH[1]}"
-    hold_seen=1
-  elif [[ $line =~ ^corner\ ([A-Za-z]+)\ (setup|hold)$ ]]; then
+# ============================================================================
+# Constraints
+# ============================================================================
+
+# Every line of the constraint check is a warning or a port, pin or clock behind one
+lines=$(grep -c . "$constraints")
+echo "constraint lines $lines"
+if [[ $lines -ne 0 ]]; then
+  grep . "$constraints" | head -20
+  status=1
+fi
+
+# ============================================================================
+# Sign-off report
+# ============================================================================
+
+# Each figure must be there exactly once, and the slack once per corner and check
+declare -A count=()
+required=("routed nets" "unrouted nets" "design routed" "antenna violations" "hold buffers"
+  "parasitics" "constraint warnings" "WC setup" "WC hold" "BC setup" "BC hold")
+clocks=0
+while IFS= read -r line || [[ -n $line ]]; do
+  if [[ $line =~ ^(routed\ nets|unrouted\ nets|antenna\ violations|hold\ buffers|constraint\ warnings)\ ([0-9]+)$ ]]; then
+    label=${BASH_REMATCH[1]}
+    echo "$label ${BASH_REMATCH[2]}"
+    [[ $label == "routed nets" || $label == "hold buffers" || ${BASH_REMATCH[2]} -eq 0 ]] || status=1
+  elif [[ $line =~ ^design\ routed\ (yes|no)$ ]]; then
+    label="design routed"
+    echo "$line"
+    [[ ${BASH_REMATCH[1]} == yes ]] || status=1
+  elif [[ $line =~ ^parasitics\ (extracted|estimated)$ ]]; then
+    label=parasitics
+    echo "$line"
+    [[ ${BASH_REMATCH[1]} == extracted ]] || status=1
+  elif [[ $line =~ ^clock\ ([^ ]+)\ period\ ([0-9]+\.[0-9]+)$ ]]; then
+    label=clock
+    clocks=$((clocks + 1))
+    echo "clock ${BASH_REMATCH[1]} ${BASH_REMATCH[2]} ps"
+    awk -v p="${BASH_REMATCH[2]}" -v m="$max_period" 'BEGIN { exit !(p > m) }' && {
+      echo "clock ${BASH_REMATCH[1]} slower than $max_period ps"
+      status=1
+    }
+  elif [[ $line =~ ^(WC|BC)\ (setup|hold)\ slack\ (-?[0-9]+\.[0-9]+)\ failing\ endpoints\ ([0-9]+)$ ]]; then
     label="${BASH_REMATCH[1]} ${BASH_REMATCH[2]}"
-    checks=$((checks + 1))
-    seen[$checks]=0
-  elif [[ -n $label && $line =~ ^([^ ]+)\ +(-?[0-9]+\.?[0-9]*)$ ]]; then
-    echo "$label ${BASH_REMATCH[1]} ${BASH_REMATCH[2]}"
-    awk -v s="${BASH_REMATCH[2]}" 'BEGIN { exit !(s < 0) }' && status=1
-    seen[$checks]=1
-  elif [[ $line =~ ^Group\ +Slack$ || $line =~ ^-+$ || -z $line ]]; then
-    :
+    slack=${BASH_REMATCH[3]}
+    failing=${BASH_REMATCH[4]}
+    echo "$label $slack ($failing failing)"
+    [[ $slack != -* && $failing -eq 0 ]] || status=1
   else
     echo "unread line in $signoff: $line"
     status=1
+    continue
   fi
+  count[$label]=$(( ${count[$label]:-0} + 1 ))
 done <"$signoff"
-[[ ${routed_seen:-0} -eq 1 ]] || { echo "no routed net count"; status=1; }
-[[ ${unrouted_seen:-0} -eq 1 ]] || { echo "no unrouted net count"; status=1; }
-[[ ${antenna_seen:-0} -eq 1 ]] || { echo "no antenna violation count"; status=1; }
-[[ ${hold_seen:-0} -eq 1 ]] || { echo "no hold buffer count"; status=1; }
-[[ $checks -eq 4 && "${seen[*]}" == "1 1 1 1" ]] || { echo "setup and hold at two corners not all found"; status=1; }
+
+for label in "${required[@]}"; do
+  case ${count[$label]:-0} in
+    1) ;;
+    0) echo "no $label in $signoff"; status=1 ;;
+    *) echo "$label ${count[$label]} times in $signoff"; status=1 ;;
+  esac
+done
+[[ $clocks -gt 0 ]] || { echo "no clock in $signoff"; status=1; }
 exit $status
