@@ -18,6 +18,7 @@ steps=${STEPS:-all}
 build=${BUILD:-build}
 [[ $build == /* ]] || build=$root/$build
 flow=(make -f "${FLOW_HOME:?FLOW_HOME not set}/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
+  POST_DETAIL_ROUTE_TCL="$root/tools/route_repair.tcl"
   NUM_CORES="$threads" PNR_ALIGN_VIRTUAL_CLOCKS=0)
 
 failed=()
