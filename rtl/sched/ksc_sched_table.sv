@@ -271,34 +271,52 @@ module ksc_sched_table
   // Retire pick
   // ==========================================================================
 
-  entry_vec_t                    retirable;
-  entry_vec_t                    retire_pick;
-  entry_vec_t                    rpick_q;
-  logic                          rpick_valid_q;
-  entry_vec_t                    rpick_now;
+  entry_vec_t                                retirable;
+  entry_vec_t                                retire_pick;
+  entry_vec_t                                rpick_q;
+  logic                                      rpick_valid_q;
+  entry_vec_t                                rpick_now;
 
   // The writer pairs a core's payload streams with that core's records in hand-off order, so
   // records that owe streams leave in the order of their streams. A UCI whose segment 0 was
   // decoded takes a stream tag at its absorb, numbered per core, and leaves only on its turn. An
   // untagged UCI of the active result waits while its core owes a tagged record, because every
   // tagged stream of that core came earlier.
-  stream_tag_t [TABLE_DEPTH-1:0] tag_q;
-  stream_tag_t [  MAX_CORES-1:0] tag_next_q;
-  stream_tag_t [  MAX_CORES-1:0] tag_turn_q;
-  entry_vec_t                    turn_q;
-  entry_vec_t                    order_ok;
-  logic        [  MAX_CORES-1:0] tagged_grant;
-  logic        [  MAX_CORES-1:0] tagged_pick;
-  stream_tag_t [  MAX_CORES-1:0] turn_plus;
-  logic                          core_owes;
+  stream_tag_t [TABLE_DEPTH-1:0]             tag_q;
+  stream_tag_t [  MAX_CORES-1:0]             tag_next_q;
+  stream_tag_t [  MAX_CORES-1:0]             tag_turn_q;
+  stream_tag_t [  MAX_CORES-1:0]             tag_next_new;
+  stream_tag_t [  MAX_CORES-1:0]             turn_plus;
+  logic        [  MAX_CORES-1:0]             tagged_grant;
+  logic        [  MAX_CORES-1:0]             tagged_pick;
+  logic        [  MAX_CORES-1:0]             moved_q;
+  logic        [  MAX_CORES-1:0]             owes_hold_q;
+  logic        [  MAX_CORES-1:0]             owes_step_q;
+  logic        [  MAX_CORES-1:0]             owes;
+  entry_vec_t                                turn_hold_q;
+  entry_vec_t                                turn_step_q;
+  logic        [TABLE_DEPTH-1:0][CORE_W-1:0] turn_core_q;
+  entry_vec_t                                turn;
+  entry_vec_t                                order_ok;
+  logic                                      core_owes;
+
+  // Turn and debt of each core
+  always_comb begin
+    for (int c = 0; c < MAX_CORES; c++) begin
+      owes[c] = moved_q[c] ? owes_step_q[c] : owes_hold_q[c];
+    end
+    for (int e = 0; e < TABLE_DEPTH; e++) begin
+      turn[e] = moved_q[turn_core_q[e]] ? turn_step_q[e] : turn_hold_q[e];
+    end
+  end
 
   always_comb begin
     core_owes = 1'b0;
     for (int c = 0; c < MAX_CORES; c++) begin
-      if (ret.members_core == CORE_W'(c)) core_owes = tag_next_q[c] != tag_turn_q[c];
+      if (ret.members_core == CORE_W'(c)) core_owes = owes[c];
     end
     for (int e = 0; e < TABLE_DEPTH; e++) begin
-      if (seg0_done_q[e]) order_ok[e] = turn_q[e];
+      if (seg0_done_q[e]) order_ok[e] = turn[e];
       else order_ok[e] = !(cand_q[e].uci && is_disp[e] && core_owes);
     end
   end
@@ -324,33 +342,46 @@ module ksc_sched_table
       if (retire_pick[e] && seg0_done_q[e]) tagged_grant[pay_core_q[e]] = 1'b1;
     end
     for (int c = 0; c < MAX_CORES; c++) begin
-      tagged_pick[c] = ret.advance && tagged_grant[c];
-      turn_plus[c]   = tag_turn_q[c] + 1'b1;
+      tagged_pick[c]  = ret.advance && tagged_grant[c];
+      turn_plus[c]    = tag_turn_q[c] + 1'b1;
+      tag_next_new[c] = tag_next_q[c];
+      if (ret.absorb && ret.absorb_done && (ret.absorb_core == CORE_W'(c))) begin
+        tag_next_new[c] = tag_next_q[c] + 1'b1;
+      end
     end
   end
 
-  // The next turn is compared ahead of a tagged pick, so the core's next tag can leave in the
-  // following cycle. The writer's ready comes last, as a select, to keep it off the grant's path.
-  // A tag is written with seg0_done_q and read a cycle later, before the entry can be retirable.
+  // Each entry compares its tag with its core's turn and with the next turn every cycle, and each
+  // core its tag count likewise. A tagged pick sets only moved_q, which selects the second compare
+  // a cycle later, to keep the retire pick off the 64 entry registers. turn_core_q holds the core
+  // that the compares were made with.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tag_next_q <= '0;
-      tag_turn_q <= '0;
-      turn_q     <= '0;
+      tag_next_q  <= '0;
+      tag_turn_q  <= '0;
+      moved_q     <= '0;
+      owes_hold_q <= '0;
+      owes_step_q <= '0;
+      turn_hold_q <= '0;
+      turn_step_q <= '0;
+      turn_core_q <= '0;
     end else begin
       for (int c = 0; c < MAX_CORES; c++) begin
-        if (ret.absorb && ret.absorb_done && (ret.absorb_core == CORE_W'(c))) begin
-          tag_next_q[c] <= tag_next_q[c] + 1'b1;
-        end
+        tag_next_q[c]  <= tag_next_new[c];
+        moved_q[c]     <= tagged_pick[c];
+        owes_hold_q[c] <= tag_next_new[c] != tag_turn_q[c];
+        owes_step_q[c] <= tag_next_new[c] != turn_plus[c];
         if (tagged_pick[c]) tag_turn_q[c] <= turn_plus[c];
       end
       for (int e = 0; e < TABLE_DEPTH; e++) begin
-        if (tagged_pick[pay_core_q[e]]) turn_q[e] <= tag_q[e] == turn_plus[pay_core_q[e]];
-        else turn_q[e] <= tag_q[e] == tag_turn_q[pay_core_q[e]];
+        turn_hold_q[e] <= tag_q[e] == tag_turn_q[pay_core_q[e]];
+        turn_step_q[e] <= tag_q[e] == turn_plus[pay_core_q[e]];
+        turn_core_q[e] <= pay_core_q[e];
       end
     end
   end
 
+  // A tag is written with seg0_done_q and read a cycle later, before the entry can be retirable
   always_ff @(posedge clk) begin
     if (ret.absorb && ret.absorb_done) tag_q[ret.absorb_idx] <= tag_next_q[ret.absorb_core];
   end
