@@ -111,6 +111,58 @@ module ksc_tb_top #(
   );
 
   // ==========================================================================
+  // Port trace
+  // ==========================================================================
+
+  // With +PORT_TRACE=FILE every handshake and every change of rst_n, irq and the block's
+  // valid and ready outputs is written with its cycle, to compare two versions of the RTL. The
+  // trace starts after the first reset edge, because the outputs start from random values.
+  int         trace_fd = 0;
+  string      trace_file;
+  bit         trace_reset_seen = 0;
+  logic [8:0] trace_levels_q = 'x;
+  logic [8:0] trace_levels;
+
+  assign trace_levels = {sys.rst_n, sys.irq, apb.pready, axi.arvalid, axi.rready, axi.awvalid, axi.wvalid,
+                         axi.bready, axis.tready};
+
+  initial begin
+    if ($value$plusargs("PORT_TRACE=%s", trace_file)) begin
+      trace_fd = $fopen(trace_file, "w");
+      if (trace_fd == 0) $fatal(1, "cannot open the port trace %s", trace_file);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (trace_fd != 0 && trace_reset_seen) begin
+      if (trace_levels !== trace_levels_q)
+        $fdisplay(trace_fd, "%0d levels %b", sys.cycle, trace_levels);
+      trace_levels_q = trace_levels;
+
+      if (apb.psel && apb.penable && apb.pready)
+        $fdisplay(trace_fd, "%0d apb %s %h %h %b", sys.cycle, apb.pwrite ? "write" : "read", apb.paddr,
+                  apb.pwrite ? apb.pwdata : apb.prdata, apb.pslverr);
+      if (axi.arvalid && axi.arready)
+        $fdisplay(trace_fd, "%0d ar %h %h %h %h %h", sys.cycle, axi.arid, axi.araddr, axi.arlen, axi.arsize,
+                  axi.arburst);
+      if (axi.rvalid && axi.rready)
+        $fdisplay(trace_fd, "%0d r %h %h %h %b", sys.cycle, axi.rid, axi.rdata, axi.rresp, axi.rlast);
+      if (axi.awvalid && axi.awready)
+        $fdisplay(trace_fd, "%0d aw %h %h %h %h %h", sys.cycle, axi.awid, axi.awaddr, axi.awlen, axi.awsize,
+                  axi.awburst);
+      if (axi.wvalid && axi.wready)
+        $fdisplay(trace_fd, "%0d w %h %h %b", sys.cycle, axi.wdata, axi.wstrb, axi.wlast);
+      if (axi.bvalid && axi.bready)
+        $fdisplay(trace_fd, "%0d b %h %h", sys.cycle, axi.bid, axi.bresp);
+      if (axis.tvalid && axis.tready)
+        $fdisplay(trace_fd, "%0d axis %h %h %b %h", sys.cycle, axis.tdata, axis.tkeep, axis.tlast, axis.tuser);
+    end
+    trace_reset_seen = trace_reset_seen || sys.rst_n === 1'b0;
+  end
+
+  final if (trace_fd != 0) $fclose(trace_fd);
+
+  // ==========================================================================
   // Test
   // ==========================================================================
 
