@@ -290,8 +290,8 @@ synth:
 # Units laid out one by one from the one config and SDC of syn/, each whole and at full size.
 # The block is past 1,000,000 cells, so it is not laid out at once. ksc_core holds the tree
 # controller, LLR array, path manager, CRC stage and gate of one core with its glue, about
-# 1.44 million cells after synthesis with 16 path slots, which needs more memory than a 24 GB
-# machine gives beside other runs (make pnr PNR_UNITS=ksc_core THREADS=4).
+# 1.74 million cells after layout. Its detailed route needs about 23 GB, so it must run alone
+# on a 24 GB machine.
 PNR_UNITS ?= ksc_regs ksc_result_writer ksc_code_build ksc_rate_recovery ksc_pbch_mib \
              ksc_softbuf ksc_sched ksc_tree_ctrl ksc_crc_select ksc_core
 
