@@ -290,9 +290,6 @@ module ksc_sched_table
   logic        [  MAX_CORES-1:0]             tagged_grant;
   logic        [  MAX_CORES-1:0]             tagged_pick;
   logic        [  MAX_CORES-1:0]             moved_q;
-  logic        [  MAX_CORES-1:0]             owes_hold_q;
-  logic        [  MAX_CORES-1:0]             owes_step_q;
-  logic        [  MAX_CORES-1:0]             owes;
   entry_vec_t                                turn_hold_q;
   entry_vec_t                                turn_step_q;
   logic        [TABLE_DEPTH-1:0][CORE_W-1:0] turn_core_q;
@@ -300,11 +297,8 @@ module ksc_sched_table
   entry_vec_t                                order_ok;
   logic                                      core_owes;
 
-  // Turn and debt of each core
+  // Turn of each entry
   always_comb begin
-    for (int c = 0; c < MAX_CORES; c++) begin
-      owes[c] = moved_q[c] ? owes_step_q[c] : owes_hold_q[c];
-    end
     for (int e = 0; e < TABLE_DEPTH; e++) begin
       turn[e] = moved_q[turn_core_q[e]] ? turn_step_q[e] : turn_hold_q[e];
     end
@@ -313,7 +307,7 @@ module ksc_sched_table
   always_comb begin
     core_owes = 1'b0;
     for (int c = 0; c < MAX_CORES; c++) begin
-      if (ret.members_core == CORE_W'(c)) core_owes = owes[c];
+      if (ret.members_core == CORE_W'(c)) core_owes = tag_next_q[c] != tag_turn_q[c];
     end
     for (int e = 0; e < TABLE_DEPTH; e++) begin
       if (seg0_done_q[e]) order_ok[e] = turn[e];
@@ -351,17 +345,14 @@ module ksc_sched_table
     end
   end
 
-  // Each entry compares its tag with its core's turn and with the next turn every cycle, and each
-  // core its tag count likewise. A tagged pick sets only moved_q, which selects the second compare
-  // a cycle later, to keep the retire pick off the 64 entry registers. turn_core_q holds the core
-  // that the compares were made with.
+  // Each entry compares its tag with its core's turn and with the next turn every cycle. A tagged
+  // pick sets only moved_q, which selects the second compare a cycle later, to keep the retire
+  // pick off the 64 entry registers. turn_core_q holds the core that the compares were made with.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tag_next_q  <= '0;
       tag_turn_q  <= '0;
       moved_q     <= '0;
-      owes_hold_q <= '0;
-      owes_step_q <= '0;
       turn_hold_q <= '0;
       turn_step_q <= '0;
       turn_core_q <= '0;
@@ -369,8 +360,6 @@ module ksc_sched_table
       for (int c = 0; c < MAX_CORES; c++) begin
         tag_next_q[c]  <= tag_next_new[c];
         moved_q[c]     <= tagged_pick[c];
-        owes_hold_q[c] <= tag_next_new[c] != tag_turn_q[c];
-        owes_step_q[c] <= tag_next_new[c] != turn_plus[c];
         if (tagged_pick[c]) tag_turn_q[c] <= turn_plus[c];
       end
       for (int e = 0; e < TABLE_DEPTH; e++) begin
