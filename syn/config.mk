@@ -62,7 +62,8 @@ export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 endif
 
 # Hold is repaired with room for the change from estimated to extracted wires, which
-# left 4 ps of hold violation at the fast corner without it
+# left 4 ps of hold violation at the fast corner without it. The tool flow repairs hold and
+# setup once more on extracted wires after detailed route (Tool Flow, section 2).
 export HOLD_SLACK_MARGIN ?= 20
 export POST_CTS_TCL      = $(SYN_DIR)/hold.tcl
 
